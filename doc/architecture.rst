@@ -1,0 +1,321 @@
+=================================
+Waratah-NoC Microarchitecture
+=================================
+
+1. Design
+=========
+
+Waratah-NoC is an array of identical tiles. A tile holds two routers of the
+same RTL, one in the request network and one in the response network, four
+outgoing links per network, the network interfaces and the register block.
+``wn_noc`` is only the array of ``wn_tile`` with neighbour and wraparound
+wiring, so one tile is the unit of synthesis and layout.
+
+.. code-block:: text
+
+              tile clock domain                |     network clock domain
+                                               |
+   AXI sub -> wn_ni_init ---> wn_cdc (req inj) -+-> wn_qos -> req router <-> 4 x wn_link
+   (DMA)   <- wn_rob <------- wn_cdc (rsp ej) <-+------------ rsp router <-> 4 x wn_link
+                                               |
+   AXI mgr <- wn_ni_targ <--- wn_cdc (req ej) <-+------------ req router (local out)
+   (SRAM)  -> wn_ni_targ ---> wn_cdc (rsp inj) -+-> wn_qos -> rsp router (local in)
+   APB     -> wn_csr (quasi-static settings to both domains)
+
+The request router carries the multicast VC class. The response router is the
+same module with ``vc_mcast`` set to zero (``wn_pkg::rsp_cfg``).
+
+2. Configuration and types
+==========================
+
+``wn_pkg`` holds the configuration struct ``wn_cfg_t``, the header
+``wn_hdr_t``, the stage-1 header summary ``wn_hdr_info_t``, the credit
+``wn_credit_t`` and the derived sizes (``max_pkt``, ``num_vcs``,
+``buf_depth``, ``eject_depth``). ``wn_typedef.svh`` builds the flit, AXI and
+APB structs from a configuration. Every module takes the configuration as
+``Cfg`` and the flit and bus structs as type parameters.
+
+The requirements give a 32-flit default buffer, and also one reserved packet
+per VC with dateline pairs in the escape and multicast classes. Five VCs of
+9-flit packets need 45 flits before any sharing, and a dateline pair cannot
+share one reservation (section 5.3), so the default input buffer is 63 flits.
+
+3. Unit interfaces
+==================
+
+The units meet at the interfaces below. Each table lists the ports of one
+unit; clock and reset (``clk_i``, ``rst_ni``) are omitted.
+
+3.1 wn_ram_1r1w
+---------------
+
+The RAM wrapper has one write port and one read port on one clock. A read
+registers its address on the edge where ``re_i`` is high, and ``rdata_o``
+holds that word from just after the edge until the next read. An address is
+never read on the edge that writes it. Arrays over 4,096 bits map to ASAP7
+``fakeregfile`` macros, tiled in width and depth; smaller arrays are flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 72
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``we_i``, ``waddr_i``, ``wdata_i``
+     - in
+     - write enable, address and word
+   * - ``re_i``, ``raddr_i``
+     - in
+     - read enable and address
+   * - ``rdata_o``
+     - out
+     - word read on the last edge with ``re_i`` high
+
+3.2 wn_inbuf
+------------
+
+One input buffer per router input port. It holds the input register, the
+data array, one linked list per VC with a free list, a per-slot copy of the
+header summary, and the stage-2 register. Parameters are ``Cfg``, ``flit_t``,
+``NumVcs`` and ``Depth``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 72
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``in_flit_i``
+     - in
+     - flit from the link, registered here as the input register
+   * - ``credit_o``
+     - out
+     - registered credit, one per freed flit, with its VC
+   * - ``vc_ready_o[v]``
+     - out
+     - VC *v* has a front flit that can be read this cycle: buffered on an
+       earlier edge, or in the input register while the VC holds nothing else
+   * - ``vc_head_o[v]``
+     - out
+     - the front flit of VC *v* is a header
+   * - ``vc_info_o[v]``
+     - out
+     - ``wn_hdr_info_t`` of the front packet of VC *v*, valid from the cycle
+       its header is at the front until its tail is read
+   * - ``rd_valid_i``, ``rd_vc_i``
+     - in
+     - read (and free) the front flit of ``rd_vc_i`` this cycle; only when
+       ``vc_ready_o[rd_vc_i]`` is high
+   * - ``s2_flit_o``
+     - out
+     - the flit read in the previous cycle, from the bypass register or the
+       data array; ``valid`` marks it
+   * - ``occupancy_o``
+     - out
+     - flits received and not yet returned as a credit on ``credit_o``
+
+3.3 wn_route
+------------
+
+Combinational lookahead for the router at (``cur_x_i``, ``cur_y_i``) towards
+(``dst_x_i``, ``dst_y_i``). ``route_o.cand`` holds the productive outputs
+(both directions of a dimension whose offset is exactly half its size, the
+local port at the destination). ``route_o.esc_port`` is the dimension-order
+output, Y before X, plus on a tie. ``route_o.esc_vc`` is the dateline VC of
+that escape hop (section 5.2). No divide is used.
+
+3.4 wn_xbar
+-----------
+
+Combinational 5x5 crossbar on stage-2 flits. ``sel_i[o]`` is the one-hot
+input selected by output *o* and ``out_vc_i[o]`` the downstream VC. On a
+header it rewrites ``vc`` and the lookahead route for the neighbour on output
+*o* (``wn_route`` of that neighbour's coordinates), and for multicast the set
+encoding. The router registers its outputs.
+
+3.5 wn_link
+-----------
+
+``link_stages`` register stages on the flit path (``in_flit_i`` to
+``out_flit_o``) and the same on the credit path (``credit_i`` from the
+downstream buffer to ``credit_o``). ``flits_in_flight_o`` counts the valid
+flit at ``in_flit_i`` and in the stages, and ``credits_in_flight_o`` the valid
+credit at ``credit_i`` and in the stages, so that the credit invariant of the
+interface specification closes over the upstream output register and the
+downstream credit register.
+
+3.6 wn_outport
+--------------
+
+Credit and admission state of one output port, towards ``NumVcs`` downstream
+VCs of ``ResFlits`` reserved flits each and ``SharedFlits`` shared flits. It
+is used by each router output and by the injection side of ``wn_cdc``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``admit_i``, ``admit_vc_i``, ``admit_len_i``
+     - in
+     - admit one packet of ``admit_len_i`` flits to a VC this cycle; charged
+       whole at once, reservation first
+   * - ``send_i``, ``send_vc_i``, ``send_tail_i``
+     - in
+     - one flit sent this cycle; the tail clears the VC's busy bit
+   * - ``credit_i``
+     - in
+     - credit from the link, registered here before it is applied
+   * - ``can_max_o[v]``, ``can_one_o[v]``
+     - out
+     - registered: VC *v* is not busy and can take a maximum-size or a
+       one-flit packet
+   * - ``free_o[v]``
+     - out
+     - registered free space usable by VC *v*, for adaptive preference
+   * - ``credits_o``
+     - out
+     - credit count plus the registered incoming credit (observation)
+
+3.7 Tile-side packet streams
+----------------------------
+
+Packets cross between the tile domain and the network domain as two
+valid/ready channels per direction: a header channel carrying
+``wn_pkt_hdr_t`` (header and multicast map), and a data channel of
+``axi_data_width`` bits with byte enables and ``last``. The data channel
+carries the packet's flit-aligned payload: payload byte *j* is byte
+*j mod F* of data flit *j / F* (*F* = ``flit_width / 8``), and a packet has
+``ceil((len - 1) * F / W)`` data words (*W* = ``axi_data_width / 8``). When W
+is above F, the bytes of the last word beyond the payload have zero enables.
+The interfaces (``wn_ni_init``, ``wn_ni_targ``, ``wn_rob``) place bytes by
+address; ``wn_cdc`` only regroups words into flits and back.
+
+Injection crossings are packet-mode: the network side sees a header only after
+the packet's last data word has been written. Ejection crossings are
+cut-through: the tile side sees the header and each data word as soon as they
+have crossed, so that the latency budget holds for writes.
+
+4. Router pipeline
+==================
+
+A hop costs three network cycles at zero load with no link stages: the input
+register, the stage-2 register and the output register. Stage 1 works from
+registered state only (admit flags, free-space counts, per-VC header
+summaries, incoming credits). A flit granted in its arrival cycle bypasses the
+data array into the stage-2 register. A flit that waited is read from the
+array with its address registered at the end of stage 1. One flit is read per
+input per cycle. Stage 2 crosses the crossbar, rewrites the header and loads
+the output register.
+
+5. Routing and deadlock freedom
+===============================
+
+5.1 Minimal adaptive routing
+----------------------------
+
+For each dimension of size *k* the offset ``(dst - cur) mod k`` selects the
+plus direction below *k*/2, the minus direction above, and both at *k*/2.
+Among the candidate outputs the router prefers the one whose adaptive VCs
+have the most registered free space, round-robin on a tie. When no adaptive
+VC on any candidate can take the whole packet, the packet requests the escape
+VC on the dimension-order output. A packet in an escape VC may return to an
+adaptive VC at the next hop.
+
+5.2 Escape channels and datelines
+---------------------------------
+
+Escape VCs follow Y-then-X order and come in dateline pairs. Each direction
+of each dimension has its own dateline: the wraparound link from *k*-1 to 0
+in the plus direction, and from 0 to *k*-1 in the minus direction. A hop uses
+VC1 of its pair while the rest of its path in its direction of travel still
+has to cross that direction's dateline, the crossing hop included, and VC0
+otherwise. In the plus direction that is ``cur > dst``, and in the minus
+direction ``cur < dst``. Each direction's channel graph is then acyclic, and
+X channels never wait on Y channels.
+
+5.3 Reservation and admission
+-----------------------------
+
+Every VC has one maximum-size packet of its own. Adaptive and escape VCs also
+draw on the shared space. Multicast VCs use only their own reservation, so a
+stalled multicast copy never takes space from unicast traffic. A dateline
+pair cannot share one reservation: VC0 packets could then fill every port of
+a ring while the packet before the dateline waits for VC1 space that a VC0
+packet holds.
+
+An output port admits at most one packet per cycle. A packet of length L is
+admitted to a VC only when the VC is not busy and L fits in the VC's unused
+reservation plus the unused shared space, and it is charged L at once. The
+VC is busy until the packet's tail is sent, so packets never interleave
+within a VC. A credit returns one flit, to the shared space first.
+
+A header that has waited past ``age_threshold`` and still finds no space
+claims its chosen downstream VC. No other packet is admitted to a claimed VC
+until the claimant has been admitted, so a full-size packet cannot be starved
+by a stream of one-flit packets taking each freed flit.
+
+Deadlock freedom follows from four facts. The escape and multicast channel
+graphs are acyclic. Every escape and multicast VC has room for a whole packet
+that no other VC can take. Every adaptive packet can fall back to an escape
+VC. The ejection port is a sink, because requests and responses use separate
+networks and every response has its reorder slot before its request is sent.
+
+6. Latency budget
+=================
+
+The zero-load budget, with no link stages and ``tile_sync`` set, is given
+below. H is the number of links on the path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Part
+     - Cycles
+   * - AR or AW handshake at the source port to header in the first router's
+       input register
+     - 2
+   * - each hop (router stages 1 and 2, link)
+     - 3 per link
+   * - last router, input register to output register
+     - 2
+   * - ejection, output register to AR or AW valid at the target port
+     - 2
+   * - total
+     - 3H + 6
+
+7. Resets
+=========
+
+Each domain has its own reset, asserted asynchronously and released through a
+synchronizer in ``wn_tile``. A reset of both domains together clears every
+buffer, list and counter, and the design starts empty.
+
+The reset of one domain alone is handled by a port guard in the network half
+of ``wn_cdc``, which keeps running while the tile is in reset. The rules below
+settle the cases that a plain reset would get wrong.
+
+- Every request tag holds a 2-bit reset epoch. The initiator guard keeps one
+  expected-response count per epoch, adds a packet's ``resp_count`` at
+  injection and subtracts one per response ejected.
+- The epoch advances when the tile enters reset, not when it leaves. From then
+  on every arriving response of an older epoch is counted and discarded, also
+  while the tile is held in reset, so ejection stays a sink.
+- After a tile reset the initiator port accepts reads at once, but holds
+  writes until the counts of every older epoch are zero. An old write still in
+  the network can then never land after a newer write to the same address.
+- The target guard keeps the header of each request inside the tile domain
+  and retires it only when the network side has sent the tail of its response
+  into the response router. When the target tile enters reset, the guard sends
+  an error response for every kept header, including responses that were
+  written into the crossing but not yet started by the network side, and
+  answers every request that arrives during the reset with an error response.
+- A network reset alone loses every packet in the network. Each reorder buffer
+  completes its outstanding transactions with SLVERR in ID order, and each
+  target port finishes the bursts it has started and accepts no new packet
+  until they are complete.

@@ -1,0 +1,720 @@
+=====================================
+Waratah-NoC Interface Specification
+=====================================
+
+1. Design
+=========
+
+Waratah-NoC connects X by Y tiles on a folded two-dimensional torus. Each
+tile has an AXI4 subordinate port for its DMA engine (the initiator port), an
+AXI4 manager port into its own SRAM (the target port) and an APB4 completer
+for its registers. A read or write accepted at an initiator port is cut into
+packets of at most 256 bytes, carried over the request network to the tile
+named by the address, performed there as AXI bursts on the target port, and
+answered over the response network. Responses of one AXI ID return in issue
+order.
+
+Every value that verification needs is stated once in this document. The
+configuration, the address map, the port behaviour and the ordering outcomes
+(sections 2 to 7) are what a testbench drives and checks. The packet format
+and the observation points (sections 9 and 11) name what a testbench may read
+inside the design to check the network invariants.
+
+2. Configuration
+================
+
+One configuration value of type ``wn_pkg::wn_cfg_t`` parameterizes the design.
+Its fields are listed in the table below. A value outside its range stops
+elaboration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 12 50
+
+   * - Field
+     - Range
+     - Default
+     - Meaning
+   * - ``num_x``, ``num_y``
+     - 1 to 16 each
+     - 8, 8
+     - torus size; a size of 1 is a dimension without links
+   * - ``flit_width``
+     - 128, 256, 512
+     - 256
+     - flit data bits
+   * - ``vc_adaptive``
+     - 1, 2
+     - 1
+     - adaptive VCs per input port
+   * - ``vc_escape``
+     - 1, 2
+     - 1
+     - escape VC pairs per input port
+   * - ``vc_mcast``
+     - 0 to 2
+     - 1
+     - multicast VC pairs per input port of the request network (the response
+       network has none)
+   * - ``buf_packets``
+     - 2 to 8
+     - 2
+     - shared maximum-size packets per input port, beyond one per VC
+   * - ``link_stages``
+     - 0 to 2
+     - 0
+     - register stages on every link, for flits and credits alike
+   * - ``axi_data_width``
+     - 64, 128, 256, 512
+     - 512
+     - data width of both AXI ports
+   * - ``axi_id_width``
+     - 1 to 16
+     - 6
+     - ID width of the initiator port
+   * - ``axi_addr_width``
+     - ``local_addr_width`` + 8 to 64
+     - 40
+     - address width of the initiator port
+   * - ``local_addr_width``
+     - 12 to 32
+     - 24
+     - tile-local address width, also the target port's address width
+   * - ``rob_read_slots``, ``rob_write_slots``
+     - 32
+     - 32
+     - read and write packets outstanding per initiator port
+   * - ``targ_outstanding``
+     - 4 to 32
+     - 16
+     - request packets inside one target's tile domain
+   * - ``age_threshold``
+     - 1 to 15
+     - 12
+     - cycles a waiting header ages before it ranks as high priority
+   * - ``net_base``
+     - any
+     - 0
+     - base of the network address region (bits above the Y field)
+   * - ``tile_sync``
+     - 0, 1
+     - 0
+     - the tile clock is the network clock (every crossing is synchronous)
+
+The largest packet (``max_pkt``) is one header flit and 2048 / ``flit_width``
+data flits, so 17, 9 or 5 flits. The target port uses IDs of
+``wn_pkg::WnTargIdBits`` (5) bits.
+
+3. Ports
+========
+
+3.1 wn_noc
+----------
+
+``wn_noc`` is the whole network. Tile *i* sits at ``x = i mod num_x`` and
+``y = i / num_x``. The AXI and APB structs are type parameters, built by the
+macros of ``wn_typedef.svh`` (``WN_TYPEDEF_ALL(Cfg)`` gives ``ini_req_t``,
+``ini_resp_t``, ``targ_req_t``, ``targ_resp_t``, ``apb_req_t`` and
+``apb_resp_t``). The ports are listed below, with *N* = ``num_x * num_y``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 26 44
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_noc_i``
+     - in
+     - logic
+     - network clock
+   * - ``rst_noc_ni``
+     - in
+     - logic
+     - network reset, active low, asynchronous assertion
+   * - ``clk_tile_i``
+     - in
+     - logic [N-1:0]
+     - tile clocks (also the APB clocks); equal to ``clk_noc_i`` when
+       ``tile_sync`` is set
+   * - ``rst_tile_ni``
+     - in
+     - logic [N-1:0]
+     - tile resets, active low, asynchronous assertion
+   * - ``ini_req_i``
+     - in
+     - ini_req_t [N-1:0]
+     - initiator port requests (AW, W, AR, B ready, R ready)
+   * - ``ini_resp_o``
+     - out
+     - ini_resp_t [N-1:0]
+     - initiator port responses
+   * - ``targ_req_o``
+     - out
+     - targ_req_t [N-1:0]
+     - target port requests into the tile SRAM
+   * - ``targ_resp_i``
+     - in
+     - targ_resp_t [N-1:0]
+     - target port responses from the tile SRAM
+   * - ``apb_req_i``
+     - in
+     - apb_req_t [N-1:0]
+     - register port requests, in the tile clock domain
+   * - ``apb_resp_o``
+     - out
+     - apb_resp_t [N-1:0]
+     - register port responses
+   * - ``irq_o``
+     - out
+     - logic [N-1:0]
+     - error interrupt per tile, level, tile clock domain
+
+3.1.1 Builds
+------------
+
+A build fixes one configuration. ``wn_build_pkg`` holds it as ``Cfg``,
+together with the bus types of ``WN_TYPEDEF_ALL(Cfg)``, and takes its values
+from the defines ``WN_NUM_X``, ``WN_NUM_Y``, ``WN_FLIT_WIDTH``,
+``WN_VC_ADAPTIVE``, ``WN_VC_ESCAPE``, ``WN_VC_MCAST``, ``WN_BUF_PACKETS``,
+``WN_LINK_STAGES``, ``WN_AXI_DATA_WIDTH``, ``WN_TARG_OUTSTANDING`` and
+``WN_TILE_SYNC`` (each defaults to the value of section 2). ``wn_noc_top``
+and ``wn_tile_top`` instantiate ``wn_noc`` and ``wn_tile`` with these types
+(instance ``u_noc`` and ``u_tile``). The shipped builds are listed in
+``rtl/configs.mk``.
+
+3.2 wn_tile
+-----------
+
+``wn_tile`` is one tile. Its network ports are indexed by router port number
+(1 east, 2 west, 3 north, 4 south; section 9.1). Output port *d* of a tile
+feeds input port *opposite(d)* of the neighbour in direction *d*. ``flit_t``
+is built by ``WN_TYPEDEF_FLIT``. In addition to the per-tile slices of the
+``wn_noc`` ports, it has the ports listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 26 42
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``tile_x_i``, ``tile_y_i``
+     - in
+     - logic [3:0]
+     - tile coordinates (straps)
+   * - ``req_out_flit_o``
+     - out
+     - flit_t [4:1]
+     - request network flits leaving the tile, after the link stages
+   * - ``req_out_credit_i``
+     - in
+     - wn_credit_t [4:1]
+     - credits from the neighbour's input buffers
+   * - ``req_in_flit_i``
+     - in
+     - flit_t [4:1]
+     - request network flits arriving from the neighbours
+   * - ``req_in_credit_o``
+     - out
+     - wn_credit_t [4:1]
+     - credits returned to the neighbours' links
+   * - ``rsp_out_flit_o``, ``rsp_out_credit_i``, ``rsp_in_flit_i``,
+       ``rsp_in_credit_o``
+     - 
+     - 
+     - the same for the response network
+
+4. Clocks and resets
+====================
+
+The network clock runs every router, link and the network half of each
+crossing. Each tile clock runs that tile's initiator port, reorder buffer,
+target port and registers. With ``tile_sync`` clear the two are asynchronous.
+With ``tile_sync`` set the tile clocks must be the network clock, and every
+crossing is a synchronous FIFO with the same behaviour.
+
+Each domain has its own active-low reset, asserted asynchronously and released
+synchronously inside the design. While a reset is asserted, and until the
+logic behind a port is out of reset, that port accepts nothing:
+``aw_ready``, ``w_ready``, ``ar_ready``, ``b_valid`` and ``r_valid`` of the
+initiator port, ``aw_valid``, ``w_valid``, ``ar_valid``, ``b_ready`` and
+``r_ready`` of the target port and ``pready`` of the register port are low.
+An initiator port also accepts nothing while the network is in reset.
+
+The outcome of each reset is given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Reset
+     - Outcome
+   * - both domains together
+     - Every packet in flight is lost. Nothing reaches any port after the
+       resets end, and the design accepts traffic in the first cycle after
+       both resets have ended.
+   * - network alone
+     - Every packet in the network is lost. Each initiator port completes all
+       of its outstanding transactions with SLVERR, in ID order, reads with
+       full bursts of zero data. Each target port finishes any burst it has
+       started (missing W beats are sent with zero strobes), discards the
+       responses, and accepts no new request until those bursts are complete.
+   * - one tile alone
+     - The tile's ports close. Requests of other tiles to this tile are
+       answered with SLVERR without reaching its SRAM, and each receives
+       exactly one response. Responses for requests that the tile issued
+       before its reset are discarded by the network. The initiator port
+       reopens when the tile leaves reset; a write is held there until every
+       write of an older reset epoch has been acknowledged at its target.
+
+5. Address map
+==============
+
+An initiator address is decoded once per AXI burst, from its start address.
+A burst never crosses a 4 KB boundary, and ``local_addr_width`` is at least
+12, so every burst falls in one region. The regions are tried in the order of
+the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Region
+     - Match
+     - Destination
+   * - multicast window *n*
+     - entry *n* enabled and ``(addr & MASK) == (BASE & MASK)``, lowest *n*
+       first
+     - writes go to every tile of the entry's set at local address
+       ``addr[local_addr_width-1:0]``; reads return SLVERR
+   * - network
+     - ``addr[axi_addr_width-1:L+8] == net_base[axi_addr_width-1:L+8]``,
+       with *L* = ``local_addr_width``
+     - tile ``x = addr[L+3:L]``, ``y = addr[L+7:L+4]``, local address
+       ``addr[L-1:0]``
+   * - anything else
+     - 
+     - DECERR, with no packet sent
+
+A network address whose X or Y field is at or above ``num_x`` or ``num_y``
+also returns DECERR. A tile may address itself.
+
+6. Initiator port
+=================
+
+6.1 Accepted transactions
+-------------------------
+
+The port is an AXI4 subordinate. It accepts INCR, WRAP and FIXED bursts of any
+legal length and size up to the data width, narrow and unaligned transfers and
+any write strobes. Exclusive accesses are performed as normal accesses and
+answered with OKAY, never EXOKAY. AxCACHE and AxREGION have no effect. AxPROT
+is carried to the target. AxQOS at or above ``QOS_THRESH`` marks the
+transaction's packets as high priority (section 10).
+
+W beats are accepted only for a write whose AW has been accepted, in AW order.
+The port holds at most 32 read packets and 32 write packets outstanding. A
+burst of more packets than there are free slots is sent packet by packet as
+slots free.
+
+6.2 Packetization
+-----------------
+
+Every burst is cut into packets of at most 256 bytes:
+
+- INCR bursts are cut at 256-byte address boundaries.
+- A WRAP burst whose wrap window is at most 256 bytes is one packet. A larger
+  window is cut at 256-byte address boundaries in beat order, so the pieces
+  before and after the wrap point are separate packets.
+- FIXED bursts are cut every 256 bytes of beat data (256 / 2^AxSIZE beats).
+
+Each packet takes one reorder slot. The number of packets of a burst is
+visible to a testbench only through throughput, except where a target port
+sees one burst per packet (section 7).
+
+6.3 Responses
+-------------
+
+Exactly one B is returned for every write burst and exactly one R beat per
+read beat, with RLAST on the last beat of the burst only. Responses of one ID
+return in the order of their AR or AW, and read and write responses are
+independent. R beats of different IDs may interleave, but only at packet
+boundaries: the beats of one packet are returned without interruption.
+
+The status of a read beat is the status of its packet. A packet's status is
+the most severe status of the beats of its burst at the target (DECERR above
+SLVERR above OKAY, with EXOKAY read as OKAY). A beat with a status other than
+OKAY carries zero data. A write's B status is the most severe status over all
+of its packets. A burst decoded as DECERR or as a multicast read returns that
+status on every beat without sending a packet, and keeps its place in ID
+order.
+
+6.4 Hazard hold
+---------------
+
+A request is held at the port while an older request with the same AXI ID, in
+the same direction, is outstanding to the same tile and the same 256-byte
+block (any tile, for a multicast write). A held request blocks later requests
+of the same direction behind it.
+
+7. Target port
+==============
+
+The port is an AXI4 manager into the tile SRAM. Each request packet becomes
+exactly one burst on the port:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - AxADDR
+     - the packet's first byte address (unaligned for the first packet of an
+       unaligned burst)
+   * - AxLEN
+     - beats in the packet minus one
+   * - AxSIZE
+     - the initiator's AxSIZE
+   * - AxBURST
+     - FIXED for a FIXED burst, WRAP for a WRAP burst sent whole, INCR otherwise
+   * - AxID
+     - a target-local ID below ``targ_outstanding``; responses may return in
+       any order across IDs
+   * - AxPROT
+     - the initiator's AxPROT
+   * - AxLOCK, AxCACHE, AxQOS
+     - zero
+   * - WSTRB
+     - the initiator's strobes, lane for lane
+
+At most ``targ_outstanding`` request packets are inside one target's tile
+domain. A write burst's AW is issued before or with its first W beat, and its
+W beats are issued without gaps once started unless the SRAM holds
+``w_ready`` low.
+
+8. Ordering outcomes
+====================
+
+Wherever two requests can meet on one address or resource, the outcome is
+given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Requests that meet
+     - Outcome
+   * - same initiator, same ID, same direction, same tile and 256-byte block
+     - performed at the target in issue order (the later one is held at the
+       source until the earlier one has its response)
+   * - same initiator, same ID, same direction, other tiles or blocks
+     - order at the targets is free; responses return in issue order
+   * - same initiator, different IDs
+     - order at the targets and of the responses is free
+   * - same initiator, a read and a write to the same address
+     - order is free; the manager must wait for the first response
+   * - different initiators, same address
+     - order at the target is free; each write lands whole, per byte as its
+       strobes give
+   * - multicast writes from different sources
+     - each destination receives both, in an order that may differ between
+       destinations
+   * - beats of one FIXED write burst to one address
+     - performed in beat order, so the last beat's strobed bytes remain
+
+9. Network
+==========
+
+9.1 Ports and links
+-------------------
+
+Every router has five ports, numbered as in ``wn_pkg::wn_port_e``: 0 local,
+1 east (+X), 2 west (-X), 3 north (+Y), 4 south (-Y). A dimension of size 1
+has no links, and its two ports are unused. In a dimension of size 2, both
+ports of a tile connect to the same neighbour over separate links.
+
+A link carries one flit per cycle (``valid``, ``head``, ``tail``, ``vc``,
+``be``, ``data``) downstream and one credit per cycle (``valid``, ``vc``)
+upstream. A credit returns one freed flit of buffer space of that VC.
+
+9.2 Virtual channels
+--------------------
+
+An input port of the request network has ``vc_adaptive`` adaptive VCs, then
+``vc_escape`` escape pairs, then ``vc_mcast`` multicast pairs, numbered in
+that order (``wn_pkg::vc_escape_id`` and ``vc_mcast_id``). Each holds one
+maximum-size packet of its own, and adaptive and escape VCs share a further
+``buf_packets * max_pkt`` flits. The input buffer therefore holds
+``(num_vcs + buf_packets) * max_pkt`` flits (``wn_pkg::buf_depth``). The local
+output port has one VC into an ejection buffer of ``2 * max_pkt`` flits.
+
+9.3 Packets
+-----------
+
+A packet is a header flit followed by up to 2048 / ``flit_width`` data flits.
+The header (``wn_pkg::wn_hdr_t``, 128 bits) sits in ``data[127:0]`` of the
+header flit. Its fields are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 76
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``ptype``
+     - 3
+     - read request, write request, multicast write, read response, write ack
+   * - ``dst_x``, ``dst_y``
+     - 4, 4
+     - destination tile (for a multicast copy, the end of its trunk or branch)
+   * - ``src_x``, ``src_y``
+     - 4, 4
+     - source tile
+   * - ``tag``
+     - 8
+     - the initiator's reorder slot, direction and reset epoch
+   * - ``qos_high``
+     - 1
+     - high priority
+   * - ``len``
+     - 5
+     - flits in the packet, header included
+   * - ``resp_count``
+     - 9
+     - responses this packet produces (1, or the destinations of a
+       multicast copy)
+   * - ``last``
+     - 1
+     - last packet of its burst
+   * - ``addr``
+     - 32
+     - tile-local byte address of the packet's first byte
+   * - ``beats``, ``size``, ``burst``
+     - 8, 3, 2
+     - the target burst's AxLEN, AxSIZE and AxBURST
+   * - ``bytes``
+     - 9
+     - bytes covered by the packet, 1 to 256
+   * - ``prot``
+     - 3
+     - AxPROT
+   * - ``resp``
+     - 2
+     - status of a response
+   * - ``route``
+     - 9
+     - candidate outputs, escape output and escape dateline VC at the router
+       that receives the flit
+   * - ``mc``
+     - 11
+     - multicast copy kind, band start and band rows
+
+The payload of an INCR or WRAP packet is the image of its 256-byte block:
+data flit *i* holds block bytes ``i * F`` to ``(i + 1) * F - 1`` with
+*F* = ``flit_width / 8``, and a packet carries only the flits that hold its
+bytes. The payload of a FIXED packet holds its beats one after another,
+``2^size`` bytes each. Byte enables mark the bytes to be written (the
+strobes) in write data and the valid bytes in read responses.
+
+9.4 Routing
+-----------
+
+Unicast packets follow minimal paths only. In a dimension of size *k* the
+offset ``(dst - cur) mod k`` is taken in the plus direction when it is below
+*k*/2, in the minus direction when it is above, and in either when it equals
+*k*/2. A unicast packet from (xs, ys) to (xd, yd) therefore crosses exactly
+the minimal number of links in each dimension, and reaches exactly its
+destination tile. The path chosen among the minimal ones is free.
+
+10. Quality of service
+======================
+
+Each injection path (requests from the initiator port, responses from the
+target port) has a token bucket in flits. When ``QOS_EN`` is set, a header is
+injected only when the bucket holds at least one token, every injected flit
+takes one token, and the bucket gains ``RATE`` / 256 tokens per network cycle
+up to ``DEPTH``. The count may go negative by one packet at most. With
+``QOS_EN`` clear injection is not limited. Requests whose AxQOS is at or above
+``QOS_THRESH`` are high priority, and responses take the priority of their
+request. High priority orders headers only, never body flits of a packet that
+already holds a channel, so every packet is served within a bounded time.
+
+11. Observation points
+======================
+
+A testbench may read the signals below by hierarchical name to check the
+credit invariant. ``g_tile[i].u_tile`` is tile *i* of ``wn_noc``; *net* is
+``req`` or ``rsp``; *d* is 1 to 4; *p* is 0 to 4. Each is a count of
+``wn_pkg::WnCntBits`` bits or a struct member.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 48
+
+   * - Signal
+     - Meaning
+   * - ``u_<net>_router.out_credits_o[p]``
+     - credits held by output port *p*, including a credit registered on
+       arrival and not yet applied
+   * - ``u_<net>_router.in_occupancy_o[p]``
+     - flits received by input buffer *p* and not yet returned as a credit
+   * - ``u_<net>_router.out_flit_o[p].valid``
+     - a flit in output register *p*
+   * - ``u_<net>_router.in_credit_o[p].valid``
+     - a credit in input buffer *p*'s credit register
+   * - ``g_<net>_link[d].u_link.flits_in_flight_o``
+     - flits at the link input and in its stages
+   * - ``g_<net>_link[d].u_link.credits_in_flight_o``
+     - credits at the link's credit input and in its return stages
+   * - ``u_cdc.<net>_inj_credits_o``
+     - credits held by the injection port, including a credit registered on
+       arrival, plus a flit in its output register
+   * - ``u_cdc.<net>_ej_occupancy_o``
+     - flits received by the ejection buffer and not yet returned as a credit
+       (including its credit register)
+
+The invariant holds at every rising edge of the network clock outside reset,
+in three forms:
+
+- Link *d* from tile *a* to tile *b*: ``out_credits_o[d]`` of *a*, plus
+  ``flits_in_flight_o`` and ``credits_in_flight_o`` of *a*'s link *d*, plus
+  ``in_occupancy_o[opposite(d)]`` of *b*, equals ``buf_depth``.
+- Injection: ``<net>_inj_credits_o``, plus ``in_occupancy_o[0]`` and
+  ``in_credit_o[0].valid`` of the router, equals ``buf_depth``.
+- Ejection: ``out_credits_o[0]`` and ``out_flit_o[0].valid`` of the router,
+  plus ``<net>_ej_occupancy_o``, equals ``2 * max_pkt``.
+
+12. Registers
+=============
+
+The registers are 32 bits wide at APB byte addresses. Reserved bits read as
+zero and ignore writes. An access to an unmapped address completes with
+PSLVERR. Network-domain settings (QoS) are quasi-static: they must be written
+only while the tile's injection paths are idle. The map is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - [31:0] 0x574E_0100
+   * - 0x004
+     - ``COORD``
+     - RO
+     - [3:0] X, [11:8] Y
+   * - 0x008
+     - ``SIZE``
+     - RO
+     - [4:0] ``num_x``, [12:8] ``num_y``
+   * - 0x00C
+     - ``DATELINE``
+     - RO
+     - [3:0] X plus source (``num_x - 1``), [7:4] X minus source (0),
+       [11:8] Y plus source (``num_y - 1``), [15:12] Y minus source (0)
+   * - 0x010
+     - ``CONFIG``
+     - RO
+     - [1:0] flit width (0: 128, 1: 256, 2: 512), [3:2] ``vc_adaptive``,
+       [5:4] ``vc_escape``, [7:6] ``vc_mcast``, [11:8] ``buf_packets``,
+       [13:12] ``link_stages``, [14] ``tile_sync``
+   * - 0x020
+     - ``ERR_STATUS``
+     - W1C
+     - [0] DECODE: DECERR for an unmapped address; [1] MCAST_READ: read of a
+       multicast window; [2] RESP: error response from a target; [3]
+       NET_RESET: transactions ended by a network reset
+   * - 0x024
+     - ``ERR_ADDR_LO``
+     - RO
+     - [31:0] address of the first error captured while ``ERR_STATUS`` was 0
+   * - 0x028
+     - ``ERR_ADDR_HI``
+     - RO
+     - [31:0] upper address bits of that error
+   * - 0x02C
+     - ``ERR_INFO``
+     - RO
+     - [15:0] AXI ID, [16] write, [19:18] response status
+   * - 0x030
+     - ``IRQ_EN``
+     - RW
+     - [3:0] enables for ``ERR_STATUS`` bits; ``irq_o`` is
+       ``|(ERR_STATUS & IRQ_EN)``
+   * - 0x040
+     - ``QOS_CTRL``
+     - RW
+     - [0] ``QOS_EN`` for requests, [1] ``QOS_EN`` for responses, [11:8]
+       ``QOS_THRESH`` (reset 8)
+   * - 0x044
+     - ``QOS_REQ``
+     - RW
+     - [8:0] ``RATE``, [23:16] ``DEPTH`` (reset 256, 32)
+   * - 0x048
+     - ``QOS_RSP``
+     - RW
+     - [8:0] ``RATE``, [23:16] ``DEPTH`` (reset 256, 32)
+   * - 0x400 + 0x40 n
+     - ``MC_BASE_LO``
+     - RW
+     - multicast entry *n* (0 to 15): [31:0] window base
+   * - 0x404 + 0x40 n
+     - ``MC_BASE_HI``
+     - RW
+     - [31:0] upper window base bits
+   * - 0x408 + 0x40 n
+     - ``MC_MASK_LO``
+     - RW
+     - [31:0] window mask (ones are compared)
+   * - 0x40C + 0x40 n
+     - ``MC_MASK_HI``
+     - RW
+     - [31:0] upper window mask bits
+   * - 0x410 + 0x40 n
+     - ``MC_CTRL``
+     - RW
+     - [0] enable, [1] mode (0 bitmap, 1 rectangle)
+   * - 0x414 + 0x40 n
+     - ``MC_RECT``
+     - RW
+     - [3:0] X0, [7:4] Y0, [11:8] X1, [15:12] Y1 (inclusive; X0 > X1 or
+       Y0 > Y1 wraps around the torus)
+   * - 0x420 + 0x40 n + 4 w
+     - ``MC_MAP[w]``
+     - RW
+     - bitmap word *w* (0 to 7): bit *b* is tile ``32 w + b``
+
+All RW fields reset to zero unless stated. ``DEPTH`` below ``max_pkt`` is
+taken as ``max_pkt``.
+
+13. Performance
+===============
+
+The targets are those of the requirements, on the default 8x8 request
+network.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Measure
+     - Target
+   * - zero-load unicast latency, port to port, no link stages, ``tile_sync``
+     - at most 3 cycles per link plus 6 (AR or last W beat accepted to AR or
+       AW valid at the target)
+   * - accepted throughput, uniform random 256-byte writes
+     - at least 0.6 flits per tile per cycle over 20,000 cycles after warm-up
+   * - accepted throughput, transpose
+     - at least 0.45 flits per tile per cycle
+   * - 256-byte broadcast at zero load
+     - exactly 63 links crossed, last tile reached within 48 cycles
