@@ -1,0 +1,149 @@
+// ============================================================================
+// wn_noc.sv : torus array of tiles with wraparound wiring
+// ============================================================================
+
+`include "wn_typedef.svh"
+
+module wn_noc
+  import wn_pkg::*;
+#(
+    parameter wn_cfg_t Cfg         = WnCfgDefault,
+    parameter type     ini_req_t   = logic,
+    parameter type     ini_resp_t  = logic,
+    parameter type     targ_req_t  = logic,
+    parameter type     targ_resp_t = logic,
+    parameter type     apb_req_t   = logic,
+    parameter type     apb_resp_t  = logic,
+    localparam int unsigned NumTiles = Cfg.num_x * Cfg.num_y
+) (
+    input  logic                      clk_noc_i,
+    input  logic                      rst_noc_ni,
+    input  logic       [NumTiles-1:0] clk_tile_i,
+    input  logic       [NumTiles-1:0] rst_tile_ni,
+    input  ini_req_t   [NumTiles-1:0] ini_req_i,
+    output ini_resp_t  [NumTiles-1:0] ini_resp_o,
+    output targ_req_t  [NumTiles-1:0] targ_req_o,
+    input  targ_resp_t [NumTiles-1:0] targ_resp_i,
+    input  apb_req_t   [NumTiles-1:0] apb_req_i,
+    output apb_resp_t  [NumTiles-1:0] apb_resp_o,
+    output logic       [NumTiles-1:0] irq_o
+);
+
+  `WN_TYPEDEF_FLIT(flit_t, Cfg.flit_width)
+
+  // --------------------------------------------------------------------------
+  // Configuration check
+  // --------------------------------------------------------------------------
+
+  if (!cfg_valid(Cfg)) begin : g_cfg_error
+    $error("wn_noc: configuration out of range");
+  end
+
+  // --------------------------------------------------------------------------
+  // Neighbour arithmetic
+  // --------------------------------------------------------------------------
+
+  function automatic int unsigned neighbour(input int unsigned tile, input int unsigned port);
+    int unsigned x;
+    int unsigned y;
+    x = tile % Cfg.num_x;
+    y = tile / Cfg.num_x;
+    case (port)
+      WnPortEast:  x = (x + 1) % Cfg.num_x;
+      WnPortWest:  x = (x + Cfg.num_x - 1) % Cfg.num_x;
+      WnPortNorth: y = (y + 1) % Cfg.num_y;
+      WnPortSouth: y = (y + Cfg.num_y - 1) % Cfg.num_y;
+      default:     ;
+    endcase
+    return y * Cfg.num_x + x;
+  endfunction
+
+  function automatic int unsigned opposite(input int unsigned port);
+    case (port)
+      WnPortEast:  return WnPortWest;
+      WnPortWest:  return WnPortEast;
+      WnPortNorth: return WnPortSouth;
+      default:     return WnPortNorth;
+    endcase
+  endfunction
+
+  function automatic logic port_used(input int unsigned port);
+    if (port == WnPortEast || port == WnPortWest) return Cfg.num_x > 1;
+    return Cfg.num_y > 1;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Link wires
+  // --------------------------------------------------------------------------
+
+  flit_t      [WnNumPorts-1:1] req_out_flit  [NumTiles];
+  wn_credit_t [WnNumPorts-1:1] req_out_credit[NumTiles];
+  flit_t      [WnNumPorts-1:1] req_in_flit   [NumTiles];
+  wn_credit_t [WnNumPorts-1:1] req_in_credit [NumTiles];
+  flit_t      [WnNumPorts-1:1] rsp_out_flit  [NumTiles];
+  wn_credit_t [WnNumPorts-1:1] rsp_out_credit[NumTiles];
+  flit_t      [WnNumPorts-1:1] rsp_in_flit   [NumTiles];
+  wn_credit_t [WnNumPorts-1:1] rsp_in_credit [NumTiles];
+
+  for (genvar tile = 0; tile < NumTiles; tile++) begin : g_wire
+    for (genvar port = 1; port < WnNumPorts; port++) begin : g_port
+      localparam int unsigned Neighbour = neighbour(tile, port);
+      localparam int unsigned Opposite = opposite(port);
+
+      if (port_used(port)) begin : g_used
+        assign req_in_flit[tile][port]    = req_out_flit[Neighbour][Opposite];
+        assign req_out_credit[tile][port] = req_in_credit[Neighbour][Opposite];
+        assign rsp_in_flit[tile][port]    = rsp_out_flit[Neighbour][Opposite];
+        assign rsp_out_credit[tile][port] = rsp_in_credit[Neighbour][Opposite];
+      end else begin : g_unused
+        assign req_in_flit[tile][port]    = '0;
+        assign req_out_credit[tile][port] = '0;
+        assign rsp_in_flit[tile][port]    = '0;
+        assign rsp_out_credit[tile][port] = '0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Tiles
+  // --------------------------------------------------------------------------
+
+  for (genvar tile = 0; tile < NumTiles; tile++) begin : g_tile
+    localparam logic [WnCoordBits-1:0] TileX = WnCoordBits'(tile % Cfg.num_x);
+    localparam logic [WnCoordBits-1:0] TileY = WnCoordBits'(tile / Cfg.num_x);
+
+    wn_tile #(
+        .Cfg        (Cfg),
+        .flit_t     (flit_t),
+        .ini_req_t  (ini_req_t),
+        .ini_resp_t (ini_resp_t),
+        .targ_req_t (targ_req_t),
+        .targ_resp_t(targ_resp_t),
+        .apb_req_t  (apb_req_t),
+        .apb_resp_t (apb_resp_t)
+    ) u_tile (
+        .clk_noc_i       (clk_noc_i),
+        .rst_noc_ni      (rst_noc_ni),
+        .clk_tile_i      (clk_tile_i[tile]),
+        .rst_tile_ni     (rst_tile_ni[tile]),
+        .tile_x_i        (TileX),
+        .tile_y_i        (TileY),
+        .ini_req_i       (ini_req_i[tile]),
+        .ini_resp_o      (ini_resp_o[tile]),
+        .targ_req_o      (targ_req_o[tile]),
+        .targ_resp_i     (targ_resp_i[tile]),
+        .apb_req_i       (apb_req_i[tile]),
+        .apb_resp_o      (apb_resp_o[tile]),
+        .irq_o           (irq_o[tile]),
+        .req_out_flit_o  (req_out_flit[tile]),
+        .req_out_credit_i(req_out_credit[tile]),
+        .req_in_flit_i   (req_in_flit[tile]),
+        .req_in_credit_o (req_in_credit[tile]),
+        .rsp_out_flit_o  (rsp_out_flit[tile]),
+        .rsp_out_credit_i(rsp_out_credit[tile]),
+        .rsp_in_flit_i   (rsp_in_flit[tile]),
+        .rsp_in_credit_o (rsp_in_credit[tile])
+    );
+  end
+
+endmodule
