@@ -1,0 +1,65 @@
+# ============================================================================
+# Makefile : lint, test, elab and sign-off targets
+# ============================================================================
+
+ROOT  := $(abspath .)
+BUILD ?= $(ROOT)/build
+JOBS  ?= $(shell nproc)
+
+include tools/tools.mk
+include rtl/configs.mk
+
+# ----------------------------------------------------------------------------
+# File lists
+# ----------------------------------------------------------------------------
+
+# Source files of a .f list, options dropped
+flist = $(shell grep -v '^[+-]' $(1))
+
+NOC_FILES    := $(call flist,rtl/wn_noc.f)
+MODEL_FILES  := $(call flist,rtl/sim_models.f)
+INCLUDES     := -Irtl/include
+
+# ----------------------------------------------------------------------------
+# Common simulation options
+# ----------------------------------------------------------------------------
+
+VFLAGS := --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+          -Irtl/include rtl/lint/verilator.vlt \
+          -O2 --x-assign unique --x-initial unique
+
+TEST_TARGETS :=
+
+include $(wildcard dv/unit/*/unit.mk)
+-include dv/top.mk
+-include dv/murphi/model.mk
+-include dv/mutants/mutants.mk
+
+.PHONY: all test lint elab
+all: lint test elab
+
+test: $(TEST_TARGETS)
+
+# ----------------------------------------------------------------------------
+# Lint: every shipped build under both linters
+# ----------------------------------------------------------------------------
+
+LINT_TARGETS := $(addprefix lint-,$(CONFIGS))
+
+lint: $(LINT_TARGETS)
+
+lint-%:
+	verilator --lint-only -Wall $(CFG_$*) $(INCLUDES) rtl/lint/verilator.vlt \
+	  $(NOC_FILES) $(MODEL_FILES) --top-module wn_noc_top
+	slang --quiet $(CFG_$*) $(INCLUDES) $(NOC_FILES) $(MODEL_FILES) --top wn_noc_top
+
+# ----------------------------------------------------------------------------
+# Elaboration: latches, loops, undriven and multiply driven nets
+# ----------------------------------------------------------------------------
+
+ELAB_TARGETS := $(addprefix elab-,$(CONFIGS))
+
+elab: $(ELAB_TARGETS)
+
+elab-%:
+	$(call elab_run,wn_noc_top,$(MODEL_FILES),$(CFG_$*) $(INCLUDES) $(NOC_FILES))
