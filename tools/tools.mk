@@ -25,3 +25,11 @@ elab_run = gatesyn lint --rules chip --no-latches --top $(1) $(addprefix --ours 
 SYNTH  ?= gatesyn
 LAYOUT ?= /usr/local/bin/laypnr
 EQUIV  ?= eqcheck
+
+# $(1) top, $(2) constraints, $(3) netlist, $(4) defines, include paths and
+# files, $(5) report folder
+synth_run = gatesyn --top $(1) \
+            $(addprefix --lib ,$(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS)) \
+            $(addprefix --dont-use ,$(ASAP7_DONT_USE)) \
+            --sdc $(2) --threads $(JOBS) --same-polarity -o $(3) $(4) \
+            > $(5)/synth.txt 2>&1
