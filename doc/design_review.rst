@@ -1,0 +1,164 @@
+==================================
+Waratah-NoC Design Review Record
+==================================
+
+1. Findings
+===========
+
+The plan was reviewed before design work by reviewers who had no part in it
+and read only the requirements and the plan. A second reading of the plan
+added the cases of section 2. Each row below gives the failing case, its
+severity, the fix taken into the design, and the test or run that covers it.
+A row whose covering test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 27 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Two headers at two inputs win escape VC0 and VC1 of one output in the
+       same cycle. Both admission checks see the same free shared space, so
+       twice its size is admitted and the free list underflows.
+     - critical
+     - Admission is charged with the whole packet at grant, and an output
+       admits at most one packet per cycle.
+     - ``make test-router`` (race test); admission assertions in
+       ``wn_outport``
+   * - 2
+     - A 64-bit INCR write with strobes FF, 00, FF, FF writes the masked
+       bytes. A FIXED burst of 16 beats of 64 bytes never crosses a 256-byte
+       boundary and becomes one 1 KB packet.
+     - critical
+     - Every flit carries byte enables. FIXED bursts are cut every 256 bytes
+       of beat data.
+     - ``make test-top`` (sparse strobes, narrow, unaligned, FIXED cases)
+   * - 3
+     - A 1 KB write (four packets) returns four B responses for one AW.
+     - critical
+     - One B per burst from the last packet's slot; earlier slots retire
+       silently and pass their status on. RLAST only on the burst's last beat.
+     - ``make test-rob``; ``make test-top`` (multi-packet bursts with the
+       protocol checker)
+   * - 4
+     - With one dateline only, minus-direction hops always use VC0, and a
+       column of tiles broadcasting at once deadlocks in a ring of VC0s.
+     - critical
+     - One dateline per direction; the VC1 rule applies in the direction of
+       travel.
+     - ``make test-route`` (dateline rule per direction); ``make test-router``
+       (minus-direction escape ring); ``make model`` (reservation model)
+   * - 5
+     - A low-priority packet holding a VC never gets its body flits through
+       while high-priority headers win the switch.
+     - major
+     - Non-speculative requests rank above speculative ones; priority orders
+       headers only, with an age threshold above it.
+     - ``make test-router`` (priority bound test)
+   * - 6
+     - In stage 2 the input register already holds the next flit, and a 1R1W
+       read on the write edge returns the old word.
+     - major
+     - A stage-2 register per input loaded by bypass on a same-cycle grant;
+       the array is read only on an edge after the write.
+     - ``make test-inbuf``; ``make test-router`` (streaming and hop latency)
+   * - 7
+     - A one-packet ejection buffer caps ejection at about 0.7 flits per cycle.
+     - major
+     - The ejection buffer holds two maximum-size packets.
+     - ``make perf`` (throughput); a hotspot test is not written yet
+   * - 8
+     - With asynchronous tile clocks two crossings add at least five cycles, so
+       a hop costs 14 cycles against 9.
+     - major
+     - The latency targets are measured with ``tile_sync`` set; the
+       asynchronous figures are reported beside them.
+     - ``make perf``
+   * - 9
+     - Router stage 1 needs about 2.1 to 2.4 ns against 2.22 ns.
+     - major
+     - Stage 1 uses registered admit flags, registered credits, registered
+       preference and matrix arbiters.
+     - ``make synth``
+   * - 10
+     - A tile reset in mid-packet leaves a packet without its tail holding VCs
+       at every hop, and a reset write pointer replays stale entries.
+     - critical
+     - Packet-mode injection crossings and a flush handshake on either reset.
+     - not written yet (single-domain resets are not built)
+   * - 11
+     - A held broadcast at the head of a single injection queue blocks every
+       later unicast from that source.
+     - critical
+     - Separate unicast and multicast injection queues.
+     - not written yet (multicast is not built)
+   * - 12
+     - A tile reset while one of its responses is held elsewhere keeps its
+       port closed as long as that response is missing.
+     - critical
+     - A reset epoch in every tag with an expected-response count per epoch.
+     - not written yet (single-domain resets are not built); ``make model``
+   * - 13
+     - After a network reset a target still finishing an old write can commit
+       it after a newer one to the same address.
+     - critical
+     - The target accepts no new packet until every burst it was finishing has
+       completed.
+     - not written yet (single-domain resets are not built)
+
+2. Second reading
+=================
+
+The cases below came from a second reading of the plan. Each is entered with
+its outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 27 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 14
+     - After a tile reset of the initiator an old write still in the network
+       can land after a newer acknowledged write to the same address, because
+       the epoch filters only responses.
+     - critical
+     - Writes are held at the reopened port until every older epoch's
+       expected-response count is zero (microarchitecture section 7).
+     - ``make model`` (message model); RTL not built yet
+   * - 15
+     - A response written whole into the target's crossing, but not yet read
+       by the network side, is flushed by a target tile reset after its header
+       was retired, so its initiator never gets a response.
+     - critical
+     - A kept header retires only when the network side has sent the
+       response's tail; every other entry gets an error response.
+     - ``make model`` (message model); RTL not built yet
+   * - 16
+     - One-flit reads to a busy target take each freed ejection flit, so a
+       full-size write at another input is never admitted.
+     - major
+     - A header past the age threshold that finds no space claims its chosen
+       VC; no other packet is admitted to it until the claimant is.
+     - ``make test-router`` (starvation test); ``make model`` (admission
+       model)
+   * - 17
+     - A tile held in reset with 32 reads outstanding cannot discard their
+       current-epoch responses, which back up into the response network.
+     - critical
+     - The epoch advances when the tile enters reset, and every response that
+       arrives during the reset is counted and discarded.
+     - ``make model`` (message model); RTL not built yet
+   * - 18
+     - Packet-mode ejection holds a write's header until its tail has arrived,
+       so every full-size write misses the 3H + 6 target by eight cycles.
+     - major
+     - Ejection crossings are cut-through; only injection is packet-mode.
+     - ``make perf`` (write latency)
