@@ -1,0 +1,16 @@
+# ============================================================================
+# unit.mk : RAM wrapper unit test
+# ============================================================================
+
+RAM_BUILD   := $(BUILD)/unit/ram
+RAM_SOURCES := $(ROOT)/rtl/common/wn_ram_1r1w.sv \
+               $(ROOT)/dv/unit/ram/tb_ram_port.sv \
+               $(ROOT)/dv/unit/ram/tb_ram.sv
+
+.PHONY: test-ram
+test-ram:
+	$(SIM_VERILATE) --binary $(VFLAGS) --top-module tb_ram --Mdir $(RAM_BUILD) -o Vtb_ram \
+	  -f $(ROOT)/rtl/sim_models.f $(RAM_SOURCES)
+	$(RAM_BUILD)/Vtb_ram +verilator+rand+reset+2 +verilator+seed+1
+
+TEST_TARGETS += test-ram
