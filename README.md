@@ -1,0 +1,51 @@
+# Waratah-NoC
+
+Waratah-NoC is a network on chip for up to 16 by 16 compute tiles on a folded
+two-dimensional torus. Each tile has an AXI4 subordinate port for its DMA
+engine, an AXI4 manager port into its SRAM and an APB register port. Requests
+and responses travel on two networks built from the same five-port virtual
+cut-through router, and a per-ID reorder buffer returns responses in AXI order.
+
+```
+            tile clock                     |          network clock
+ AXI sub -> wn_ni_init --> wn_cdc ---------+--> wn_qos --> request router  <-> 4 links
+ (DMA)   <- wn_rob <------ wn_cdc <--------+--------------- response router <-> 4 links
+ AXI mgr <- wn_ni_targ <-- wn_cdc <--------+--------------- request router (local out)
+ (SRAM)  -> wn_ni_targ --> wn_cdc ---------+--> wn_qos --> response router (local in)
+ APB     -> wn_csr (settings for both domains)
+```
+
+`wn_noc` is an array of `wn_tile`, so `make synth` and `make pnr` take one
+tile (both routers, their links, both interfaces, the crossings and the
+registers) at the default configuration.
+
+## Features
+
+- Torus of 1 to 16 tiles in each dimension, flits of 128, 256 or 512 bits.
+- Minimal adaptive unicast routing with Y-then-X escape channels and one
+  dateline per direction.
+- Shared input buffers with one reserved packet per VC and whole-packet
+  admission.
+- AXI4 INCR, WRAP and FIXED bursts, narrow and unaligned transfers, sparse
+  strobes, 32 reads and 32 writes outstanding per initiator.
+- Per-ID reorder buffer, one B per burst, RLAST on the last beat only.
+- Asynchronous or synchronous tile clock, AXI widths of 64 to 512 bits.
+- Token-bucket injection limits and two header priorities.
+
+## Use
+
+| Command | What it does |
+|---|---|
+| `make test` | unit, router and top-level tests on the shipped configurations |
+| `make lint` | Verilator `-Wall` and slang on every shipped configuration |
+| `make elab` | elaboration check for latches, loops and undriven or multiply driven nets |
+| `make perf` | latency and throughput measurements |
+| `make model` | Murphi models of the ordering and admission rules (not part of CI) |
+| `make synth` | synthesis of one tile at 450 MHz and 300 MHz |
+
+The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
+`make elab` and `make test`. The team's tool commands are kept in `tools/`
+(see `tools/README.rst`).
+
+The specification is in `doc/interface.rst`, the microarchitecture in
+`doc/architecture.rst`, and the register header in `sw/wn_regs.h`.
