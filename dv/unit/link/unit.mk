@@ -1,0 +1,17 @@
+# ============================================================================
+# unit.mk : link pipeline unit test
+# ============================================================================
+
+LINK_DIR  := $(BUILD)/unit/link
+LINK_SRCS := $(ROOT)/rtl/common/wn_pkg.sv \
+             $(ROOT)/rtl/router/wn_link.sv \
+             $(ROOT)/dv/unit/link/tb_link.sv
+
+.PHONY: test-link
+test-link:
+	mkdir -p $(LINK_DIR)
+	$(SIM_VERILATE) $(VFLAGS) --binary --top-module tb_link --Mdir $(LINK_DIR) \
+	  -o tb_link $(LINK_SRCS)
+	$(LINK_DIR)/tb_link +verilator+rand+reset+2 +verilator+seed+1
+
+TEST_TARGETS += test-link

@@ -1,0 +1,112 @@
+// ============================================================================
+// wn_xbar.sv : 5x5 crossbar with per-output header rewrite
+// ============================================================================
+
+module wn_xbar
+  import wn_pkg::*;
+#(
+    parameter wn_cfg_t Cfg = WnCfgDefault,
+    parameter type flit_t = struct packed {
+      logic                        valid;
+      logic                        head;
+      logic                        tail;
+      logic [WnVcBits-1:0]         vc;
+      logic [Cfg.flit_width/8-1:0] be;
+      logic [Cfg.flit_width-1:0]   data;
+    }
+) (
+    input  flit_t [ WnNumPorts-1:0]                 in_flit_i,
+    input  logic  [ WnNumPorts-1:0][WnNumPorts-1:0] sel_i,
+    input  logic  [ WnNumPorts-1:0][  WnVcBits-1:0] out_vc_i,
+    input  logic  [WnCoordBits-1:0]                 my_x_i,
+    input  logic  [WnCoordBits-1:0]                 my_y_i,
+    output flit_t [ WnNumPorts-1:0]                 out_flit_o
+);
+
+  localparam logic [WnCoordBits-1:0] LastX = WnCoordBits'(Cfg.num_x - 1);
+  localparam logic [WnCoordBits-1:0] LastY = WnCoordBits'(Cfg.num_y - 1);
+
+  // --------------------------------------------------------------------------
+  // Neighbour coordinates per output
+  // --------------------------------------------------------------------------
+
+  logic [WnNumPorts-1:1][WnCoordBits-1:0] next_x;
+  logic [WnNumPorts-1:1][WnCoordBits-1:0] next_y;
+
+  always_comb begin
+    next_x              = {(WnNumPorts - 1) {my_x_i}};
+    next_y              = {(WnNumPorts - 1) {my_y_i}};
+    next_x[WnPortEast]  = (my_x_i == LastX) ? '0 : my_x_i + 1'b1;
+    next_x[WnPortWest]  = (my_x_i == '0) ? LastX : my_x_i - 1'b1;
+    next_y[WnPortNorth] = (my_y_i == LastY) ? '0 : my_y_i + 1'b1;
+    next_y[WnPortSouth] = (my_y_i == '0) ? LastY : my_y_i - 1'b1;
+  end
+
+  // --------------------------------------------------------------------------
+  // Input selection
+  // --------------------------------------------------------------------------
+
+  flit_t   [WnNumPorts-1:0] picked;
+  wn_hdr_t [WnNumPorts-1:0] picked_hdr;
+
+  always_comb begin
+    for (int o = 0; o < WnNumPorts; o++) begin
+      picked[o] = '0;
+      for (int i = 0; i < WnNumPorts; i++) begin
+        if (sel_i[o][i]) picked[o] = picked[o] | in_flit_i[i];
+      end
+      picked_hdr[o] = hdr_of(picked[o].data[WnHdrBits-1:0]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Lookahead route for each neighbour
+  // --------------------------------------------------------------------------
+
+  wn_route_t [WnNumPorts-1:0] next_route;
+
+  assign next_route[WnPortLocal] = picked_hdr[WnPortLocal].route;
+
+  for (genvar o = 1; o < WnNumPorts; o++) begin : g_route
+    wn_route #(
+        .Cfg(Cfg)
+    ) u_route (
+        .cur_x_i(next_x[o]),
+        .cur_y_i(next_y[o]),
+        .dst_x_i(picked_hdr[o].dst_x),
+        .dst_y_i(picked_hdr[o].dst_y),
+        .route_o(next_route[o])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Header rewrite and output
+  // --------------------------------------------------------------------------
+
+  // The local output hands the header to the ejection buffer unchanged
+  always_comb begin
+    for (int o = 0; o < WnNumPorts; o++) begin
+      wn_hdr_t hdr;
+      hdr              = picked_hdr[o];
+      hdr.route        = next_route[o];
+
+      out_flit_o[o]    = picked[o];
+      out_flit_o[o].vc = out_vc_i[o];
+      if (picked[o].head && o != int'(WnPortLocal)) out_flit_o[o].data[WnHdrBits-1:0] = hdr;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  always_comb begin
+    for (int o = 0; o < WnNumPorts; o++) begin
+      a_sel_onehot : assert final ($onehot0(sel_i[o]));
+      a_no_sel_idle : assert final (sel_i[o] != '0 || !out_flit_o[o].valid);
+    end
+  end
+`endif
+
+endmodule
