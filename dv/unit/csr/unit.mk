@@ -1,0 +1,21 @@
+# ============================================================================
+# unit.mk : register block unit test and header check
+# ============================================================================
+
+CSR_DIR  := $(BUILD)/unit/csr
+CSR_SRCS := $(ROOT)/rtl/common/wn_pkg.sv \
+            $(ROOT)/rtl/common/wn_sync.sv \
+            $(ROOT)/rtl/ni/wn_csr.sv \
+            $(ROOT)/dv/unit/csr/tb_csr.sv \
+            $(ROOT)/dv/unit/csr/wn_regs_lookup.c
+
+.PHONY: test-csr
+test-csr:
+	mkdir -p $(CSR_DIR)
+	printf '#include "wn_regs.h"\nint wn_regs_unit;\n' | \
+	  gcc -fsyntax-only -std=c99 -Wall -Wextra -pedantic -Werror -I$(ROOT)/sw -x c -
+	$(SIM_VERILATE) $(VFLAGS) --binary --top-module tb_csr --Mdir $(CSR_DIR) \
+	  -CFLAGS -I$(ROOT)/sw -o tb_csr $(CSR_SRCS)
+	$(CSR_DIR)/tb_csr +verilator+rand+reset+2 +verilator+seed+1
+
+TEST_TARGETS += test-csr
