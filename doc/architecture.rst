@@ -52,8 +52,13 @@ unit; clock and reset (``clk_i``, ``rst_ni``) are omitted.
 The RAM wrapper has one write port and one read port on one clock. A read
 registers its address on the edge where ``re_i`` is high, and ``rdata_o``
 holds that word from just after the edge until the next read. An address is
-never read on the edge that writes it. Arrays over 4,096 bits map to ASAP7
-``fakeregfile`` macros, tiled in width and depth; smaller arrays are flops.
+never read on the edge that writes it. An array of at most 4,096 bits is
+built from flops, with the read word held in a register until the next read.
+A larger array is built from the ``fakeregfile`` macro (32x46, 64x64 or
+128x64) that gives the least total area, placed side by side for width and in
+rows for depth, and the row of the last read is registered to select the read
+data. Write masks are tied to all ones. A read and a write of one address on
+the same edge are illegal and asserted.
 
 .. list-table::
    :header-rows: 1
@@ -116,6 +121,27 @@ header summary, and the stage-2 register. Parameters are ``Cfg``, ``flit_t``,
      - out
      - flits received and not yet returned as a credit on ``credit_o``
 
+A slot of the data array holds the data and byte enables of one flit. Every
+flit in the input register is written at the slot at the head of the free
+list, a FIFO of slot numbers in flops. A flit that is not read in its arrival
+cycle takes that slot and is appended to the list of its VC. A flit read in
+its arrival cycle is copied to the bypass register and its slot stays free.
+
+Each VC keeps its count, its tail slot and its first two list elements (front
+and second) in flops. An element records its slot, the head and tail flags and
+the header summary, and the link entry of a slot records the same for its
+successor. When the front is read, the second element moves up and the next
+one is taken from the link entries in the following cycle. Only the VC read on
+the previous edge can lack its second element, so every VC can be read in
+every cycle, and ``vc_ready_o``, ``vc_head_o`` and ``vc_info_o`` come from
+flops and the input register through at most a 2:1 multiplexer.
+
+A read frees the front slot, loads the credit register and registers the array
+address on the edge at the end of stage 1. A freed slot can be allocated from
+the next cycle on, so no slot is read on the edge that writes it. Multicast
+replication will add a cursor per branch that walks the same list, and a
+per-slot branch count that frees the slot when it reaches zero.
+
 3.3 wn_route
 ------------
 
@@ -144,7 +170,8 @@ downstream buffer to ``credit_o``). ``flits_in_flight_o`` counts the valid
 flit at ``in_flit_i`` and in the stages, and ``credits_in_flight_o`` the valid
 credit at ``credit_i`` and in the stages, so that the credit invariant of the
 interface specification closes over the upstream output register and the
-downstream credit register.
+downstream credit register. Both counts are ``WnCntBits`` wide. Valid bits
+of the stages are reset, and payloads load only behind a valid bit.
 
 3.6 wn_outport
 --------------

@@ -544,6 +544,14 @@ up to ``DEPTH``. The count may go negative by one packet at most. With
 request. High priority orders headers only, never body flits of a packet that
 already holds a channel, so every packet is served within a bounded time.
 
+The bucket counts in units of 1/256 token. In every network cycle the count
+becomes ``min(count + RATE - 256 f, 256 D)``, where *f* is 1 when a flit is
+injected and *D* is ``DEPTH``, or ``max_pkt`` when ``DEPTH`` is smaller. A
+header may be injected only in a cycle that follows an edge after which the
+count is at least 256. The count is zero after a network reset and is held at
+``256 D`` while ``QOS_EN`` is clear, so enabling the regulator starts with a
+full bucket.
+
 11. Observation points
 ======================
 
@@ -595,7 +603,24 @@ in three forms:
 The registers are 32 bits wide at APB byte addresses. Reserved bits read as
 zero and ignore writes. An access to an unmapped address completes with
 PSLVERR. Network-domain settings (QoS) are quasi-static: they must be written
-only while the tile's injection paths are idle. The map is given below.
+only while the tile's injection paths are idle, and reach the network domain
+two to three network cycles after the write.
+
+Registers are accessed as whole words at addresses that are multiples of 4.
+Any other address, and offsets 0x18 and 0x1C of a multicast entry, complete
+with PSLVERR. Writes honour PSTRB byte by byte in RW and W1C registers. A
+write to a read-only register is ignored and completes without error. PPROT
+is ignored. The port inserts no wait states, and PREADY is low while the tile
+reset is asserted. ``MC_BASE`` and ``MC_MASK`` hold the address bits below
+``axi_addr_width``, and ``MC_MAP`` holds the bits of existing tiles. The other
+bits are reserved. ``CONFIG`` reports the request network's configuration.
+
+An error is captured when ``ERR_STATUS``, after any clear written in the same
+cycle, is zero. When both error sources report in one cycle, the initiator
+port's error is captured and the kinds of both are set. ``ERR_ADDR_HI`` holds
+bits 63:32 of the error address. ``irq_o`` is registered.
+
+The map is given below.
 
 .. list-table::
    :header-rows: 1
