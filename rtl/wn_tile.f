@@ -17,7 +17,19 @@ rtl/ni/wn_qos.sv
 rtl/ni/wn_csr.sv
 rtl/ni/wn_rob.sv
 rtl/ni/wn_ni_init.sv
+rtl/ni/wn_ni_targ_pkg.sv
+rtl/ni/wn_ni_targ_wdata.sv
+rtl/ni/wn_ni_targ_rdata.sv
 rtl/ni/wn_ni_targ.sv
+rtl/ni/wn_cdc_async_fifo.sv
+rtl/ni/wn_cdc_ramfifo.sv
+rtl/ni/wn_cdc_pack.sv
+rtl/ni/wn_cdc_unpack.sv
+rtl/ni/wn_cdc_tile_inj.sv
+rtl/ni/wn_cdc_tile_ej.sv
+rtl/ni/wn_cdc_inj_queue.sv
+rtl/ni/wn_cdc_inj.sv
+rtl/ni/wn_cdc_ej.sv
 rtl/ni/wn_cdc.sv
 rtl/top/wn_tile.sv
 rtl/top/wn_build_pkg.sv

@@ -1,0 +1,48 @@
+# ============================================================================
+# unit.mk : clock crossing and target port unit tests
+# ============================================================================
+
+CDC_BUILD   := $(BUILD)/unit/cdc
+CDC_SOURCES := $(ROOT)/rtl/common/wn_pkg.sv \
+               $(ROOT)/rtl/common/wn_sync.sv \
+               $(ROOT)/rtl/common/wn_ram_1r1w.sv \
+               $(ROOT)/rtl/router/wn_outport.sv \
+               $(ROOT)/rtl/ni/wn_qos.sv \
+               $(ROOT)/rtl/ni/wn_cdc_async_fifo.sv \
+               $(ROOT)/rtl/ni/wn_cdc_ramfifo.sv \
+               $(ROOT)/rtl/ni/wn_cdc_pack.sv \
+               $(ROOT)/rtl/ni/wn_cdc_unpack.sv \
+               $(ROOT)/rtl/ni/wn_cdc_tile_inj.sv \
+               $(ROOT)/rtl/ni/wn_cdc_tile_ej.sv \
+               $(ROOT)/rtl/ni/wn_cdc_inj_queue.sv \
+               $(ROOT)/rtl/ni/wn_cdc_inj.sv \
+               $(ROOT)/rtl/ni/wn_cdc_ej.sv \
+               $(ROOT)/rtl/ni/wn_cdc.sv \
+               $(ROOT)/dv/unit/cdc/tb_cdc.sv
+
+.PHONY: test-cdc
+test-cdc:
+	$(SIM_VERILATE) --binary $(VFLAGS) --top-module tb_cdc --Mdir $(CDC_BUILD) \
+	  -o Vtb_cdc -f $(ROOT)/rtl/sim_models.f $(CDC_SOURCES)
+	$(CDC_BUILD)/Vtb_cdc +verilator+rand+reset+2 +verilator+seed+7
+
+TEST_TARGETS += test-cdc
+
+TARG_BUILD   := $(BUILD)/unit/targ
+TARG_SOURCES := $(ROOT)/rtl/common/wn_pkg.sv \
+                $(ROOT)/rtl/common/wn_fifo.sv \
+                $(ROOT)/rtl/common/wn_ram_1r1w.sv \
+                $(ROOT)/rtl/router/wn_route.sv \
+                $(ROOT)/rtl/ni/wn_ni_targ_pkg.sv \
+                $(ROOT)/rtl/ni/wn_ni_targ_wdata.sv \
+                $(ROOT)/rtl/ni/wn_ni_targ_rdata.sv \
+                $(ROOT)/rtl/ni/wn_ni_targ.sv \
+                $(ROOT)/dv/unit/cdc/tb_ni_targ.sv
+
+.PHONY: test-targ
+test-targ:
+	$(SIM_VERILATE) --binary $(VFLAGS) --top-module tb_ni_targ --Mdir $(TARG_BUILD) \
+	  -o Vtb_ni_targ -f $(ROOT)/rtl/sim_models.f $(TARG_SOURCES)
+	$(TARG_BUILD)/Vtb_ni_targ +verilator+rand+reset+2 +verilator+seed+3
+
+TEST_TARGETS += test-targ

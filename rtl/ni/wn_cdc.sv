@@ -1,0 +1,408 @@
+// ============================================================================
+// wn_cdc.sv : tile and network clock crossings with width conversion
+// ============================================================================
+
+module wn_cdc
+  import wn_pkg::*;
+#(
+    parameter  wn_cfg_t     Cfg      = WnCfgDefault,
+    parameter  type         flit_t   = logic,
+    localparam int unsigned DataBits = Cfg.axi_data_width,
+    localparam int unsigned StrbBits = Cfg.axi_data_width / 8
+) (
+    input  logic                        clk_tile_i,
+    input  logic                        rst_tile_ni,
+    input  logic                        clk_noc_i,
+    input  logic                        rst_noc_ni,
+    output logic                        net_ready_o,
+    input  logic                        ini_req_hdr_valid_i,
+    output logic                        ini_req_hdr_ready_o,
+    input  wn_pkt_hdr_t                 ini_req_hdr_i,
+    input  logic                        ini_req_data_valid_i,
+    output logic                        ini_req_data_ready_o,
+    input  logic        [ DataBits-1:0] ini_req_data_i,
+    input  logic        [ StrbBits-1:0] ini_req_be_i,
+    input  logic                        ini_req_last_i,
+    output logic                        ini_rsp_hdr_valid_o,
+    input  logic                        ini_rsp_hdr_ready_i,
+    output wn_pkt_hdr_t                 ini_rsp_hdr_o,
+    output logic                        ini_rsp_data_valid_o,
+    input  logic                        ini_rsp_data_ready_i,
+    output logic        [ DataBits-1:0] ini_rsp_data_o,
+    output logic        [ StrbBits-1:0] ini_rsp_be_o,
+    output logic                        ini_rsp_last_o,
+    output logic                        targ_req_hdr_valid_o,
+    input  logic                        targ_req_hdr_ready_i,
+    output wn_pkt_hdr_t                 targ_req_hdr_o,
+    output logic                        targ_req_data_valid_o,
+    input  logic                        targ_req_data_ready_i,
+    output logic        [ DataBits-1:0] targ_req_data_o,
+    output logic        [ StrbBits-1:0] targ_req_be_o,
+    output logic                        targ_req_last_o,
+    input  logic                        targ_rsp_hdr_valid_i,
+    output logic                        targ_rsp_hdr_ready_o,
+    input  wn_pkt_hdr_t                 targ_rsp_hdr_i,
+    input  logic                        targ_rsp_data_valid_i,
+    output logic                        targ_rsp_data_ready_o,
+    input  logic        [ DataBits-1:0] targ_rsp_data_i,
+    input  logic        [ StrbBits-1:0] targ_rsp_be_i,
+    input  logic                        targ_rsp_last_i,
+    output flit_t                       req_inj_flit_o,
+    input  wn_credit_t                  req_inj_credit_i,
+    input  flit_t                       req_ej_flit_i,
+    output wn_credit_t                  req_ej_credit_o,
+    output flit_t                       rsp_inj_flit_o,
+    input  wn_credit_t                  rsp_inj_credit_i,
+    input  flit_t                       rsp_ej_flit_i,
+    output wn_credit_t                  rsp_ej_credit_o,
+    input  wn_qos_cfg_t                 qos_req_i,
+    input  wn_qos_cfg_t                 qos_rsp_i,
+    output logic        [WnCntBits-1:0] req_inj_credits_o,
+    output logic        [WnCntBits-1:0] rsp_inj_credits_o,
+    output logic        [WnCntBits-1:0] req_ej_occupancy_o,
+    output logic        [WnCntBits-1:0] rsp_ej_occupancy_o
+);
+
+  localparam wn_cfg_t RspCfg = rsp_cfg(Cfg);
+  localparam int unsigned WordBytes = Cfg.axi_data_width / 8;
+  localparam int unsigned FlitBytes = Cfg.flit_width / 8;
+  localparam int unsigned EntryBytes = (WordBytes > FlitBytes) ? WordBytes : FlitBytes;
+  localparam int unsigned EntryBits = 2 + EntryBytes * 9;
+
+  // Eight slots where they fit in flops, four for the widest entries
+  localparam int unsigned AsyncDepth = (8 * EntryBits <= 4096) ? 8 : 4;
+  localparam bit Sync = Cfg.tile_sync;
+
+  typedef struct packed {
+    logic                    head;
+    logic                    last;
+    logic [EntryBytes-1:0]   be;
+    logic [EntryBytes*8-1:0] data;
+  } entry_t;
+
+  // --------------------------------------------------------------------------
+  // Port openings across the domains
+  // --------------------------------------------------------------------------
+
+  // Each side opens only while the logic on the other side is out of reset.
+  // With one clock the synchronized resets already line up.
+  logic tile_open;
+
+  if (Sync) begin : g_open_sync
+    assign net_ready_o = rst_noc_ni;
+    assign tile_open   = rst_tile_ni;
+  end else begin : g_open_async
+    wn_sync #(
+        .Width (1),
+        .Stages(2)
+    ) u_net_ready_sync (
+        .clk_i (clk_tile_i),
+        .rst_ni(rst_tile_ni && rst_noc_ni),
+        .d_i   (1'b1),
+        .q_o   (net_ready_o)
+    );
+
+    wn_sync #(
+        .Width (1),
+        .Stages(2)
+    ) u_tile_open_sync (
+        .clk_i (clk_noc_i),
+        .rst_ni(rst_tile_ni && rst_noc_ni),
+        .d_i   (1'b1),
+        .q_o   (tile_open)
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Request injection
+  // --------------------------------------------------------------------------
+
+  entry_t req_inj_tile;
+  entry_t req_inj_net;
+  logic   req_inj_tile_valid;
+  logic   req_inj_tile_ready;
+  logic   req_inj_net_valid;
+  logic   req_inj_net_ready;
+
+  wn_cdc_tile_inj #(
+      .Cfg(Cfg)
+  ) u_req_inj_tile (
+      .clk_i       (clk_tile_i),
+      .rst_ni      (rst_tile_ni),
+      .open_i      (net_ready_o),
+      .hdr_valid_i (ini_req_hdr_valid_i),
+      .hdr_ready_o (ini_req_hdr_ready_o),
+      .hdr_i       (ini_req_hdr_i),
+      .data_valid_i(ini_req_data_valid_i),
+      .data_ready_o(ini_req_data_ready_o),
+      .data_i      (ini_req_data_i),
+      .be_i        (ini_req_be_i),
+      .last_i      (ini_req_last_i),
+      .out_valid_o (req_inj_tile_valid),
+      .out_ready_i (req_inj_tile_ready),
+      .out_head_o  (req_inj_tile.head),
+      .out_last_o  (req_inj_tile.last),
+      .out_be_o    (req_inj_tile.be),
+      .out_data_o  (req_inj_tile.data)
+  );
+
+  wn_cdc_async_fifo #(
+      .Width($bits(entry_t)),
+      .Depth(AsyncDepth),
+      .Sync (Sync)
+  ) u_req_inj_fifo (
+      .clk_wr_i  (clk_tile_i),
+      .rst_wr_ni (rst_tile_ni),
+      .wr_valid_i(req_inj_tile_valid),
+      .wr_ready_o(req_inj_tile_ready),
+      .wr_data_i (req_inj_tile),
+      .clk_rd_i  (clk_noc_i),
+      .rst_rd_ni (rst_noc_ni),
+      .rd_valid_o(req_inj_net_valid),
+      .rd_ready_i(req_inj_net_ready),
+      .rd_data_o (req_inj_net)
+  );
+
+  wn_cdc_inj #(
+      .Cfg   (Cfg),
+      .flit_t(flit_t)
+  ) u_req_inj (
+      .clk_i     (clk_noc_i),
+      .rst_ni    (rst_noc_ni),
+      .in_valid_i(req_inj_net_valid),
+      .in_ready_o(req_inj_net_ready),
+      .in_head_i (req_inj_net.head),
+      .in_last_i (req_inj_net.last),
+      .in_be_i   (req_inj_net.be),
+      .in_data_i (req_inj_net.data),
+      .flit_o    (req_inj_flit_o),
+      .credit_i  (req_inj_credit_i),
+      .qos_cfg_i (qos_req_i),
+      .credits_o (req_inj_credits_o)
+  );
+
+  // --------------------------------------------------------------------------
+  // Response injection
+  // --------------------------------------------------------------------------
+
+  entry_t rsp_inj_tile;
+  entry_t rsp_inj_net;
+  logic   rsp_inj_tile_valid;
+  logic   rsp_inj_tile_ready;
+  logic   rsp_inj_net_valid;
+  logic   rsp_inj_net_ready;
+
+  wn_cdc_tile_inj #(
+      .Cfg(Cfg)
+  ) u_rsp_inj_tile (
+      .clk_i       (clk_tile_i),
+      .rst_ni      (rst_tile_ni),
+      .open_i      (net_ready_o),
+      .hdr_valid_i (targ_rsp_hdr_valid_i),
+      .hdr_ready_o (targ_rsp_hdr_ready_o),
+      .hdr_i       (targ_rsp_hdr_i),
+      .data_valid_i(targ_rsp_data_valid_i),
+      .data_ready_o(targ_rsp_data_ready_o),
+      .data_i      (targ_rsp_data_i),
+      .be_i        (targ_rsp_be_i),
+      .last_i      (targ_rsp_last_i),
+      .out_valid_o (rsp_inj_tile_valid),
+      .out_ready_i (rsp_inj_tile_ready),
+      .out_head_o  (rsp_inj_tile.head),
+      .out_last_o  (rsp_inj_tile.last),
+      .out_be_o    (rsp_inj_tile.be),
+      .out_data_o  (rsp_inj_tile.data)
+  );
+
+  wn_cdc_async_fifo #(
+      .Width($bits(entry_t)),
+      .Depth(AsyncDepth),
+      .Sync (Sync)
+  ) u_rsp_inj_fifo (
+      .clk_wr_i  (clk_tile_i),
+      .rst_wr_ni (rst_tile_ni),
+      .wr_valid_i(rsp_inj_tile_valid),
+      .wr_ready_o(rsp_inj_tile_ready),
+      .wr_data_i (rsp_inj_tile),
+      .clk_rd_i  (clk_noc_i),
+      .rst_rd_ni (rst_noc_ni),
+      .rd_valid_o(rsp_inj_net_valid),
+      .rd_ready_i(rsp_inj_net_ready),
+      .rd_data_o (rsp_inj_net)
+  );
+
+  wn_cdc_inj #(
+      .Cfg   (RspCfg),
+      .flit_t(flit_t)
+  ) u_rsp_inj (
+      .clk_i     (clk_noc_i),
+      .rst_ni    (rst_noc_ni),
+      .in_valid_i(rsp_inj_net_valid),
+      .in_ready_o(rsp_inj_net_ready),
+      .in_head_i (rsp_inj_net.head),
+      .in_last_i (rsp_inj_net.last),
+      .in_be_i   (rsp_inj_net.be),
+      .in_data_i (rsp_inj_net.data),
+      .flit_o    (rsp_inj_flit_o),
+      .credit_i  (rsp_inj_credit_i),
+      .qos_cfg_i (qos_rsp_i),
+      .credits_o (rsp_inj_credits_o)
+  );
+
+  // --------------------------------------------------------------------------
+  // Request ejection
+  // --------------------------------------------------------------------------
+
+  entry_t req_ej_net;
+  entry_t req_ej_tile;
+  logic   req_ej_net_valid;
+  logic   req_ej_net_ready;
+  logic   req_ej_tile_valid;
+  logic   req_ej_tile_ready;
+
+  wn_cdc_ej #(
+      .Cfg   (Cfg),
+      .flit_t(flit_t)
+  ) u_req_ej (
+      .clk_i      (clk_noc_i),
+      .rst_ni     (rst_noc_ni),
+      .flit_i     (req_ej_flit_i),
+      .credit_o   (req_ej_credit_o),
+      .occupancy_o(req_ej_occupancy_o),
+      .open_i     (tile_open),
+      .out_valid_o(req_ej_net_valid),
+      .out_ready_i(req_ej_net_ready),
+      .out_head_o (req_ej_net.head),
+      .out_last_o (req_ej_net.last),
+      .out_be_o   (req_ej_net.be),
+      .out_data_o (req_ej_net.data)
+  );
+
+  wn_cdc_async_fifo #(
+      .Width($bits(entry_t)),
+      .Depth(AsyncDepth),
+      .Sync (Sync)
+  ) u_req_ej_fifo (
+      .clk_wr_i  (clk_noc_i),
+      .rst_wr_ni (rst_noc_ni),
+      .wr_valid_i(req_ej_net_valid),
+      .wr_ready_o(req_ej_net_ready),
+      .wr_data_i (req_ej_net),
+      .clk_rd_i  (clk_tile_i),
+      .rst_rd_ni (rst_tile_ni),
+      .rd_valid_o(req_ej_tile_valid),
+      .rd_ready_i(req_ej_tile_ready),
+      .rd_data_o (req_ej_tile)
+  );
+
+  wn_cdc_tile_ej #(
+      .Cfg(Cfg)
+  ) u_req_ej_tile (
+      .clk_i       (clk_tile_i),
+      .rst_ni      (rst_tile_ni),
+      .in_valid_i  (req_ej_tile_valid),
+      .in_ready_o  (req_ej_tile_ready),
+      .in_head_i   (req_ej_tile.head),
+      .in_last_i   (req_ej_tile.last),
+      .in_be_i     (req_ej_tile.be),
+      .in_data_i   (req_ej_tile.data),
+      .hdr_valid_o (targ_req_hdr_valid_o),
+      .hdr_ready_i (targ_req_hdr_ready_i),
+      .hdr_o       (targ_req_hdr_o),
+      .data_valid_o(targ_req_data_valid_o),
+      .data_ready_i(targ_req_data_ready_i),
+      .data_o      (targ_req_data_o),
+      .be_o        (targ_req_be_o),
+      .last_o      (targ_req_last_o)
+  );
+
+  // --------------------------------------------------------------------------
+  // Response ejection
+  // --------------------------------------------------------------------------
+
+  entry_t rsp_ej_net;
+  entry_t rsp_ej_tile;
+  logic   rsp_ej_net_valid;
+  logic   rsp_ej_net_ready;
+  logic   rsp_ej_tile_valid;
+  logic   rsp_ej_tile_ready;
+
+  wn_cdc_ej #(
+      .Cfg   (RspCfg),
+      .flit_t(flit_t)
+  ) u_rsp_ej (
+      .clk_i      (clk_noc_i),
+      .rst_ni     (rst_noc_ni),
+      .flit_i     (rsp_ej_flit_i),
+      .credit_o   (rsp_ej_credit_o),
+      .occupancy_o(rsp_ej_occupancy_o),
+      .open_i     (tile_open),
+      .out_valid_o(rsp_ej_net_valid),
+      .out_ready_i(rsp_ej_net_ready),
+      .out_head_o (rsp_ej_net.head),
+      .out_last_o (rsp_ej_net.last),
+      .out_be_o   (rsp_ej_net.be),
+      .out_data_o (rsp_ej_net.data)
+  );
+
+  wn_cdc_async_fifo #(
+      .Width($bits(entry_t)),
+      .Depth(AsyncDepth),
+      .Sync (Sync)
+  ) u_rsp_ej_fifo (
+      .clk_wr_i  (clk_noc_i),
+      .rst_wr_ni (rst_noc_ni),
+      .wr_valid_i(rsp_ej_net_valid),
+      .wr_ready_o(rsp_ej_net_ready),
+      .wr_data_i (rsp_ej_net),
+      .clk_rd_i  (clk_tile_i),
+      .rst_rd_ni (rst_tile_ni),
+      .rd_valid_o(rsp_ej_tile_valid),
+      .rd_ready_i(rsp_ej_tile_ready),
+      .rd_data_o (rsp_ej_tile)
+  );
+
+  wn_cdc_tile_ej #(
+      .Cfg(Cfg)
+  ) u_rsp_ej_tile (
+      .clk_i       (clk_tile_i),
+      .rst_ni      (rst_tile_ni),
+      .in_valid_i  (rsp_ej_tile_valid),
+      .in_ready_o  (rsp_ej_tile_ready),
+      .in_head_i   (rsp_ej_tile.head),
+      .in_last_i   (rsp_ej_tile.last),
+      .in_be_i     (rsp_ej_tile.be),
+      .in_data_i   (rsp_ej_tile.data),
+      .hdr_valid_o (ini_rsp_hdr_valid_o),
+      .hdr_ready_i (ini_rsp_hdr_ready_i),
+      .hdr_o       (ini_rsp_hdr_o),
+      .data_valid_o(ini_rsp_data_valid_o),
+      .data_ready_i(ini_rsp_data_ready_i),
+      .data_o      (ini_rsp_data_o),
+      .be_o        (ini_rsp_be_o),
+      .last_o      (ini_rsp_last_o)
+  );
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (cfg_valid(Cfg))
+    else $fatal(1, "wn_cdc: configuration out of range");
+  end
+
+  a_req_ej_credit :
+  assert property (@(posedge clk_noc_i) disable iff (!rst_noc_ni)
+                   req_ej_occupancy_o <= WnCntBits'(eject_depth(
+      Cfg
+  )));
+  a_rsp_inj_credits :
+  assert property (@(posedge clk_noc_i) disable iff (!rst_noc_ni)
+                   rsp_inj_credits_o <= WnCntBits'(buf_depth(
+      RspCfg
+  )));
+`endif
+
+endmodule

@@ -1,0 +1,356 @@
+// ============================================================================
+// wn_cdc_inj.sv : injection port into a router's local input
+// ============================================================================
+
+module wn_cdc_inj
+  import wn_pkg::*;
+#(
+    parameter  wn_cfg_t     Cfg        = WnCfgDefault,
+    parameter  type         flit_t     = logic,
+    localparam int unsigned WordBytes  = Cfg.axi_data_width / 8,
+    localparam int unsigned FlitBytes  = Cfg.flit_width / 8,
+    localparam int unsigned EntryBytes = (WordBytes > FlitBytes) ? WordBytes : FlitBytes
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           in_valid_i,
+    output logic                           in_ready_o,
+    input  logic                           in_head_i,
+    input  logic                           in_last_i,
+    input  logic        [  EntryBytes-1:0] in_be_i,
+    input  logic        [EntryBytes*8-1:0] in_data_i,
+    output flit_t                          flit_o,
+    input  wn_credit_t                     credit_i,
+    input  wn_qos_cfg_t                    qos_cfg_i,
+    output logic        [   WnCntBits-1:0] credits_o
+);
+
+  localparam int unsigned NumVcs = num_vcs(Cfg);
+  localparam bit HasMcast = (Cfg.vc_mcast != 0);
+  localparam int unsigned NumQueues = HasMcast ? 2 : 1;
+  localparam int unsigned ImageBits = Cfg.flit_width + FlitBytes;
+  localparam int unsigned Pieces = EntryBytes / FlitBytes;
+  localparam int unsigned PieceBits = (Pieces <= 2) ? 1 : $clog2(Pieces);
+  localparam int unsigned QueueUni = 0;
+  localparam int unsigned QueueMc = 1;
+  localparam int unsigned EscapeVc = vc_escape_id(Cfg, 0, 0);
+  localparam int unsigned McastVc = HasMcast ? vc_mcast_id(Cfg, 0, 0) : 0;
+
+  // --------------------------------------------------------------------------
+  // Queue steering
+  // --------------------------------------------------------------------------
+
+  // Multicast packets wait in a queue of their own, so one that cannot be
+  // admitted never holds up the unicast packets behind it.
+  logic [NumQueues-1:0]                   q_in_ready;
+  logic [NumQueues-1:0]                   q_hdr_valid;
+  logic [NumQueues-1:0]                   q_hdr_ready;
+  logic [NumQueues-1:0][   ImageBits-1:0] q_hdr;
+  logic [NumQueues-1:0]                   q_data_valid;
+  logic [NumQueues-1:0]                   q_data_ready;
+  logic [NumQueues-1:0][  EntryBytes-1:0] q_data_be;
+  logic [NumQueues-1:0][EntryBytes*8-1:0] q_data;
+
+  logic                                   steer_mc_q;
+  logic                                   in_is_mc;
+  logic                                   in_to_mc;
+
+  assign in_is_mc = HasMcast && in_head_i && (hdr_of(
+      in_data_i[WnHdrBits-1:0]
+  ).ptype == WnPktMcastWrite);
+  assign in_to_mc = in_head_i ? in_is_mc : steer_mc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      steer_mc_q <= 1'b0;
+    end else if (in_valid_i && in_ready_o && in_head_i) begin
+      steer_mc_q <= in_is_mc;
+    end
+  end
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_queue
+    logic q_select;
+
+    assign q_select = (q == QueueMc) ? in_to_mc : !in_to_mc;
+
+    wn_cdc_inj_queue #(
+        .Cfg(Cfg)
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .in_valid_i  (in_valid_i && q_select),
+        .in_ready_o  (q_in_ready[q]),
+        .in_head_i   (in_head_i),
+        .in_last_i   (in_last_i),
+        .in_be_i     (in_be_i),
+        .in_data_i   (in_data_i),
+        .hdr_valid_o (q_hdr_valid[q]),
+        .hdr_ready_i (q_hdr_ready[q]),
+        .hdr_o       (q_hdr[q]),
+        .data_valid_o(q_data_valid[q]),
+        .data_ready_i(q_data_ready[q]),
+        .data_be_o   (q_data_be[q]),
+        .data_o      (q_data[q])
+    );
+  end
+
+  assign in_ready_o = in_to_mc ? q_in_ready[NumQueues-1] : q_in_ready[QueueUni];
+
+  // --------------------------------------------------------------------------
+  // Output port state
+  // --------------------------------------------------------------------------
+
+  logic [   NumVcs-1:0]                can_max;
+  logic [   NumVcs-1:0]                can_one;
+  logic                                admit;
+  logic [ WnVcBits-1:0]                admit_vc;
+  logic [WnLenBits-1:0]                admit_len;
+  logic                                send;
+  logic [ WnVcBits-1:0]                send_vc;
+  logic                                send_tail;
+  logic [WnCntBits-1:0]                port_credits;
+  // Injection needs the admit flags but not the free space
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [   NumVcs-1:0][WnCntBits-1:0] free_space;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wn_outport #(
+      .NumVcs     (NumVcs),
+      .ResFlits   (max_pkt(Cfg)),
+      .SharedFlits(shared_flits(Cfg)),
+      .McMask     (vc_mcast_mask(Cfg))
+  ) u_outport (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .admit_i    (admit),
+      .admit_vc_i (admit_vc),
+      .admit_len_i(admit_len),
+      .send_i     (send),
+      .send_vc_i  (send_vc),
+      .send_tail_i(send_tail),
+      .credit_i   (credit_i),
+      .can_max_o  (can_max),
+      .can_one_o  (can_one),
+      .free_o     (free_space),
+      .credits_o  (port_credits)
+  );
+
+  // --------------------------------------------------------------------------
+  // Admission
+  // --------------------------------------------------------------------------
+
+  // An admitted header waits one cycle in the stage register, because the
+  // output port charges the VC on the edge before the header is sent.
+  logic                               stage_valid_q;
+  logic [ImageBits-1:0]               stage_image_q;
+  logic [ WnVcBits-1:0]               stage_vc_q;
+  logic [WnLenBits-1:0]               stage_len_q;
+  logic                               stage_mc_q;
+  logic                               stage_send;
+  logic                               stage_free;
+
+  logic [NumQueues-1:0]               q_fits;
+  logic [NumQueues-1:0][WnVcBits-1:0] q_vc;
+  logic [NumQueues-1:0]               q_pick;
+  logic                               prefer_mc_q;
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      logic [NumVcs-1:0] room;
+      room      = (hdr_of(q_hdr[q][WnHdrBits-1:0]).len == WnLenBits'(1)) ? can_one : can_max;
+      q_fits[q] = 1'b0;
+      q_vc[q]   = '0;
+      if (q == QueueMc) begin
+        q_fits[q] = room[McastVc];
+        q_vc[q]   = WnVcBits'(McastVc);
+      end else begin
+        if (room[EscapeVc]) begin
+          q_fits[q] = 1'b1;
+          q_vc[q]   = WnVcBits'(EscapeVc);
+        end
+        for (int v = Cfg.vc_adaptive - 1; v >= 0; v--) begin
+          if (room[v]) begin
+            q_fits[q] = 1'b1;
+            q_vc[q]   = WnVcBits'(v);
+          end
+        end
+      end
+      q_fits[q] = q_fits[q] && q_hdr_valid[q];
+    end
+  end
+
+  always_comb begin
+    q_pick = '0;
+    if (NumQueues == 1) q_pick[0] = q_fits[0];
+    else if (q_fits[NumQueues-1] && (prefer_mc_q || !q_fits[QueueUni])) q_pick[NumQueues-1] = 1'b1;
+    else q_pick[QueueUni] = q_fits[QueueUni];
+  end
+
+  assign stage_free  = !stage_valid_q || stage_send;
+  assign admit       = stage_free && (|q_pick);
+  assign q_hdr_ready = stage_free ? q_pick : '0;
+
+  always_comb begin
+    admit_vc  = '0;
+    admit_len = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      if (q_pick[q]) begin
+        admit_vc  = q_vc[q];
+        admit_len = hdr_of(q_hdr[q][WnHdrBits-1:0]).len;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_vc_q    <= '0;
+      stage_len_q   <= '0;
+      stage_mc_q    <= 1'b0;
+      prefer_mc_q   <= 1'b0;
+    end else begin
+      if (stage_free) stage_valid_q <= admit;
+      if (admit) begin
+        stage_vc_q  <= admit_vc;
+        stage_len_q <= admit_len;
+        stage_mc_q  <= (NumQueues > 1) && q_pick[NumQueues-1];
+        prefer_mc_q <= !((NumQueues > 1) && q_pick[NumQueues-1]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int q = 0; q < NumQueues; q++) begin
+      if (admit && q_pick[q]) stage_image_q <= q_hdr[q];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Header and body flits
+  // --------------------------------------------------------------------------
+
+  logic                     qos_allow;
+  logic                     body_q;
+  logic  [    WnVcBits-1:0] body_vc_q;
+  logic  [   WnLenBits-1:0] body_left_q;
+  logic                     body_mc_q;
+  logic  [   PieceBits-1:0] piece_q;
+  logic                     body_valid;
+  logic                     body_send;
+  logic                     body_tail;
+  logic                     entry_done;
+  logic  [  EntryBytes-1:0] body_entry_be;
+  logic  [EntryBytes*8-1:0] body_entry;
+  logic                     flit_valid_q;
+  flit_t                    flit_q;
+  flit_t                    flit_d;
+
+  assign body_valid    = body_mc_q ? q_data_valid[NumQueues-1] : q_data_valid[QueueUni];
+  assign body_entry_be = body_mc_q ? q_data_be[NumQueues-1] : q_data_be[QueueUni];
+  assign body_entry    = body_mc_q ? q_data[NumQueues-1] : q_data[QueueUni];
+  assign body_send     = body_q && body_valid;
+  assign body_tail     = (body_left_q == WnLenBits'(1));
+  assign stage_send    = !body_q && stage_valid_q && qos_allow;
+
+  // A wide entry carries several flits. Pieces after a packet's tail are
+  // dropped with their entry.
+  assign entry_done    = body_send && (body_tail || (piece_q == PieceBits'(Pieces - 1)));
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      q_data_ready[q] = entry_done && ((q == QueueMc) == body_mc_q);
+    end
+  end
+
+  always_comb begin
+    flit_d = '0;
+    if (stage_send) begin
+      flit_d.valid = 1'b1;
+      flit_d.head  = 1'b1;
+      flit_d.tail  = (stage_len_q == WnLenBits'(1));
+      flit_d.vc    = stage_vc_q;
+      flit_d.be    = stage_image_q[ImageBits-1:Cfg.flit_width];
+      flit_d.data  = stage_image_q[Cfg.flit_width-1:0];
+    end else if (body_send) begin
+      flit_d.valid = 1'b1;
+      flit_d.tail  = body_tail;
+      flit_d.vc    = body_vc_q;
+      flit_d.be    = body_entry_be[FlitBytes*piece_q+:FlitBytes];
+      flit_d.data  = body_entry[Cfg.flit_width*piece_q+:Cfg.flit_width];
+    end
+  end
+
+  assign send      = stage_send || body_send;
+  assign send_vc   = stage_send ? stage_vc_q : body_vc_q;
+  assign send_tail = flit_d.tail;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flit_valid_q <= 1'b0;
+      body_q       <= 1'b0;
+      body_vc_q    <= '0;
+      body_left_q  <= '0;
+      body_mc_q    <= 1'b0;
+      piece_q      <= '0;
+    end else begin
+      flit_valid_q <= flit_d.valid;
+      if (stage_send && stage_len_q != WnLenBits'(1)) begin
+        body_q      <= 1'b1;
+        body_vc_q   <= stage_vc_q;
+        body_left_q <= stage_len_q - 1'b1;
+        body_mc_q   <= stage_mc_q;
+        piece_q     <= '0;
+      end else if (body_send) begin
+        body_q      <= !body_tail;
+        body_left_q <= body_left_q - 1'b1;
+        piece_q     <= entry_done ? '0 : piece_q + 1'b1;
+      end
+    end
+  end
+
+  // Payload bits of the output register carry no control state
+  always_ff @(posedge clk_i) begin
+    if (flit_d.valid) flit_q <= flit_d;
+  end
+
+  always_comb begin
+    flit_o       = flit_q;
+    flit_o.valid = flit_valid_q;
+  end
+
+  assign credits_o = port_credits + WnCntBits'(flit_valid_q);
+
+  // --------------------------------------------------------------------------
+  // Rate regulator
+  // --------------------------------------------------------------------------
+
+  wn_qos #(
+      .Cfg(Cfg)
+  ) u_qos (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .cfg_i  (qos_cfg_i),
+      .flit_i (send),
+      .head_i (stage_send),
+      .allow_o(qos_allow)
+  );
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_body_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) body_q |-> body_valid);
+  a_one_flit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(stage_send && body_send));
+  a_credits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credits_o <= WnCntBits'(buf_depth(Cfg)));
+  a_admit_len :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   admit |-> admit_len != '0 && admit_len <= WnLenBits'(max_pkt(
+      Cfg
+  )));
+`endif
+
+endmodule

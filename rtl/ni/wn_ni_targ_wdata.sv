@@ -1,0 +1,323 @@
+// ============================================================================
+// wn_ni_targ_wdata.sv : target port write payload store and W beats
+// ============================================================================
+
+module wn_ni_targ_wdata
+  import wn_pkg::*;
+  import wn_ni_targ_pkg::*;
+#(
+    parameter  wn_cfg_t     Cfg       = WnCfgDefault,
+    localparam int unsigned WordBytes = Cfg.axi_data_width / 8,
+    localparam int unsigned WordBits  = Cfg.axi_data_width
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    alloc_i,
+    input  wn_hdr_t                 alloc_hdr_i,
+    output logic                    slot_free_o,
+    input  logic                    aw_done_i,
+    input  logic                    data_valid_i,
+    output logic                    data_ready_o,
+    input  logic    [ WordBits-1:0] data_i,
+    input  logic    [WordBytes-1:0] be_i,
+    input  logic                    last_i,
+    output logic                    w_valid_o,
+    input  logic                    w_ready_i,
+    output logic    [ WordBits-1:0] w_data_o,
+    output logic    [WordBytes-1:0] w_strb_o,
+    output logic                    w_last_o
+);
+
+  localparam int unsigned FlitBytes = Cfg.flit_width / 8;
+  localparam int unsigned FlitShift = $clog2(FlitBytes);
+  localparam int unsigned WordShift = $clog2(WordBytes);
+  localparam int unsigned Chunks = WnPktBytes / WordBytes;
+  localparam int unsigned ChunkBits = (Chunks <= 2) ? 1 : $clog2(Chunks);
+  localparam int unsigned LaneBits = (WordBytes <= 2) ? 1 : $clog2(WordBytes);
+  localparam int unsigned RowBits = ChunkBits + 1;
+  localparam int unsigned NumSlots = 2;
+
+  typedef struct packed {
+    logic [WordBytes-1:0] be;
+    logic [WordBits-1:0]  data;
+  } chunk_t;
+
+  typedef struct packed {
+    burst_geom_t        geom;
+    logic [OffBits-1:0] base;
+    logic [5:0]         words;
+  } slot_geom_t;
+
+  // --------------------------------------------------------------------------
+  // Byte lanes
+  // --------------------------------------------------------------------------
+
+  function automatic chunk_t rotate_up(input chunk_t value, input logic [LaneBits-1:0] amount);
+    chunk_t result;
+    for (int lane = 0; lane < WordBytes; lane++) begin
+      logic [LaneBits-1:0] to;
+      to                   = LaneBits'(lane) + amount;
+      result.be[to]        = value.be[lane];
+      result.data[8*to+:8] = value.data[8*lane+:8];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [WordBytes-1:0] lane_range(input logic [LaneBits-1:0] low,
+                                                      input logic [LaneBits-1:0] high);
+    logic [WordBytes-1:0] mask;
+    for (int lane = 0; lane < WordBytes; lane++) begin
+      mask[lane] = (LaneBits'(lane) >= low) && (LaneBits'(lane) <= high);
+    end
+    return mask;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Slots
+  // --------------------------------------------------------------------------
+
+  slot_geom_t [NumSlots-1:0] slot_q;
+  logic       [NumSlots-1:0] full_q;
+  logic       [NumSlots-1:0] aw_sent_q;
+  logic       [         1:0] used_q;
+  logic                      alloc_ptr_q;
+  logic                      aw_ptr_q;
+  logic                      fill_ptr_q;
+  logic                      drain_ptr_q;
+  logic                      fill_done;
+  logic                      drain_done;
+
+  assign slot_free_o = (used_q != 2'(NumSlots));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q      <= '0;
+      aw_sent_q   <= '0;
+      used_q      <= '0;
+      alloc_ptr_q <= 1'b0;
+      aw_ptr_q    <= 1'b0;
+      fill_ptr_q  <= 1'b0;
+      drain_ptr_q <= 1'b0;
+    end else begin
+      used_q <= used_q + 2'(alloc_i) - 2'(drain_done);
+      if (alloc_i) alloc_ptr_q <= !alloc_ptr_q;
+      if (aw_done_i) begin
+        aw_ptr_q            <= !aw_ptr_q;
+        aw_sent_q[aw_ptr_q] <= 1'b1;
+      end
+      if (fill_done) begin
+        fill_ptr_q         <= !fill_ptr_q;
+        full_q[fill_ptr_q] <= 1'b1;
+      end
+      if (drain_done) begin
+        drain_ptr_q            <= !drain_ptr_q;
+        full_q[drain_ptr_q]    <= 1'b0;
+        aw_sent_q[drain_ptr_q] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      slot_q[alloc_ptr_q].geom  <= geom_of(alloc_hdr_i);
+      slot_q[alloc_ptr_q].base  <= payload_base(geom_of(alloc_hdr_i), FlitBytes);
+      slot_q[alloc_ptr_q].words <= payload_words(alloc_hdr_i.len - 1'b1, FlitShift, WordShift);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Payload words to address-aligned chunks
+  // --------------------------------------------------------------------------
+
+  // A payload word starts at a flit boundary, which need not be a word
+  // boundary when words are wider than flits. Each word is rotated onto its
+  // lanes, and a chunk takes its upper lanes from this word and its lower
+  // lanes from the one before. One extra chunk may then follow the last word.
+
+  // The filling side needs only the payload layout of its slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_geom_t                fill;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [LaneBits-1:0] fill_rot;
+  logic       [ ChunkBits:0] fill_first;
+  logic       [         5:0] word_q;
+  chunk_t                    prev_q;
+  logic                      extra_q;
+  chunk_t                    rotated;
+  chunk_t                    chunk_wdata;
+  logic       [ ChunkBits:0] chunk_index;
+  logic                      take;
+  logic                      need_extra;
+  logic                      ram_we;
+  logic       [ RowBits-1:0] ram_waddr;
+
+  assign fill         = slot_q[fill_ptr_q];
+  assign fill_rot     = LaneBits'(fill.base);
+  assign fill_first   = (ChunkBits + 1)'(fill.base >> WordShift);
+  assign data_ready_o = (used_q != 2'(full_q[0]) + 2'(full_q[1])) && !extra_q;
+  assign take         = data_valid_i && data_ready_o;
+  assign rotated      = rotate_up('{be: be_i, data: data_i}, fill_rot);
+  assign chunk_index  = fill_first + (ChunkBits + 1)'(word_q);
+  assign need_extra   = (fill_rot != '0) && (chunk_index + 1'b1 < (ChunkBits + 1)'(Chunks));
+
+  always_comb begin
+    for (int lane = 0; lane < WordBytes; lane++) begin
+      if (LaneBits'(lane) >= fill_rot) begin
+        chunk_wdata.be[lane]        = !extra_q && rotated.be[lane];
+        chunk_wdata.data[8*lane+:8] = extra_q ? 8'h00 : rotated.data[8*lane+:8];
+      end else begin
+        chunk_wdata.be[lane]        = (word_q != '0) && prev_q.be[lane];
+        chunk_wdata.data[8*lane+:8] = prev_q.data[8*lane+:8];
+      end
+    end
+  end
+
+  assign ram_we    = take || extra_q;
+  assign ram_waddr = {fill_ptr_q, ChunkBits'(chunk_index)};
+  assign fill_done = (take && last_i && !need_extra) || extra_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_q  <= '0;
+      extra_q <= 1'b0;
+    end else if (extra_q) begin
+      extra_q <= 1'b0;
+      word_q  <= '0;
+    end else if (take) begin
+      extra_q <= last_i && need_extra;
+      word_q  <= (last_i && !need_extra) ? '0 : word_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) prev_q <= rotated;
+  end
+
+  // --------------------------------------------------------------------------
+  // Chunk store
+  // --------------------------------------------------------------------------
+
+  logic                 ram_re;
+  logic   [RowBits-1:0] ram_raddr;
+  chunk_t               ram_rdata;
+
+  wn_ram_1r1w #(
+      .Depth(NumSlots * Chunks),
+      .Width($bits(chunk_t))
+  ) u_store (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(chunk_wdata),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
+  );
+
+  // --------------------------------------------------------------------------
+  // W beats
+  // --------------------------------------------------------------------------
+
+  // The draining side needs only the burst of its slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_geom_t                 drain;
+  /* verilator lint_on UNUSEDSIGNAL */
+  beat_pos_t                  beat_q;
+  logic       [          7:0] beats_left_q;
+  logic                       active_q;
+  logic                       w_valid_q;
+  logic       [ LaneBits-1:0] w_rot_q;
+  logic       [WordBytes-1:0] w_mask_q;
+  logic                       w_last_q;
+  logic                       start;
+  logic                       issue;
+  logic                       w_fire;
+  logic       [          2:0] size;
+  logic       [ LaneBits-1:0] lane_low;
+  logic       [ LaneBits-1:0] lane_base;
+  logic       [ LaneBits-1:0] lane_high;
+  logic       [  OffBits-1:0] store_offset;
+  logic                       fixed;
+  chunk_t                     w_word;
+
+  assign drain = slot_q[drain_ptr_q];
+  assign size = drain.geom.size;
+  assign fixed = (drain.geom.burst == WnBurstFixed);
+  assign start        = !active_q && full_q[drain_ptr_q] && aw_sent_q[drain_ptr_q] &&
+      !(w_valid_q && w_last_q);
+  assign w_fire = w_valid_q && w_ready_i;
+  assign issue = active_q && (!w_valid_q || w_fire);
+
+  // Lanes of this beat, and where its bytes sit in the store
+  assign lane_low = LaneBits'(fixed ? drain.geom.start : beat_q.addr);
+  assign lane_base = lane_low & ~LaneBits'((9'd1 << size) - 9'd1);
+  assign lane_high = lane_base + LaneBits'((9'd1 << size) - 9'd1);
+  assign store_offset = fixed ? beat_q.pos : OffBits'(beat_q.addr);
+  assign ram_re = issue;
+  assign ram_raddr = {drain_ptr_q, ChunkBits'(store_offset >> WordShift)};
+  assign drain_done = w_fire && w_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q     <= 1'b0;
+      beat_q       <= '0;
+      beats_left_q <= '0;
+      w_valid_q    <= 1'b0;
+      w_last_q     <= 1'b0;
+    end else begin
+      if (start) begin
+        active_q     <= 1'b1;
+        beat_q       <= first_beat(drain.geom);
+        beats_left_q <= drain.geom.beats;
+      end else if (issue) begin
+        active_q     <= (beats_left_q != '0);
+        beat_q       <= next_beat(drain.geom, beat_q);
+        beats_left_q <= beats_left_q - 1'b1;
+      end
+      if (issue) begin
+        w_valid_q <= 1'b1;
+        w_last_q  <= (beats_left_q == '0);
+      end else if (w_fire) begin
+        w_valid_q <= 1'b0;
+        w_last_q  <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      w_rot_q  <= fixed ? (lane_base - LaneBits'(beat_q.pos)) : '0;
+      w_mask_q <= lane_range(lane_low, lane_high);
+    end
+  end
+
+  assign w_word    = rotate_up(ram_rdata, w_rot_q);
+  assign w_valid_o = w_valid_q;
+  assign w_data_o  = w_word.data;
+  assign w_strb_o  = w_word.be & w_mask_q;
+  assign w_last_o  = w_last_q;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_alloc_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> slot_free_o);
+  a_last_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   take |-> last_i == (word_q + 1'b1 == fill.words));
+  a_w_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   w_valid_o && !w_ready_i |=> w_valid_o && $stable(
+      w_data_o
+  ) && $stable(
+      w_strb_o
+  ));
+  a_aw_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   aw_done_i |-> used_q != '0 && !aw_sent_q[aw_ptr_q]);
+`endif
+
+endmodule
