@@ -15,7 +15,15 @@ rtl/router/wn_swalloc.sv
 rtl/router/wn_router.sv
 rtl/ni/wn_qos.sv
 rtl/ni/wn_csr.sv
+rtl/ni/wn_rob_pkg.sv
+rtl/ni/wn_rob_list.sv
+rtl/ni/wn_rob_rd.sv
+rtl/ni/wn_rob_wr.sv
 rtl/ni/wn_rob.sv
+rtl/ni/wn_ni_init_decode.sv
+rtl/ni/wn_ni_init_geom.sv
+rtl/ni/wn_ni_init_rd.sv
+rtl/ni/wn_ni_init_wr.sv
 rtl/ni/wn_ni_init.sv
 rtl/ni/wn_ni_targ_pkg.sv
 rtl/ni/wn_ni_targ_wdata.sv

@@ -1,0 +1,1114 @@
+// ============================================================================
+// tb_rob.sv : initiator port and ROB loopback against a reference model
+// ============================================================================
+
+module tb_rob;
+  import wn_pkg::*;
+  import wn_build_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Build constants
+  // --------------------------------------------------------------------------
+
+  localparam int DataBits = Cfg.axi_data_width;
+  localparam int StrbBits = DataBits / 8;
+  localparam int WordBytes = StrbBits;
+  localparam int FlitBytes = Cfg.flit_width / 8;
+  localparam int LocalBits = Cfg.local_addr_width;
+  localparam int MaxWords = 256 / WordBytes;
+  localparam int MaxSize = $clog2(WordBytes);
+  localparam int NumIds = 4;
+  localparam int PageBytes = 4096;
+  localparam int ReadPages = 4;
+  localparam int WritePages = 3;
+  localparam int WritePageBase = 2048;
+  localparam logic [63:0] McastBase = 64'hC0_0000_0000;
+  localparam logic [63:0] McastMask = 64'hFF_0000_0000;
+  localparam logic [3:0] OwnX = 4'(Cfg.num_x / 2);
+  localparam logic [3:0] OwnY = 4'(Cfg.num_y - 1);
+  localparam int Timeout = 400000;
+
+  int unsigned seed = 1;
+  int          num_bursts = 1500;
+  bit          perf = 0;
+  int          write_percent = 50;
+  int          passed = 0;
+  int          failed = 0;
+  int          cycle = 0;
+
+  // --------------------------------------------------------------------------
+  // Random numbers
+  // --------------------------------------------------------------------------
+
+  int unsigned rng_state;
+
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int urange(input int low, input int high);
+    return low + int'(rnd() % unsigned'(high - low + 1));
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return urange(0, 99) < percent;
+  endfunction
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) $display("FAIL cycle %0d: %s", tick, what);
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Memory contents and target errors
+  // --------------------------------------------------------------------------
+
+  function automatic logic [7:0] pattern(input int tile, input longint addr);
+    logic [31:0] mix;
+    mix = 32'(addr) * 32'h9E37_79B1 + 32'(tile) * 32'h85EB_CA6B;
+    return mix[31:24] ^ mix[7:0];
+  endfunction
+
+  // Some blocks answer with an error status, decided per tile and block
+  function automatic wn_resp_e poison(input int tile, input longint addr);
+    logic [31:0] mix;
+    if (perf) return WnRespOkay;
+    mix = (32'(addr >> 8) * 32'h2545_F491) ^ (32'(tile) * 32'h27D4_EB2D) ^ seed;
+    mix = mix ^ (mix >> 15);
+    if (mix[7:0] < 8'd6) return WnRespSlverr;
+    if (mix[7:0] < 8'd10) return WnRespDecerr;
+    return WnRespOkay;
+  endfunction
+
+  function automatic wn_resp_e worse(input wn_resp_e a, input wn_resp_e b);
+    if (a == WnRespDecerr || b == WnRespDecerr) return WnRespDecerr;
+    if (a == WnRespSlverr || b == WnRespSlverr) return WnRespSlverr;
+    return WnRespOkay;
+  endfunction
+
+  // Tile memory as seen at the target, and the model's expectation
+  logic [7:0] target_mem[longint];
+  logic [7:0] model_mem [longint];
+
+  function automatic longint mem_key(input int tile, input longint addr);
+    return (longint'(tile) << 40) | addr;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // AXI beat addresses
+  // --------------------------------------------------------------------------
+
+  function automatic longint beat_addr(input longint start, input int size, input int len,
+                                       input int burst, input int beat);
+    longint step;
+    longint window;
+    longint wrap_base;
+    step = longint'(1) << size;
+    if (burst == WnBurstFixed) return start;
+    if (burst == WnBurstWrap) begin
+      window    = step * (len + 1);
+      wrap_base = start & ~(window - 1);
+      return wrap_base + ((start - wrap_base + beat * step) % window);
+    end
+    if (beat == 0) return start;
+    return (start & ~(step - 1)) + beat * step;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Bursts and expectations
+  // --------------------------------------------------------------------------
+
+  typedef enum int {
+    KindNet,
+    KindDecode,
+    KindOutside,
+    KindMcast
+  } kind_e;
+
+  typedef struct {
+    bit          write;
+    int          id;
+    kind_e       kind;
+    int          tile;
+    logic [63:0] addr;
+    longint      local_addr;
+    int          len;
+    int          size;
+    int          burst;
+  } burst_t;
+
+  typedef struct {
+    logic [DataBits-1:0] data;
+    logic [StrbBits-1:0] mask;
+    wn_resp_e            resp;
+    bit                  last;
+    bit                  packet_end;
+  } r_exp_t;
+
+  typedef struct {
+    logic [DataBits-1:0] data;
+    logic [StrbBits-1:0] strb;
+    bit                  last;
+  } w_beat_t;
+
+  typedef struct {
+    longint addr;
+    int     tile;
+    int     beats;
+    int     size;
+    int     burst;
+    bit     last;
+  } pkt_exp_t;
+
+  pkt_exp_t pkt_expect            [     2] [$];
+  burst_t   ar_queue              [     $];
+  burst_t   aw_queue              [     $];
+  w_beat_t  w_queue               [     $];
+  r_exp_t   r_expect              [NumIds] [$];
+  wn_resp_e b_expect              [NumIds] [$];
+  int       expect_decode = 0;
+  int       expect_mcast_read = 0;
+  int       sent_errors = 0;
+
+  function automatic int tile_index(input int x, input int y);
+    return y * Cfg.num_x + x;
+  endfunction
+
+  int perf_block[2][NumIds];
+
+  function automatic void make_burst(output burst_t item, input bit write);
+    int step;
+    int total;
+    int start;
+    int page;
+    int x;
+    int y;
+    int choice;
+
+    item.write = write;
+    item.id    = urange(0, NumIds - 1);
+    item.size  = urange(0, MaxSize);
+    step       = 1 << item.size;
+    choice     = urange(0, 99);
+    item.burst = (choice < 55) ? WnBurstIncr : (choice < 78) ? WnBurstWrap : WnBurstFixed;
+
+    if (item.burst == WnBurstWrap) begin
+      item.len = (1 << urange(1, 4)) - 1;
+    end else if (chance(15)) begin
+      item.len = urange(0, 255);
+    end else begin
+      item.len = urange(0, 15);
+    end
+    total = step * (item.len + 1);
+    if (item.burst == WnBurstIncr && total > PageBytes) begin
+      item.len = PageBytes / step - 1;
+      total    = PageBytes;
+    end
+
+    if (item.burst == WnBurstIncr) begin
+      start = urange(0, (PageBytes - total) / step) * step;
+      if (chance(40)) start += urange(0, step - 1);
+    end else if (item.burst == WnBurstWrap) begin
+      start = urange(0, PageBytes / step - 1) * step;
+    end else begin
+      start = urange(0, PageBytes / step - 1) * step;
+      if (chance(40)) start += urange(0, step - 1);
+    end
+
+    page = write ? (WritePageBase + item.id * WritePages + urange(0, WritePages - 1)) :
+        urange(0, ReadPages - 1);
+    x = urange(0, Cfg.num_x - 1);
+    y = urange(0, Cfg.num_y - 1);
+    if (chance(25)) begin
+      x = OwnX;
+      y = OwnY;
+    end
+    item.tile       = tile_index(x, y);
+    item.local_addr = longint'(page) * PageBytes + start;
+    item.addr       = 64'(item.local_addr) | (64'(x) << LocalBits) | (64'(y) << (LocalBits + 4));
+
+    // Whole aligned blocks at full width for the throughput run
+    if (perf) begin
+      item.size = MaxSize;
+      item.burst = WnBurstIncr;
+      item.len = 256 / WordBytes - 1;
+      // Blocks are taken in turn, so the hazard hold never stalls the run
+      page = write ? (WritePageBase + item.id * WritePages) : 0;
+      item.local_addr = longint'(page) * PageBytes + longint'(perf_block[write][item.id]) * 256;
+      perf_block[write][item.id] = (perf_block[write][item.id] + 1) % (WritePages * 16);
+      item.addr = 64'(item.local_addr) | (64'(x) << LocalBits) | (64'(y) << (LocalBits + 4));
+      item.kind = KindNet;
+      return;
+    end
+
+    choice    = urange(0, 99);
+    item.kind = KindNet;
+    if (choice < 3) begin
+      item.kind = KindOutside;
+      item.addr = item.addr | (64'(urange(1, 'h3f)) << 32);
+    end else if (choice < 6) begin
+      item.kind = KindMcast;
+      item.addr = (item.addr & ~McastMask) | McastBase;
+    end else if (choice < 9 && Cfg.num_x < 16) begin
+      item.kind               = KindDecode;
+      item.addr[LocalBits+:4] = 4'(urange(Cfg.num_x, 15));
+    end
+  endfunction
+
+  // Packets of one burst, cut as the specification gives: INCR and large WRAP
+  // windows at block edges in beat order, small WRAP windows whole, FIXED
+  // every 256 bytes of beat data. A local answer is one piece.
+  function automatic bit starts_packet(input burst_t item, input int beat);
+    int     step;
+    longint addr;
+    longint previous;
+    step = 1 << item.size;
+    if (beat == 0) return 1'b1;
+    if (item.kind != KindNet) return 1'b0;
+    if (item.burst == WnBurstFixed) return (beat % (256 / step)) == 0;
+    if (item.burst == WnBurstWrap && step * (item.len + 1) <= 256) return 1'b0;
+    addr     = beat_addr(item.local_addr, item.size, item.len, item.burst, beat);
+    previous = beat_addr(item.local_addr, item.size, item.len, item.burst, beat - 1);
+    return (addr >> 8) != (previous >> 8);
+  endfunction
+
+  function automatic void expect_packets(input burst_t item);
+    pkt_exp_t pkt;
+    int       step;
+    step      = 1 << item.size;
+    pkt.tile  = item.tile;
+    pkt.size  = item.size;
+    pkt.beats = 0;
+    for (int k = 0; k <= item.len; k++) begin
+      if (starts_packet(item, k)) begin
+        if (k != 0) pkt_expect[item.write].push_back(pkt);
+        pkt.addr = beat_addr(item.local_addr, item.size, item.len, item.burst, k);
+        pkt.beats = 0;
+        pkt.burst = (item.burst == WnBurstWrap && step * (item.len + 1) > 256) ?
+            WnBurstIncr : item.burst;
+        pkt.last = 1'b0;
+      end
+      pkt.beats++;
+    end
+    pkt.last = 1'b1;
+    pkt_expect[item.write].push_back(pkt);
+  endfunction
+
+  // Expected responses and memory effect of one burst, from the AXI rules
+  function automatic void expect_burst(input burst_t item);
+    wn_resp_e status;
+    wn_resp_e local_status;
+    w_beat_t  beat;
+    r_exp_t   r_beat;
+    longint   addr;
+    longint   top;
+
+    local_status = (item.kind == KindMcast) ? WnRespSlverr : WnRespDecerr;
+    status       = WnRespOkay;
+    if (item.kind == KindDecode || item.kind == KindOutside) expect_decode++;
+    if (item.kind == KindMcast && !item.write) expect_mcast_read++;
+    if (item.kind == KindNet) expect_packets(item);
+
+    for (int k = 0; k <= item.len; k++) begin
+      wn_resp_e beat_status;
+      addr        = beat_addr(item.local_addr, item.size, item.len, item.burst, k);
+      top         = addr | ((longint'(1) << item.size) - 1);
+      beat_status = (item.kind == KindNet) ? poison(item.tile, addr) : local_status;
+      status      = worse(status, beat_status);
+      if (item.write) begin
+        beat.data = '0;
+        beat.strb = '0;
+        beat.last = (k == item.len);
+        for (longint b = addr; b <= top; b++) begin
+          int lane;
+          lane                 = int'(b % WordBytes);
+          beat.data[lane*8+:8] = 8'(rnd());
+          beat.strb[lane]      = chance(75);
+          if (beat.strb[lane] && item.kind == KindNet && beat_status == WnRespOkay) begin
+            model_mem[mem_key(item.tile, b)] = beat.data[lane*8+:8];
+          end
+        end
+        w_queue.push_back(beat);
+      end else begin
+        r_beat.data       = '0;
+        r_beat.mask       = '0;
+        r_beat.resp       = beat_status;
+        r_beat.last       = (k == item.len);
+        r_beat.packet_end = (k == item.len) || starts_packet(item, k + 1);
+        for (longint b = addr; b <= top; b++) begin
+          int lane;
+          lane              = int'(b % WordBytes);
+          r_beat.mask[lane] = 1'b1;
+          if (beat_status == WnRespOkay) r_beat.data[lane*8+:8] = pattern(item.tile, b);
+        end
+        r_expect[item.id].push_back(r_beat);
+      end
+    end
+    if (item.write) b_expect[item.id].push_back(status);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Device under test
+  // --------------------------------------------------------------------------
+
+  logic                            clk = 1'b0;
+  logic                            rst_n = 1'b0;
+  logic                            net_ready = 1'b0;
+  ini_req_t                        axi_req;
+  ini_resp_t                       axi_resp;
+  wn_mc_entry_t  [WnMcEntries-1:0] mc_table;
+  wn_err_event_t [            1:0] err_event;
+
+  logic                            req_hdr_valid;
+  logic                            req_hdr_ready;
+  wn_pkt_hdr_t                     req_hdr;
+  logic                            req_data_valid;
+  logic                            req_data_ready;
+  logic          [   DataBits-1:0] req_data;
+  logic          [   StrbBits-1:0] req_be;
+  logic                            req_last;
+  logic                            rsp_hdr_valid;
+  logic                            rsp_hdr_ready;
+  wn_pkt_hdr_t                     rsp_hdr;
+  logic                            rsp_data_valid;
+  logic                            rsp_data_ready;
+  logic          [   DataBits-1:0] rsp_data;
+  logic          [   StrbBits-1:0] rsp_be;
+  logic                            rsp_last;
+
+  always #5 clk = !clk;
+
+  int tick = 0;
+
+  always @(posedge clk) tick <= tick + 1;
+
+  always_comb begin
+    mc_table           = '0;
+    mc_table[3].enable = 1'b1;
+    mc_table[3].base   = McastBase;
+    mc_table[3].mask   = McastMask;
+  end
+
+  wn_ni_init #(
+      .Cfg       (Cfg),
+      .ini_req_t (ini_req_t),
+      .ini_resp_t(ini_resp_t)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .tile_x_i        (OwnX),
+      .tile_y_i        (OwnY),
+      .net_ready_i     (net_ready),
+      .axi_req_i       (axi_req),
+      .axi_resp_o      (axi_resp),
+      .mc_table_i      (mc_table),
+      .qos_thresh_i    (4'd8),
+      .err_event_o     (err_event),
+      .req_hdr_valid_o (req_hdr_valid),
+      .req_hdr_ready_i (req_hdr_ready),
+      .req_hdr_o       (req_hdr),
+      .req_data_valid_o(req_data_valid),
+      .req_data_ready_i(req_data_ready),
+      .req_data_o      (req_data),
+      .req_be_o        (req_be),
+      .req_last_o      (req_last),
+      .rsp_hdr_valid_i (rsp_hdr_valid),
+      .rsp_hdr_ready_o (rsp_hdr_ready),
+      .rsp_hdr_i       (rsp_hdr),
+      .rsp_data_valid_i(rsp_data_valid),
+      .rsp_data_ready_o(rsp_data_ready),
+      .rsp_data_i      (rsp_data),
+      .rsp_be_i        (rsp_be),
+      .rsp_last_i      (rsp_last)
+  );
+
+  // --------------------------------------------------------------------------
+  // AXI manager
+  // --------------------------------------------------------------------------
+
+  // Handshake rates; the throughput run sets every one to 100
+  int ready_percent = 70;
+  int valid_percent = 60;
+  int serve_percent = 60;
+  int delay_max = 80;
+
+  initial begin
+    axi_req = '0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // AR
+      if (axi_req.ar_valid && axi_resp.ar_ready) begin
+        check(net_ready, "AR accepted while the network is in reset");
+        axi_req.ar_valid <= 1'b0;
+      end
+      if ((!axi_req.ar_valid || axi_resp.ar_ready) && ar_queue.size() != 0 && chance(
+              valid_percent
+          )) begin
+        burst_t item;
+        item = ar_queue.pop_front();
+        axi_req.ar_valid <= 1'b1;
+        axi_req.ar.id    <= 6'(item.id);
+        axi_req.ar.addr  <= 40'(item.addr);
+        axi_req.ar.len   <= 8'(item.len);
+        axi_req.ar.size  <= 3'(item.size);
+        axi_req.ar.burst <= 2'(item.burst);
+        axi_req.ar.lock  <= chance(10);
+        axi_req.ar.cache <= 4'(urange(0, 15));
+        axi_req.ar.prot  <= 3'(urange(0, 7));
+        axi_req.ar.qos   <= 4'(urange(0, 15));
+      end
+
+      // AW
+      if (axi_req.aw_valid && axi_resp.aw_ready) axi_req.aw_valid <= 1'b0;
+      if ((!axi_req.aw_valid || axi_resp.aw_ready) && aw_queue.size() != 0 && chance(
+              valid_percent
+          )) begin
+        burst_t item;
+        item = aw_queue.pop_front();
+        axi_req.aw_valid <= 1'b1;
+        axi_req.aw.id    <= 6'(item.id);
+        axi_req.aw.addr  <= 40'(item.addr);
+        axi_req.aw.len   <= 8'(item.len);
+        axi_req.aw.size  <= 3'(item.size);
+        axi_req.aw.burst <= 2'(item.burst);
+        axi_req.aw.lock  <= chance(10);
+        axi_req.aw.cache <= 4'(urange(0, 15));
+        axi_req.aw.prot  <= 3'(urange(0, 7));
+        axi_req.aw.qos   <= 4'(urange(0, 15));
+      end
+
+      // W, driven ahead of AW where it can be
+      if (axi_req.w_valid && axi_resp.w_ready) axi_req.w_valid <= 1'b0;
+      if ((!axi_req.w_valid || axi_resp.w_ready) && w_queue.size() != 0 && chance(
+              valid_percent + 20
+          )) begin
+        w_beat_t beat;
+        beat = w_queue.pop_front();
+        axi_req.w_valid <= 1'b1;
+        axi_req.w.data  <= beat.data;
+        axi_req.w.strb  <= beat.strb;
+        axi_req.w.last  <= beat.last;
+      end
+
+      axi_req.r_ready <= chance(ready_percent);
+      axi_req.b_ready <= chance(ready_percent);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Response checks
+  // --------------------------------------------------------------------------
+
+  int r_beats = 0;
+  bit r_open = 0;
+  int r_open_id = 0;
+  int b_count = 0;
+  int decode_events = 0;
+  int mcast_events = 0;
+  int resp_events = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && axi_resp.r_valid && axi_req.r_ready) begin
+      int     id;
+      r_exp_t want;
+      id = int'(axi_resp.r.id);
+      r_beats++;
+      if (id >= NumIds || r_expect[id].size() == 0) begin
+        check(1'b0, $sformatf("R beat for ID %0d with nothing outstanding", id));
+      end else begin
+        logic ok;
+        want = r_expect[id].pop_front();
+        check(!r_open || id == r_open_id, $sformatf(
+              "R beat of ID %0d inside a packet of ID %0d", id, r_open_id));
+        r_open    = !want.packet_end;
+        r_open_id = id;
+        ok        = (axi_resp.r.resp == want.resp) && (axi_resp.r.last == want.last);
+        if (want.resp != WnRespOkay) ok &= (axi_resp.r.data == '0);
+        for (int lane = 0; lane < WordBytes; lane++) begin
+          if (want.mask[lane] && axi_resp.r.data[lane*8+:8] != want.data[lane*8+:8]) ok = 1'b0;
+        end
+        check(ok, $sformatf(
+              "R ID %0d: resp %0d last %0d data %h, expected resp %0d last %0d data %h mask %h",
+              id,
+              axi_resp.r.resp,
+              axi_resp.r.last,
+              axi_resp.r.data,
+              want.resp,
+              want.last,
+              want.data,
+              want.mask
+              ));
+      end
+    end
+
+    if (rst_n && axi_resp.b_valid && axi_req.b_ready) begin
+      int id;
+      id = int'(axi_resp.b.id);
+      b_count++;
+      if (id >= NumIds || b_expect[id].size() == 0) begin
+        check(1'b0, $sformatf("B for ID %0d with nothing outstanding", id));
+      end else begin
+        wn_resp_e want;
+        want = b_expect[id].pop_front();
+        check(axi_resp.b.resp == want, $sformatf(
+              "B ID %0d: resp %0d, expected %0d", id, axi_resp.b.resp, want));
+      end
+    end
+
+    if (rst_n && err_event[0].valid) begin
+      if (err_event[0].kind[WnErrDecode]) decode_events++;
+      if (err_event[0].kind[WnErrMcastRead]) mcast_events++;
+    end
+    if (rst_n && err_event[1].valid) begin
+      resp_events++;
+      check(err_event[1].kind == (WnErrBits'(1) << WnErrResp) && err_event[1].resp != WnRespOkay,
+            "response error event fields");
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Behavioural network and target
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    wn_hdr_t                           hdr;
+    int                                words;
+    logic [MaxWords-1:0][DataBits-1:0] data;
+    logic [MaxWords-1:0][StrbBits-1:0] be;
+    int                                due;
+    int                                id;
+  } packet_t;
+
+  packet_t write_hdrs            [$];
+  packet_t write_data            [$];
+  packet_t collecting;
+  packet_t pool                  [$];
+  packet_t responses             [$];
+  packet_t sending;
+  bit      sending_hdr = 0;
+  int      sending_word = 0;
+  bit      sending_data = 0;
+  packet_t data_next;
+  packet_t data_queue            [$];
+  int      outstanding_reads = 0;
+
+  // Outstanding packets per direction, ID, tile and block, for the hazard rule
+  int      in_flight             [string];
+
+  function automatic string hazard_key(input wn_hdr_t hdr, input int id);
+    return
+        $sformatf("%0d/%0d/%0d/%0d/%0h", hdr.tag.is_write, id, hdr.dst_x, hdr.dst_y, hdr.addr >> 8);
+  endfunction
+
+  // Byte layout of a packet's payload, from the header alone
+  typedef struct {
+    int     count;
+    longint addr[256 * 8];
+    int     offset[256 * 8];
+  } layout_t;
+
+  function automatic void payload_layout(input wn_hdr_t hdr, output layout_t map, output int flits,
+                                         output int span_bytes);
+    int     beats;
+    int     step;
+    longint low;
+    longint high;
+    longint window;
+    int     base;
+    beats = int'(hdr.beats) + 1;
+    step  = 1 << hdr.size;
+    low   = hdr.addr;
+    if (hdr.burst == WnBurstWrap) begin
+      window = longint'(step) * beats;
+      low    = hdr.addr & ~(window - 1);
+    end
+    base      = int'(low % 256) / FlitBytes * FlitBytes;
+    map.count = 0;
+    high      = 0;
+    for (int k = 0; k < beats; k++) begin
+      longint addr;
+      longint top;
+      addr = beat_addr(hdr.addr, hdr.size, beats - 1, hdr.burst, k);
+      top  = addr | longint'(step - 1);
+      if (top > high) high = top;
+      for (longint b = addr; b <= top; b++) begin
+        map.addr[map.count] = b;
+        if (hdr.burst == WnBurstFixed) begin
+          map.offset[map.count] = k * step + int'(b - (addr & ~longint'(step - 1)));
+        end else begin
+          map.offset[map.count] = int'(b % 256) - base;
+        end
+        map.count++;
+      end
+    end
+    if (hdr.burst == WnBurstFixed) begin
+      flits      = (beats * step + FlitBytes - 1) / FlitBytes;
+      span_bytes = beats * step;
+    end else begin
+      flits      = int'(high % 256) / FlitBytes - int'(low % 256) / FlitBytes + 1;
+      span_bytes = int'(high - hdr.addr) + 1;
+      if (hdr.burst == WnBurstWrap) span_bytes = int'(window);
+      check((high >> 8) == (low >> 8), $sformatf("packet at %h crosses a block", hdr.addr));
+    end
+  endfunction
+
+  function automatic int words_of(input int flits);
+    return (flits * FlitBytes + WordBytes - 1) / WordBytes;
+  endfunction
+
+  // The slot is taken on the edge that sends its header, so the ID is read
+  // from the allocation request rather than from the slot.
+  function automatic int slot_id(input wn_hdr_t hdr);
+    return hdr.tag.is_write ? int'(dut.wr_alloc_id) : int'(dut.rd_alloc_id);
+  endfunction
+
+  function automatic void compare_packet(input wn_hdr_t hdr);
+    pkt_exp_t want;
+    bit       ok;
+    if (pkt_expect[hdr.tag.is_write].size() == 0) begin
+      check(1'b0, "request packet that no burst asked for");
+      return;
+    end
+    want = pkt_expect[hdr.tag.is_write].pop_front();
+    ok = (longint'(hdr.addr) == want.addr) && (tile_index(int'(hdr.dst_x), int'(hdr.dst_y)) ==
+                                               want.tile) && (int'(hdr.beats) + 1 == want.beats) &&
+        (int'(hdr.size) == want.size) && (int'(hdr.burst) == want.burst) && (hdr.last == want.last);
+    check(ok, $sformatf(
+          "packet addr %h tile %0d,%0d beats %0d size %0d burst %0d last %0d, expected addr %h tile %0d beats %0d size %0d burst %0d last %0d",
+          hdr.addr,
+          hdr.dst_x,
+          hdr.dst_y,
+          hdr.beats + 1,
+          hdr.size,
+          hdr.burst,
+          hdr.last,
+          want.addr,
+          want.tile,
+          want.beats,
+          want.size,
+          want.burst,
+          want.last
+          ));
+  endfunction
+
+  function automatic void accept_packet(input packet_t item);
+    string key;
+    key = hazard_key(item.hdr, item.id);
+    check(!in_flight.exists(key) || in_flight[key] == 0, $sformatf(
+          "packet %s issued while an older one is outstanding", key));
+    if (in_flight.exists(key)) in_flight[key]++;
+    else in_flight[key] = 1;
+    item.due = tick + (perf ? delay_max : urange(2, delay_max));
+    pool.push_back(item);
+  endfunction
+
+  // A write lands in the tile memory unless its block answers an error
+  function automatic void serve(input packet_t item);
+    layout_t                               map;
+    int                                    flits;
+    int                                    span_bytes;
+    int                                    tile;
+    wn_resp_e                              status;
+    packet_t                               answer;
+    logic     [MaxWords-1:0][StrbBits-1:0] covered;
+
+    tile   = tile_index(int'(item.hdr.dst_x), int'(item.hdr.dst_y));
+    status = poison(tile, longint'(item.hdr.addr));
+    payload_layout(item.hdr, map, flits, span_bytes);
+    check(item.hdr.src_x == OwnX && item.hdr.src_y == OwnY && item.hdr.resp_count == 1,
+          "request source fields");
+    if (item.hdr.burst != WnBurstFixed) begin
+      check(int'(item.hdr.bytes) == span_bytes, $sformatf(
+            "bytes %0d, expected %0d", item.hdr.bytes, span_bytes));
+    end
+
+    answer          = item;
+    answer.data     = '0;
+    answer.be       = '0;
+    answer.hdr.resp = status;
+
+    if (item.hdr.tag.is_write) begin
+      check(item.hdr.ptype == WnPktWriteReq, "write packet type");
+      check(int'(item.hdr.len) == flits + 1, $sformatf(
+            "write len %0d, expected %0d flits", item.hdr.len, flits + 1));
+      check(item.words == words_of(flits), $sformatf(
+            "write words %0d, expected %0d", item.words, words_of(flits)));
+      covered = '0;
+      for (int i = 0; i < map.count; i++) begin
+        int word;
+        int lane;
+        word                = map.offset[i] / WordBytes;
+        lane                = map.offset[i] % WordBytes;
+        covered[word][lane] = 1'b1;
+        if (item.be[word][lane] && status == WnRespOkay) begin
+          target_mem[mem_key(tile, map.addr[i])] = item.data[word][lane*8+:8];
+        end
+      end
+      check((item.be & ~covered) == '0, "write enables outside the packet's bytes");
+      answer.hdr.ptype = WnPktWriteAck;
+      answer.hdr.len   = 1;
+      answer.words     = 0;
+    end else begin
+      check(item.hdr.ptype == WnPktReadReq && item.hdr.len == 1, "read packet type and length");
+      answer.hdr.ptype = WnPktReadResp;
+      if (status == WnRespOkay) begin
+        answer.hdr.len = WnLenBits'(flits + 1);
+        answer.words   = words_of(flits);
+        for (int i = 0; i < map.count; i++) begin
+          int word;
+          int lane;
+          word                         = map.offset[i] / WordBytes;
+          lane                         = map.offset[i] % WordBytes;
+          answer.data[word][lane*8+:8] = pattern(tile, map.addr[i]);
+          answer.be[word][lane]        = 1'b1;
+        end
+      end else begin
+        answer.hdr.len = 1;
+        answer.words   = 0;
+      end
+    end
+    if (status != WnRespOkay) sent_errors++;
+    responses.push_back(answer);
+  endfunction
+
+  initial begin
+    req_hdr_ready    = 1'b0;
+    req_data_ready   = 1'b0;
+    rsp_hdr_valid    = 1'b0;
+    rsp_data_valid   = 1'b0;
+    rsp_hdr          = '0;
+    rsp_data         = '0;
+    rsp_be           = '0;
+    rsp_last         = 1'b0;
+    collecting.words = 0;
+    collecting.data  = '0;
+    collecting.be    = '0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Request headers and write data
+      if (req_hdr_valid && req_hdr_ready) begin
+        packet_t item;
+        item.hdr   = req_hdr.hdr;
+        item.words = 0;
+        item.id    = slot_id(req_hdr.hdr);
+        compare_packet(req_hdr.hdr);
+        if (req_hdr.hdr.tag.is_write) write_hdrs.push_back(item);
+        else accept_packet(item);
+      end
+      if (req_data_valid && req_data_ready) begin
+        collecting.data[collecting.words] = req_data;
+        collecting.be[collecting.words]   = req_be;
+        collecting.words++;
+        if (req_last) begin
+          write_data.push_back(collecting);
+          collecting.words = 0;
+          collecting.data  = '0;
+          collecting.be    = '0;
+        end
+      end
+      while (write_hdrs.size() != 0 && write_data.size() != 0) begin
+        packet_t item;
+        packet_t words;
+        item       = write_hdrs.pop_front();
+        words      = write_data.pop_front();
+        item.words = words.words;
+        item.data  = words.data;
+        item.be    = words.be;
+        accept_packet(item);
+      end
+      req_hdr_ready  <= chance(ready_percent);
+      req_data_ready <= chance(ready_percent);
+
+      // Targets serve packets in any order
+      if (pool.size() != 0 && chance(serve_percent)) begin
+        int pick;
+        pick = urange(0, pool.size() - 1);
+        if (perf) pick = 0;
+        if (pool[pick].due <= tick) begin
+          serve(pool[pick]);
+          pool.delete(pick);
+        end
+      end
+
+      // Response headers, with the data words following on their own channel.
+      // The next header may be offered while earlier words are still going.
+      if (rsp_hdr_valid && rsp_hdr_ready) begin
+        string key;
+        key = hazard_key(sending.hdr, sending.id);
+        in_flight[key]--;
+        rsp_hdr_valid <= 1'b0;
+        if (sending.words != 0) data_queue.push_back(sending);
+        sending_hdr = 1'b0;
+      end
+      if (rsp_data_valid && rsp_data_ready) begin
+        rsp_data_valid <= 1'b0;
+        sending_word++;
+        if (sending_word == data_next.words) sending_data = 1'b0;
+      end
+      if (!sending_data && data_queue.size() != 0) begin
+        data_next    = data_queue.pop_front();
+        sending_data = 1'b1;
+        sending_word = 0;
+      end
+      if (sending_data && (!rsp_data_valid || rsp_data_ready) && chance(valid_percent + 20)) begin
+        rsp_data_valid <= 1'b1;
+        rsp_data       <= data_next.data[sending_word];
+        rsp_be         <= data_next.be[sending_word];
+        rsp_last       <= (sending_word == data_next.words - 1);
+      end
+      if (!sending_hdr && responses.size() != 0 && chance(valid_percent + 10)) begin
+        int pick;
+        pick = urange(0, responses.size() - 1);
+        // The throughput run sends acks ahead of read data, as a response
+        // network with free capacity would, so that neither direction waits on
+        // the other in the testbench.
+        if (perf) begin
+          pick = 0;
+          foreach (responses[index]) begin
+            if (responses[index].words == 0) begin
+              pick = index;
+              break;
+            end
+          end
+        end
+        sending = responses[pick];
+        responses.delete(pick);
+        sending_hdr = 1'b1;
+        rsp_hdr_valid <= 1'b1;
+        rsp_hdr       <= '{mc_map: '0, hdr: sending.hdr};
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Throughput and latency
+  // --------------------------------------------------------------------------
+
+  int ar_ticks                    [$];
+  int w_last_ticks                [$];
+  int read_latency_min = Timeout;
+  int write_latency_min = Timeout;
+  int r_first = -1;
+  int r_last = 0;
+  int r_fires = 0;
+  int w_first = -1;
+  int w_last = 0;
+  int w_fires = 0;
+  int read_slots_max = 0;
+  int write_slots_max = 0;
+
+  // With one packet per burst, headers of a direction leave in AR and last-W
+  // order, so each header is matched with the handshake it answers.
+  always @(posedge clk) begin
+    if (rst_n && perf) begin
+      if (axi_req.ar_valid && axi_resp.ar_ready) ar_ticks.push_back(tick);
+      if (axi_req.w_valid && axi_resp.w_ready) begin
+        if (w_first < 0) w_first = tick;
+        w_last = tick;
+        w_fires++;
+        if (axi_req.w.last) w_last_ticks.push_back(tick);
+      end
+      if (axi_resp.r_valid && axi_req.r_ready) begin
+        if (r_first < 0) r_first = tick;
+        r_last = tick;
+        r_fires++;
+      end
+      if (req_hdr_valid && req_hdr_ready) begin
+        int latency;
+        if (req_hdr.hdr.tag.is_write) begin
+          latency = tick - w_last_ticks.pop_front();
+          if (latency < write_latency_min) write_latency_min = latency;
+        end else begin
+          latency = tick - ar_ticks.pop_front();
+          if (latency < read_latency_min) read_latency_min = latency;
+        end
+      end
+    end
+    if (rst_n) begin
+      if ($countones(dut.u_rob.u_rd.valid) > read_slots_max) begin
+        read_slots_max = $countones(dut.u_rob.u_rd.valid);
+      end
+      if ($countones(dut.u_rob.u_wr.valid) > write_slots_max) begin
+        write_slots_max = $countones(dut.u_rob.u_wr.valid);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sequence
+  // --------------------------------------------------------------------------
+
+  function automatic bit all_done();
+    if (ar_queue.size() != 0 || aw_queue.size() != 0 || w_queue.size() != 0) return 0;
+    if (pkt_expect[0].size() != 0 || pkt_expect[1].size() != 0) return 0;
+    for (int id = 0; id < NumIds; id++) begin
+      if (r_expect[id].size() != 0 || b_expect[id].size() != 0) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic void queue_bursts(input int count);
+    burst_t item;
+    for (int n = 0; n < count; n++) begin
+      make_burst(item, chance(write_percent));
+      expect_burst(item);
+      if (item.write) aw_queue.push_back(item);
+      else ar_queue.push_back(item);
+    end
+  endfunction
+
+  // Both domains enter reset together. Everything in flight is lost, so the
+  // testbench forgets its expectations and its network.
+  task automatic reset_all();
+    rst_n     <= 1'b0;
+    net_ready <= 1'b0;
+    @(posedge clk);
+    axi_req = '0;
+    ar_queue.delete();
+    aw_queue.delete();
+    w_queue.delete();
+    for (int id = 0; id < NumIds; id++) begin
+      r_expect[id].delete();
+      b_expect[id].delete();
+    end
+    pkt_expect[0].delete();
+    pkt_expect[1].delete();
+    write_hdrs.delete();
+    write_data.delete();
+    pool.delete();
+    responses.delete();
+    data_queue.delete();
+    in_flight.delete();
+    target_mem.delete();
+    model_mem.delete();
+    collecting.words  = 0;
+    collecting.data   = '0;
+    collecting.be     = '0;
+    sending_hdr       = 0;
+    sending_data      = 0;
+    rsp_hdr_valid     = 1'b0;
+    rsp_data_valid    = 1'b0;
+    r_open            = 0;
+    expect_decode     = 0;
+    expect_mcast_read = 0;
+    sent_errors       = 0;
+    decode_events     = 0;
+    mcast_events      = 0;
+    resp_events       = 0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  initial begin
+    burst_t item;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("bursts=%d", num_bursts));
+    void'($value$plusargs("perf=%d", perf));
+    void'($value$plusargs("writes=%d", write_percent));
+    rng_state = seed * 32'h9E37_79B9 + 32'd1;
+    if (perf) begin
+      ready_percent = 100;
+      valid_percent = 100;
+      serve_percent = 100;
+      delay_max     = 30;
+    end
+
+    // The port stays closed until the network is out of reset
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (6) @(posedge clk);
+    check(!axi_resp.ar_ready && !axi_resp.aw_ready && !axi_resp.w_ready,
+          "port open before the network");
+
+    // Traffic cut short by a reset of both domains
+    if (!perf) begin
+      queue_bursts(num_bursts / 8);
+      net_ready <= 1'b1;
+      repeat (400) @(posedge clk);
+      reset_all();
+    end
+
+    // An AR and an AW wait at the port in the first cycle after reset
+    queue_bursts(num_bursts);
+    if (!perf) begin
+      item             = ar_queue.pop_front();
+      axi_req.ar_valid = 1'b1;
+      axi_req.ar.id    = 6'(item.id);
+      axi_req.ar.addr  = 40'(item.addr);
+      axi_req.ar.len   = 8'(item.len);
+      axi_req.ar.size  = 3'(item.size);
+      axi_req.ar.burst = 2'(item.burst);
+      item             = aw_queue.pop_front();
+      axi_req.aw_valid = 1'b1;
+      axi_req.aw.id    = 6'(item.id);
+      axi_req.aw.addr  = 40'(item.addr);
+      axi_req.aw.len   = 8'(item.len);
+      axi_req.aw.size  = 3'(item.size);
+      axi_req.aw.burst = 2'(item.burst);
+    end
+    rst_n     <= 1'b1;
+    net_ready <= 1'b1;
+
+    while (!all_done() && cycle < Timeout) begin
+      @(posedge clk);
+      cycle++;
+      if (cycle == Timeout / 4) ready_percent = 95;
+    end
+    repeat (20) @(posedge clk);
+
+    check(all_done(), "every burst answered");
+    check(
+        pool.size() == 0 && responses.size() == 0 && data_queue.size() == 0 &&
+          !sending_hdr && !sending_data,
+        "no packet left in the network");
+    foreach (model_mem[key]) begin
+      check(target_mem.exists(key) && target_mem[key] == model_mem[key], $sformatf(
+            "memory byte %h", key));
+    end
+    check(target_mem.size() == model_mem.size(), $sformatf(
+          "memory holds %0d bytes, expected %0d", target_mem.size(), model_mem.size()));
+    check(resp_events == sent_errors, $sformatf(
+          "%0d response error events, expected %0d", resp_events, sent_errors));
+    check(decode_events <= expect_decode && (expect_decode == 0 || decode_events != 0), $sformatf(
+          "%0d decode events for %0d bursts", decode_events, expect_decode));
+    check(mcast_events <= expect_mcast_read && (expect_mcast_read == 0 || mcast_events != 0),
+          $sformatf("%0d multicast read events for %0d bursts", mcast_events, expect_mcast_read));
+
+    if (perf) begin
+      real r_rate;
+      real w_rate;
+      r_rate = real'(r_fires) / real'(r_last - r_first + 1);
+      w_rate = real'(w_fires) / real'(w_last - w_first + 1);
+      if (r_fires != 0) begin
+        $display("tb_rob: R %0.3f beats per cycle, AR to header %0d cycles", r_rate,
+                 read_latency_min);
+        check(r_rate >= 0.95, "R streams one beat per cycle");
+        check(read_latency_min == 1, "one cycle from AR to header");
+      end
+      if (w_fires != 0) begin
+        $display("tb_rob: W %0.3f beats per cycle, last W to header %0d cycles", w_rate,
+                 write_latency_min);
+        check(w_rate >= 0.95, "W streams one beat per cycle");
+        check(write_latency_min == 1, "one cycle from last W to header");
+      end
+    end
+    $display("tb_rob: %0d bursts, %0d R beats, %0d B, %0d cycles, %0d error responses", num_bursts,
+             r_beats, b_count, cycle, sent_errors);
+    $display("tb_rob: at most %0d read and %0d write slots in use", read_slots_max,
+             write_slots_max);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_rob failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,561 @@
+// ============================================================================
+// wn_ni_init_wr.sv : AW decode, W packing and write packet issue
+// ============================================================================
+
+module wn_ni_init_wr
+  import wn_pkg::*;
+  import wn_rob_pkg::*;
+#(
+    parameter  wn_cfg_t     Cfg       = WnCfgDefault,
+    localparam int unsigned IdBits    = Cfg.axi_id_width,
+    localparam int unsigned AddrBits  = Cfg.axi_addr_width,
+    localparam int unsigned LocalBits = Cfg.local_addr_width,
+    localparam int unsigned DataBits  = Cfg.axi_data_width,
+    localparam int unsigned StrbBits  = DataBits / 8
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            net_ready_i,
+    input  logic                            aw_valid_i,
+    output logic                            aw_ready_o,
+    input  logic          [     IdBits-1:0] aw_id_i,
+    input  logic          [   AddrBits-1:0] aw_addr_i,
+    input  logic          [            7:0] aw_len_i,
+    input  logic          [            2:0] aw_size_i,
+    input  logic          [            1:0] aw_burst_i,
+    input  logic          [            2:0] aw_prot_i,
+    input  logic          [            3:0] aw_qos_i,
+    input  logic                            w_valid_i,
+    output logic                            w_ready_o,
+    input  logic          [   DataBits-1:0] w_data_i,
+    input  logic          [   StrbBits-1:0] w_strb_i,
+    input  logic                            w_last_i,
+    input  wn_mc_entry_t  [WnMcEntries-1:0] mc_table_i,
+    input  logic          [            3:0] qos_thresh_i,
+    output logic                            pkt_valid_o,
+    input  logic                            pkt_ready_i,
+    output wn_hdr_t                         hdr_o,
+    output logic                            data_valid_o,
+    input  logic                            data_ready_i,
+    output logic          [   DataBits-1:0] data_o,
+    output logic          [   StrbBits-1:0] be_o,
+    output logic                            last_o,
+    output logic                            alloc_valid_o,
+    input  logic                            alloc_ready_i,
+    output logic          [     IdBits-1:0] alloc_id_o,
+    output rob_alloc_t                      alloc_o,
+    input  logic                            hazard_i,
+    output wn_err_event_t                   event_o
+);
+
+  localparam int unsigned WordBytes = StrbBits;
+  localparam int unsigned LaneBits = $clog2(WordBytes);
+  localparam int unsigned SlotWords = WnPktBytes / WordBytes;
+  localparam int unsigned WordBits = $clog2(SlotWords);
+  localparam int unsigned NumBufs = 2;
+
+  function automatic logic [DataBits-1:0] rotate_data(input logic [DataBits-1:0] word,
+                                                      input logic [LaneBits-1:0] lanes);
+    return DataBits'({word, word} >> (32'(lanes) * 8));
+  endfunction
+
+  function automatic logic [StrbBits-1:0] rotate_strb(input logic [StrbBits-1:0] strb,
+                                                      input logic [LaneBits-1:0] lanes);
+    return StrbBits'({strb, strb} >> lanes);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // AW queue
+  // --------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [IdBits-1:0]   id;
+    logic [AddrBits-1:0] addr;
+    logic [7:0]          len;
+    logic [2:0]          size;
+    logic [1:0]          burst;
+    logic [2:0]          prot;
+    logic [3:0]          qos;
+  } aw_t;
+
+  aw_t  aw_in;
+  aw_t  aw_head;
+  logic aw_fifo_ready;
+  logic aw_head_valid;
+  logic aw_pop;
+  logic aw_bypass;
+  logic aw_load;
+  aw_t  aw_next;
+
+  assign aw_in = '{
+          id: aw_id_i,
+          addr: aw_addr_i,
+          len: aw_len_i,
+          size: aw_size_i,
+          burst: aw_burst_i,
+          prot: aw_prot_i,
+          qos: aw_qos_i
+      };
+  assign aw_ready_o = net_ready_i && aw_fifo_ready;
+
+  wn_fifo #(
+      .Depth (2),
+      .data_t(aw_t)
+  ) u_aw_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (aw_valid_i && net_ready_i && !aw_bypass),
+      .in_ready_o (aw_fifo_ready),
+      .in_data_i  (aw_in),
+      .out_valid_o(aw_head_valid),
+      .out_ready_i(aw_pop),
+      .out_data_o (aw_head),
+      // Only the ready side of the queue is used
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // --------------------------------------------------------------------------
+  // Decode
+  // --------------------------------------------------------------------------
+
+  logic                   decode_mcast;
+  logic                   decode_error;
+  logic [WnCoordBits-1:0] decode_x;
+  logic [WnCoordBits-1:0] decode_y;
+  logic [  LocalBits-1:0] decode_local;
+
+  // A write to a multicast window is answered locally with SLVERR
+  wn_ni_init_decode #(
+      .Cfg(Cfg)
+  ) u_decode (
+      .addr_i    (aw_next.addr),
+      .mc_table_i(mc_table_i),
+      .mcast_o   (decode_mcast),
+      .error_o   (decode_error),
+      .x_o       (decode_x),
+      .y_o       (decode_y),
+      .local_o   (decode_local)
+  );
+
+  // --------------------------------------------------------------------------
+  // Burst in progress
+  // --------------------------------------------------------------------------
+
+  logic                        active_q;
+  logic                        local_q;
+  wn_resp_e                    status_q;
+  logic      [     IdBits-1:0] id_q;
+  logic      [WnCoordBits-1:0] x_q;
+  logic      [WnCoordBits-1:0] y_q;
+  logic      [  LocalBits-1:0] addr_q;
+  logic      [            2:0] size_q;
+  wn_burst_e                   burst_q;
+  logic      [            7:0] len_q;
+  logic      [            8:0] left_q;
+  logic                        qos_high_q;
+  logic      [            2:0] prot_q;
+
+  logic      [            8:0] pkt_beats;
+  wn_burst_e                   pkt_burst;
+  logic      [            8:0] pkt_bytes;
+  logic      [            7:0] pkt_base;
+  logic      [  WnLenBits-1:0] pkt_flits;
+  logic      [            5:0] pkt_words;
+  logic      [            7:0] pkt_window;
+  logic      [           11:0] next_addr;
+  logic                        pkt_last;
+
+  wn_ni_init_geom #(
+      .Cfg(Cfg)
+  ) u_geom (
+      .addr_i     (addr_q[11:0]),
+      .size_i     (size_q),
+      .burst_i    (burst_q),
+      .len_i      (len_q),
+      .left_i     (left_q),
+      .local_i    (local_q),
+      .beats_o    (pkt_beats),
+      .burst_o    (pkt_burst),
+      .bytes_o    (pkt_bytes),
+      .base_o     (pkt_base),
+      .flits_o    (pkt_flits),
+      .words_o    (pkt_words),
+      .window_o   (pkt_window),
+      .next_addr_o(next_addr)
+  );
+
+  assign pkt_last = (pkt_beats == left_q);
+
+  // --------------------------------------------------------------------------
+  // Beat placement
+  // --------------------------------------------------------------------------
+
+  logic [          8:0]               beat_count_q;
+  logic [          7:0]               beat_offset_q;
+  logic [          7:0]               fixed_pos_q;
+  logic [  NumBufs-1:0]               full_q;
+  logic                               fill_buf_q;
+
+  logic                               w_fire;
+  logic                               beat_last;
+  logic [          7:0]               step;
+  logic [          7:0]               container_end;
+  logic [          7:0]               first_byte;
+  logic [          8:0]               byte_count;
+  logic [ LaneBits-1:0]               first_lane;
+  logic [ LaneBits-1:0]               shift;
+  logic [   WordBits:0]               first_word;
+  logic [          7:0]               next_offset;
+  logic [ DataBits-1:0]               placed_data;
+  logic [ StrbBits-1:0]               placed_strb;
+  logic [ StrbBits-1:0]               lane_on;
+  logic [ StrbBits-1:0]               lane_next;
+  logic [SlotWords-1:0][StrbBits-1:0] lane_we;
+
+  assign w_ready_o     = net_ready_i && active_q && !full_q[fill_buf_q];
+  assign w_fire        = w_valid_i && w_ready_o;
+  assign beat_last     = (beat_count_q == pkt_beats - 9'd1);
+  assign step          = 8'((9'd1 << size_q) - 9'd1);
+  assign container_end = beat_offset_q | step;
+
+  // Payload offset of the beat's first valid byte. INCR and WRAP payloads are
+  // the block image from the packet's first flit; FIXED payloads pack beats.
+  always_comb begin
+    if (pkt_burst == WnBurstFixed) begin
+      first_byte = fixed_pos_q + (beat_offset_q & step);
+      byte_count = {1'b0, step} + 9'd1 - {1'b0, beat_offset_q & step};
+    end else begin
+      first_byte = beat_offset_q - pkt_base;
+      byte_count = {1'b0, container_end} - {1'b0, beat_offset_q} + 9'd1;
+    end
+    first_lane = first_byte[LaneBits-1:0];
+    first_word = (WordBits + 1)'(first_byte >> LaneBits);
+    shift      = LaneBits'(beat_offset_q - first_byte);
+  end
+
+  always_comb begin
+    if (pkt_burst == WnBurstFixed) next_offset = beat_offset_q;
+    else if (pkt_burst == WnBurstWrap)
+      next_offset = (beat_offset_q & ~pkt_window) | ((container_end + 8'd1) & pkt_window);
+    else next_offset = container_end + 8'd1;
+  end
+
+  assign placed_data = rotate_data(w_data_i, shift);
+  assign placed_strb = rotate_strb(w_strb_i, shift);
+
+  // A beat covers at most one word of bytes, so it lands in its first word
+  // and possibly, wrapped to the low lanes, in the next one.
+  always_comb begin
+    for (int lane = 0; lane < WordBytes; lane++) begin
+      lane_on[lane]   = (9'(LaneBits'(LaneBits'(lane) - first_lane)) < byte_count) &&
+          placed_strb[lane];
+      lane_next[lane] = (LaneBits'(lane) < first_lane);
+    end
+    for (int word = 0; word < SlotWords; word++) begin
+      for (int lane = 0; lane < WordBytes; lane++) begin
+        lane_we[word][lane] = w_fire && !local_q && lane_on[lane] &&
+            ((WordBits + 1)'(word) == first_word + (WordBits + 1)'(lane_next[lane]));
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Packet buffers
+  // --------------------------------------------------------------------------
+
+  typedef struct packed {
+    wn_hdr_t           hdr;
+    logic [IdBits-1:0] id;
+    rob_alloc_t        alloc;
+    logic [5:0]        words;
+  } meta_t;
+
+  logic  [DataBits-1:0] buf_data_q   [NumBufs] [SlotWords];
+  logic  [StrbBits-1:0] buf_strb_q   [NumBufs] [SlotWords];
+  meta_t                meta_q       [NumBufs];
+  meta_t                meta_next;
+  logic  [ NumBufs-1:0] sent_q;
+  logic  [ NumBufs-1:0] drained_q;
+  logic  [ NumBufs-1:0] release_bufs;
+  logic                 send_buf_q;
+  logic                 drain_buf_q;
+  logic  [         5:0] word_q;
+
+  always_comb begin
+    meta_next                  = '0;
+    meta_next.hdr.ptype        = WnPktWriteReq;
+    meta_next.hdr.dst_x        = x_q;
+    meta_next.hdr.dst_y        = y_q;
+    meta_next.hdr.qos_high     = qos_high_q;
+    meta_next.hdr.len          = pkt_flits + WnLenBits'(1);
+    meta_next.hdr.resp_count   = WnRespCntBits'(1);
+    meta_next.hdr.last         = pkt_last;
+    meta_next.hdr.addr         = WnLocalAddrMax'(addr_q);
+    meta_next.hdr.beats        = 8'(pkt_beats - 9'd1);
+    meta_next.hdr.size         = size_q;
+    meta_next.hdr.burst        = pkt_burst;
+    meta_next.hdr.bytes        = pkt_bytes;
+    meta_next.hdr.prot         = prot_q;
+    meta_next.hdr.resp         = WnRespOkay;
+    meta_next.id               = id_q;
+    meta_next.alloc.place      = '{x: x_q, y: y_q, block: RobBlockBits'(addr_q >> 8)};
+    meta_next.alloc.local_resp = local_q;
+    meta_next.alloc.status     = status_q;
+    meta_next.alloc.last       = pkt_last;
+    meta_next.alloc.offset     = addr_q[7:0];
+    meta_next.alloc.size       = size_q;
+    meta_next.alloc.beats      = 8'(pkt_beats - 9'd1);
+    meta_next.alloc.burst      = pkt_burst;
+    meta_next.alloc.expected   = WnRespCntBits'(1);
+    meta_next.words            = local_q ? 6'd0 : pkt_words;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_fire && beat_last) meta_q[fill_buf_q] <= meta_next;
+    for (int word = 0; word < SlotWords; word++) begin
+      for (int lane = 0; lane < WordBytes; lane++) begin
+        if (lane_we[word][lane]) buf_data_q[fill_buf_q][word][lane*8+:8] <= placed_data[lane*8+:8];
+      end
+    end
+  end
+
+  // Strobes mark the bytes written so far, so they are cleared with the
+  // buffer when its packet has left.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int index = 0; index < NumBufs; index++) begin
+        for (int word = 0; word < SlotWords; word++) buf_strb_q[index][word] <= '0;
+      end
+    end else begin
+      for (int index = 0; index < NumBufs; index++) begin
+        if (release_bufs[index]) begin
+          for (int word = 0; word < SlotWords; word++) buf_strb_q[index][word] <= '0;
+        end
+      end
+      for (int word = 0; word < SlotWords; word++) begin
+        for (int lane = 0; lane < WordBytes; lane++) begin
+          if (lane_we[word][lane]) buf_strb_q[fill_buf_q][word][lane] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Burst and beat state
+  // --------------------------------------------------------------------------
+
+  // An AW that finds the queue empty goes straight to the burst register
+  assign aw_next = aw_head_valid ? aw_head : aw_in;
+  assign aw_load   = (aw_head_valid || (aw_valid_i && net_ready_i)) &&
+      (!active_q || (w_fire && beat_last && pkt_last));
+  assign aw_pop = aw_load && aw_head_valid;
+  assign aw_bypass = aw_load && !aw_head_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q     <= 1'b0;
+      local_q      <= 1'b0;
+      left_q       <= '0;
+      beat_count_q <= '0;
+      fill_buf_q   <= 1'b0;
+    end else begin
+      if (aw_load) begin
+        active_q     <= 1'b1;
+        local_q      <= decode_mcast || decode_error;
+        left_q       <= {1'b0, aw_next.len} + 9'd1;
+        beat_count_q <= '0;
+      end else if (w_fire && beat_last) begin
+        if (pkt_last) active_q <= 1'b0;
+        left_q       <= left_q - pkt_beats;
+        beat_count_q <= '0;
+      end else if (w_fire) begin
+        beat_count_q <= beat_count_q + 1'b1;
+      end
+
+      if (w_fire && beat_last) fill_buf_q <= !fill_buf_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_load) begin
+      status_q      <= decode_error ? WnRespDecerr : WnRespSlverr;
+      id_q          <= aw_next.id;
+      x_q           <= decode_x;
+      y_q           <= decode_y;
+      addr_q        <= decode_local;
+      size_q        <= aw_next.size;
+      burst_q       <= wn_burst_e'(aw_next.burst);
+      len_q         <= aw_next.len;
+      qos_high_q    <= (aw_next.qos >= qos_thresh_i);
+      prot_q        <= aw_next.prot;
+      beat_offset_q <= decode_local[7:0];
+      fixed_pos_q   <= '0;
+    end else if (w_fire && beat_last) begin
+      addr_q[11:0]  <= next_addr;
+      beat_offset_q <= next_addr[7:0];
+      fixed_pos_q   <= '0;
+    end else if (w_fire) begin
+      beat_offset_q <= next_offset;
+      fixed_pos_q   <= fixed_pos_q + step + 8'd1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Header and slot
+  // --------------------------------------------------------------------------
+
+  // Buffers are filled, sent and drained in turn. Header and words of a
+  // packet go out independently, and the buffer is freed once both are gone.
+  logic send_pending;
+  logic send_fire;
+
+  assign send_pending = full_q[send_buf_q] && !sent_q[send_buf_q];
+  assign pkt_valid_o   = send_pending && !meta_q[send_buf_q].alloc.local_resp && !hazard_i &&
+      alloc_ready_i;
+  assign send_fire     = (pkt_valid_o && pkt_ready_i) ||
+      (send_pending && meta_q[send_buf_q].alloc.local_resp && alloc_ready_i);
+  assign hdr_o = meta_q[send_buf_q].hdr;
+  assign alloc_valid_o = send_fire;
+  assign alloc_id_o = meta_q[send_buf_q].id;
+  assign alloc_o = meta_q[send_buf_q].alloc;
+
+  // --------------------------------------------------------------------------
+  // Data words
+  // --------------------------------------------------------------------------
+
+  logic [5:0] drain_words;
+  logic       drain_pending;
+  logic       drain_done;
+
+  assign drain_words = meta_q[drain_buf_q].words;
+  assign drain_pending = full_q[drain_buf_q] && !drained_q[drain_buf_q];
+  assign data_valid_o = drain_pending && (drain_words != '0);
+  assign data_o = buf_data_q[drain_buf_q][WordBits'(word_q)];
+  assign be_o = buf_strb_q[drain_buf_q][WordBits'(word_q)];
+  assign last_o = (word_q == drain_words - 6'd1);
+  assign drain_done    = drain_pending &&
+      ((drain_words == '0) || (data_valid_o && data_ready_i && last_o));
+
+  always_comb begin
+    for (int index = 0; index < NumBufs; index++) begin
+      release_bufs[index] = full_q[index] &&
+          (sent_q[index] || (send_fire && send_buf_q == 1'(index))) &&
+          (drained_q[index] || (drain_done && drain_buf_q == 1'(index)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q      <= '0;
+      sent_q      <= '0;
+      drained_q   <= '0;
+      send_buf_q  <= 1'b0;
+      drain_buf_q <= 1'b0;
+      word_q      <= '0;
+    end else begin
+      if (w_fire && beat_last) full_q[fill_buf_q] <= 1'b1;
+
+      if (send_fire) begin
+        sent_q[send_buf_q] <= 1'b1;
+        send_buf_q         <= !send_buf_q;
+      end
+
+      if (drain_done) begin
+        drained_q[drain_buf_q] <= 1'b1;
+        drain_buf_q            <= !drain_buf_q;
+        word_q                 <= '0;
+      end else if (data_valid_o && data_ready_i) begin
+        word_q <= word_q + 1'b1;
+      end
+
+      for (int index = 0; index < NumBufs; index++) begin
+        if (release_bufs[index]) begin
+          full_q[index]    <= 1'b0;
+          sent_q[index]    <= 1'b0;
+          drained_q[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Decode errors
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_o <= '0;
+    end else begin
+      event_o.valid <= aw_load && decode_error;
+      event_o.kind  <= WnErrBits'(1) << WnErrDecode;
+      event_o.addr  <= 64'(aw_next.addr);
+      event_o.id    <= 16'(aw_next.id);
+      event_o.write <= 1'b1;
+      event_o.resp  <= WnRespDecerr;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Legal AXI bursts only: INCR within 4 KB, WRAP of 2 to 16 aligned beats
+  logic [12:0] aw_incr_end;
+
+  assign aw_incr_end = {1'b0, aw_next.addr[11:0] & ~12'((13'd1 << aw_next.size) - 13'd1)} +
+      13'((14'(aw_next.len) + 14'd1) << aw_next.size);
+
+  a_aw_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   aw_load |-> (32'd1 << aw_next.size) <= Cfg.axi_data_width / 8);
+  a_aw_4k :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   aw_load && aw_next.burst == WnBurstIncr |-> aw_incr_end <= 13'd4096);
+  a_aw_wrap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   aw_load && aw_next.burst == WnBurstWrap |->
+                   aw_next.len inside {8'd1, 8'd3, 8'd7, 8'd15} &&
+                   (aw_next.addr[6:0] & 7'((8'd1 << aw_next.size) - 8'd1)) == '0);
+  a_aw_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_load |-> aw_next.burst != 2'b11);
+  a_aw_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   aw_valid_i && !aw_ready_o && net_ready_i |=> aw_valid_i);
+  a_w_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   w_fire |-> w_last_i == (beat_last && pkt_last));
+  a_pkt_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pkt_valid_o && !pkt_ready_i |=> pkt_valid_o && $stable(
+      hdr_o
+  ));
+  a_data_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   data_valid_o && !data_ready_i |=> data_valid_o && $stable(
+      data_o
+  ) && $stable(
+      be_o
+  ) && $stable(
+      last_o
+  ));
+  a_beat_span :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   w_fire && !local_q |-> byte_count <= 9'(WordBytes) &&
+                   (32'(first_byte) + 32'(byte_count)) <= 32'(pkt_words) * WordBytes);
+  a_fill_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   w_fire && !local_q |-> !full_q[fill_buf_q]);
+  // Send and drain pointers never run ahead of the fill pointer
+  a_send_behind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   full_q[send_buf_q] || (send_buf_q == fill_buf_q));
+  a_drain_behind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   full_q[drain_buf_q] || (drain_buf_q == fill_buf_q));
+`endif
+
+endmodule
