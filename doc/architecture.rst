@@ -227,6 +227,93 @@ the packet's last data word has been written. Ejection crossings are
 cut-through: the tile side sees the header and each data word as soon as they
 have crossed, so that the latency budget holds for writes.
 
+The two channels of a stream are independent. A header must not wait for its
+data to be accepted, and data may be offered before its header.
+
+3.8 wn_ni_init and wn_rob
+-------------------------
+
+``wn_ni_init`` contains the AR path, the AW and W path, the request header
+arbiter and ``wn_rob``. Each address channel has a two-entry queue, bypassed
+when empty, an address decoder and a burst register. ``wn_ni_init_geom`` cuts
+the burst into packets, one per cycle. A read packet's header is offered in
+the cycle after its AR handshake. W beats are placed by byte address into one
+of two 256-byte packet buffers, and a write packet's header and words are
+offered from the cycle after its last W beat. A packet takes its reorder slot
+when its header is sent, after the hazard check against the slots of that
+cycle. The figures at the default configuration are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Property
+     - Value
+   * - AR or last W handshake to request header handshake
+     - 1 cycle
+   * - W and R beats
+     - one per cycle each, both at once
+   * - packet buffers
+     - two of 256 bytes, with byte enables
+   * - reorder slots
+     - 32 read, 32 write
+   * - read data storage
+     - one ``wn_ram_1r1w`` of 8192 / W words (128 by 512 by default)
+
+``wn_rob`` keeps the ID, destination, block and burst shape of each slot in
+flops. Slots of one ID are linked in issue order with head and tail flags.
+A read response is stored as the image of its 256-byte block, so an INCR or
+WRAP beat reads the word that holds its address with its lanes in place. A
+FIXED payload is stored as received, and each beat is rotated to the lanes of
+its address on the way out. One streamer serves the complete head slots in
+round-robin order and sends all beats of a slot before the next. A read
+response header is accepted while one earlier response is still storing its
+data, and write acks are always accepted, so the response side never waits on
+R or B.
+
+A write slot counts acks up to the ``resp_count`` of its request. A slot that
+is not the last of its burst retires without a B once the next packet of the
+burst holds a slot, and hands on its most severe status. The last slot sends
+the B. A burst decoded as DECERR or to a multicast window takes one slot for
+the whole burst and sends no packet. A write drains its W beats first, and a
+read returns full beats of zero data with the error status.
+
+3.9 wn_cdc and wn_ni_targ
+-------------------------
+
+Each tile has four crossings: request injection, response injection, request
+ejection and response ejection. Packets cross as entries of
+``max(axi_data_width, flit_width)`` bits, and the narrow side packs or unpacks
+words. Injection holds each packet in the network domain until its last entry
+has arrived, and only then offers the header. A multicast packet waits in a
+queue of its own. The injection port admits a packet to the first adaptive VC
+that can take it, else to escape VC0 of pair 0, and sends the header one cycle
+later. Ejection passes the header and each data word on as soon as they cross.
+The sizes are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Value
+   * - crossing FIFO
+     - 8 entries, 4 when an entry has 512 data bits
+   * - injection queue
+     - 4 headers and two 256-byte payloads per queue
+   * - ejection buffer
+     - ``2 * max_pkt`` flits, one registered credit per flit
+   * - port opening, asynchronous mode
+     - 2 tile cycles after both resets end
+
+Each request packet takes the lowest free target ID below
+``targ_outstanding`` until its response has been handed over. AR and AW are
+loaded from the cut-through header. The W beats of a write start once its
+whole payload is held and then leave without gaps unless ``w_ready`` is low.
+Read beats may interleave across IDs and are merged per ID into a store of
+256 bytes per ID. A write ack carries the B status, a read response the most
+severe beat status, with data only when that status is OKAY.
+
 4. Router pipeline
 ==================
 
