@@ -44,25 +44,38 @@ test: $(TEST_TARGETS)
 # Lint: every shipped build under both linters
 # ----------------------------------------------------------------------------
 
-LINT_TARGETS := $(addprefix lint-,$(CONFIGS))
+# The array is identical tiles, so Verilator and the elaboration check take
+# one tile per build and the whole array only at the small sizes; slang, which
+# is fast, takes the whole array of every build.
+NOC_CHECK_CONFIGS := 1x1 2x2
+TILE_FILES        := $(call flist,rtl/wn_tile.f)
+
+LINT_TARGETS := $(addprefix lint-,$(CONFIGS)) $(addprefix lint-noc-,$(NOC_CHECK_CONFIGS))
 
 lint: $(LINT_TARGETS)
 
-lint-%:
+lint-noc-%:
 	verilator --lint-only -Wall $(CFG_$*) $(INCLUDES) rtl/lint/verilator.vlt \
 	  $(NOC_FILES) $(MODEL_FILES) --top-module wn_noc_top
+
+lint-%:
+	verilator --lint-only -Wall $(CFG_$*) $(INCLUDES) rtl/lint/verilator.vlt \
+	  $(TILE_FILES) $(MODEL_FILES) --top-module wn_tile_top
 	slang --quiet $(CFG_$*) $(INCLUDES) $(NOC_FILES) $(MODEL_FILES) --top wn_noc_top
 
 # ----------------------------------------------------------------------------
 # Elaboration: latches, loops, undriven and multiply driven nets
 # ----------------------------------------------------------------------------
 
-ELAB_TARGETS := $(addprefix elab-,$(CONFIGS))
+ELAB_TARGETS := $(addprefix elab-,$(CONFIGS)) $(addprefix elab-noc-,$(NOC_CHECK_CONFIGS))
 
 elab: $(ELAB_TARGETS)
 
-elab-%:
+elab-noc-%:
 	$(call elab_run,wn_noc_top,$(MODEL_FILES),$(CFG_$*) $(INCLUDES) $(NOC_FILES))
+
+elab-%:
+	$(call elab_run,wn_tile_top,$(MODEL_FILES),$(CFG_$*) $(INCLUDES) $(TILE_FILES))
 
 # ----------------------------------------------------------------------------
 # Synthesis of one tile at the default configuration

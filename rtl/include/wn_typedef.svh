@@ -95,11 +95,11 @@
 // ----------------------------------------------------------------------------
 
 `define WN_TYPEDEF_ALL(Cfg)                                                   \
-  `WN_TYPEDEF_FLIT(flit_t, (Cfg).flit_width)                                  \
-  `WN_TYPEDEF_AXI(ini, (Cfg).axi_addr_width, (Cfg).axi_id_width,              \
-                  (Cfg).axi_data_width)                                       \
-  `WN_TYPEDEF_AXI(targ, (Cfg).local_addr_width, wn_pkg::WnTargIdBits,         \
-                  (Cfg).axi_data_width)                                       \
+  `WN_TYPEDEF_FLIT(flit_t, Cfg.flit_width)                                  \
+  `WN_TYPEDEF_AXI(ini, Cfg.axi_addr_width, Cfg.axi_id_width,              \
+                  Cfg.axi_data_width)                                       \
+  `WN_TYPEDEF_AXI(targ, Cfg.local_addr_width, wn_pkg::WnTargIdBits,         \
+                  Cfg.axi_data_width)                                       \
   `WN_TYPEDEF_APB(apb)
 
 `endif

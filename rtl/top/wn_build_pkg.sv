@@ -41,27 +41,30 @@
 package wn_build_pkg;
 
   localparam wn_pkg::wn_cfg_t Cfg = '{
-      num_x:            `WN_NUM_X,
-      num_y:            `WN_NUM_Y,
-      flit_width:       `WN_FLIT_WIDTH,
-      vc_adaptive:      `WN_VC_ADAPTIVE,
-      vc_escape:        `WN_VC_ESCAPE,
-      vc_mcast:         `WN_VC_MCAST,
-      buf_packets:      `WN_BUF_PACKETS,
-      link_stages:      `WN_LINK_STAGES,
-      axi_data_width:   `WN_AXI_DATA_WIDTH,
-      axi_id_width:     6,
-      axi_addr_width:   40,
+      num_x: `WN_NUM_X,
+      num_y: `WN_NUM_Y,
+      flit_width: `WN_FLIT_WIDTH,
+      vc_adaptive: `WN_VC_ADAPTIVE,
+      vc_escape: `WN_VC_ESCAPE,
+      vc_mcast: `WN_VC_MCAST,
+      buf_packets: `WN_BUF_PACKETS,
+      link_stages: `WN_LINK_STAGES,
+      axi_data_width: `WN_AXI_DATA_WIDTH,
+      axi_id_width: 6,
+      axi_addr_width: 40,
       local_addr_width: 24,
-      rob_read_slots:   32,
-      rob_write_slots:  32,
+      rob_read_slots: 32,
+      rob_write_slots: 32,
       targ_outstanding: `WN_TARG_OUTSTANDING,
-      age_threshold:    12,
-      net_base:         64'h0,
-      tile_sync:        1'(`WN_TILE_SYNC)
+      age_threshold: 12,
+      net_base: 64'h0,
+      tile_sync: 1'(`WN_TILE_SYNC)
   };
 
+  // Used by the array top only, not by the single-tile top
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned NumTiles = Cfg.num_x * Cfg.num_y;
+  /* verilator lint_on UNUSEDPARAM */
 
   `WN_TYPEDEF_ALL(Cfg)
 

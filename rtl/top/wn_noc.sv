@@ -7,14 +7,14 @@
 module wn_noc
   import wn_pkg::*;
 #(
-    parameter wn_cfg_t Cfg         = WnCfgDefault,
-    parameter type     ini_req_t   = logic,
-    parameter type     ini_resp_t  = logic,
-    parameter type     targ_req_t  = logic,
-    parameter type     targ_resp_t = logic,
-    parameter type     apb_req_t   = logic,
-    parameter type     apb_resp_t  = logic,
-    localparam int unsigned NumTiles = Cfg.num_x * Cfg.num_y
+    parameter  wn_cfg_t     Cfg         = WnCfgDefault,
+    parameter  type         ini_req_t   = logic,
+    parameter  type         ini_resp_t  = logic,
+    parameter  type         targ_req_t  = logic,
+    parameter  type         targ_resp_t = logic,
+    parameter  type         apb_req_t   = logic,
+    parameter  type         apb_resp_t  = logic,
+    localparam int unsigned NumTiles    = Cfg.num_x * Cfg.num_y
 ) (
     input  logic                      clk_noc_i,
     input  logic                      rst_noc_ni,
@@ -43,32 +43,37 @@ module wn_noc
   // Neighbour arithmetic
   // --------------------------------------------------------------------------
 
+  localparam int unsigned PortEast = 32'(WnPortEast);
+  localparam int unsigned PortWest = 32'(WnPortWest);
+  localparam int unsigned PortNorth = 32'(WnPortNorth);
+  localparam int unsigned PortSouth = 32'(WnPortSouth);
+
   function automatic int unsigned neighbour(input int unsigned tile, input int unsigned port);
     int unsigned x;
     int unsigned y;
     x = tile % Cfg.num_x;
     y = tile / Cfg.num_x;
     case (port)
-      WnPortEast:  x = (x + 1) % Cfg.num_x;
-      WnPortWest:  x = (x + Cfg.num_x - 1) % Cfg.num_x;
-      WnPortNorth: y = (y + 1) % Cfg.num_y;
-      WnPortSouth: y = (y + Cfg.num_y - 1) % Cfg.num_y;
-      default:     ;
+      PortEast:  x = (x + 1) % Cfg.num_x;
+      PortWest:  x = (x + Cfg.num_x - 1) % Cfg.num_x;
+      PortNorth: y = (y + 1) % Cfg.num_y;
+      PortSouth: y = (y + Cfg.num_y - 1) % Cfg.num_y;
+      default:   ;
     endcase
     return y * Cfg.num_x + x;
   endfunction
 
   function automatic int unsigned opposite(input int unsigned port);
     case (port)
-      WnPortEast:  return WnPortWest;
-      WnPortWest:  return WnPortEast;
-      WnPortNorth: return WnPortSouth;
-      default:     return WnPortNorth;
+      PortEast:  return PortWest;
+      PortWest:  return PortEast;
+      PortNorth: return PortSouth;
+      default:   return PortNorth;
     endcase
   endfunction
 
   function automatic logic port_used(input int unsigned port);
-    if (port == WnPortEast || port == WnPortWest) return Cfg.num_x > 1;
+    if (port == PortEast || port == PortWest) return Cfg.num_x > 1;
     return Cfg.num_y > 1;
   endfunction
 
@@ -76,6 +81,8 @@ module wn_noc
   // Link wires
   // --------------------------------------------------------------------------
 
+  // A dimension of size 1 has no links, so its port wires are left unread
+  /* verilator lint_off UNUSEDSIGNAL */
   flit_t      [WnNumPorts-1:1] req_out_flit  [NumTiles];
   wn_credit_t [WnNumPorts-1:1] req_out_credit[NumTiles];
   flit_t      [WnNumPorts-1:1] req_in_flit   [NumTiles];
@@ -84,6 +91,7 @@ module wn_noc
   wn_credit_t [WnNumPorts-1:1] rsp_out_credit[NumTiles];
   flit_t      [WnNumPorts-1:1] rsp_in_flit   [NumTiles];
   wn_credit_t [WnNumPorts-1:1] rsp_in_credit [NumTiles];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar tile = 0; tile < NumTiles; tile++) begin : g_wire
     for (genvar port = 1; port < WnNumPorts; port++) begin : g_port

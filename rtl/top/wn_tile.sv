@@ -14,27 +14,27 @@ module wn_tile
     parameter type     apb_req_t   = logic,
     parameter type     apb_resp_t  = logic
 ) (
-    input  logic                                   clk_noc_i,
-    input  logic                                   rst_noc_ni,
-    input  logic                                   clk_tile_i,
-    input  logic                                   rst_tile_ni,
-    input  logic       [          WnCoordBits-1:0] tile_x_i,
-    input  logic       [          WnCoordBits-1:0] tile_y_i,
-    input  ini_req_t                               ini_req_i,
-    output ini_resp_t                              ini_resp_o,
-    output targ_req_t                              targ_req_o,
-    input  targ_resp_t                             targ_resp_i,
-    input  apb_req_t                               apb_req_i,
-    output apb_resp_t                              apb_resp_o,
-    output logic                                   irq_o,
-    output flit_t      [           WnNumPorts-1:1] req_out_flit_o,
-    input  wn_credit_t [           WnNumPorts-1:1] req_out_credit_i,
-    input  flit_t      [           WnNumPorts-1:1] req_in_flit_i,
-    output wn_credit_t [           WnNumPorts-1:1] req_in_credit_o,
-    output flit_t      [           WnNumPorts-1:1] rsp_out_flit_o,
-    input  wn_credit_t [           WnNumPorts-1:1] rsp_out_credit_i,
-    input  flit_t      [           WnNumPorts-1:1] rsp_in_flit_i,
-    output wn_credit_t [           WnNumPorts-1:1] rsp_in_credit_o
+    input  logic                         clk_noc_i,
+    input  logic                         rst_noc_ni,
+    input  logic                         clk_tile_i,
+    input  logic                         rst_tile_ni,
+    input  logic       [WnCoordBits-1:0] tile_x_i,
+    input  logic       [WnCoordBits-1:0] tile_y_i,
+    input  ini_req_t                     ini_req_i,
+    output ini_resp_t                    ini_resp_o,
+    output targ_req_t                    targ_req_o,
+    input  targ_resp_t                   targ_resp_i,
+    input  apb_req_t                     apb_req_i,
+    output apb_resp_t                    apb_resp_o,
+    output logic                         irq_o,
+    output flit_t      [ WnNumPorts-1:1] req_out_flit_o,
+    input  wn_credit_t [ WnNumPorts-1:1] req_out_credit_i,
+    input  flit_t      [ WnNumPorts-1:1] req_in_flit_i,
+    output wn_credit_t [ WnNumPorts-1:1] req_in_credit_o,
+    output flit_t      [ WnNumPorts-1:1] rsp_out_flit_o,
+    input  wn_credit_t [ WnNumPorts-1:1] rsp_out_credit_i,
+    input  flit_t      [ WnNumPorts-1:1] rsp_in_flit_i,
+    output wn_credit_t [ WnNumPorts-1:1] rsp_in_credit_o
 );
 
   localparam wn_cfg_t RspCfg = rsp_cfg(Cfg);
@@ -103,25 +103,25 @@ module wn_tile
   // Initiator port
   // --------------------------------------------------------------------------
 
-  logic                net_ready;
+  logic                       net_ready;
 
-  logic                ini_req_hdr_valid;
-  logic                ini_req_hdr_ready;
-  wn_pkt_hdr_t         ini_req_hdr;
-  logic                ini_req_data_valid;
-  logic                ini_req_data_ready;
-  logic [DataBits-1:0] ini_req_data;
-  logic [StrbBits-1:0] ini_req_be;
-  logic                ini_req_last;
+  logic                       ini_req_hdr_valid;
+  logic                       ini_req_hdr_ready;
+  wn_pkt_hdr_t                ini_req_hdr;
+  logic                       ini_req_data_valid;
+  logic                       ini_req_data_ready;
+  logic        [DataBits-1:0] ini_req_data;
+  logic        [StrbBits-1:0] ini_req_be;
+  logic                       ini_req_last;
 
-  logic                ini_rsp_hdr_valid;
-  logic                ini_rsp_hdr_ready;
-  wn_pkt_hdr_t         ini_rsp_hdr;
-  logic                ini_rsp_data_valid;
-  logic                ini_rsp_data_ready;
-  logic [DataBits-1:0] ini_rsp_data;
-  logic [StrbBits-1:0] ini_rsp_be;
-  logic                ini_rsp_last;
+  logic                       ini_rsp_hdr_valid;
+  logic                       ini_rsp_hdr_ready;
+  wn_pkt_hdr_t                ini_rsp_hdr;
+  logic                       ini_rsp_data_valid;
+  logic                       ini_rsp_data_ready;
+  logic        [DataBits-1:0] ini_rsp_data;
+  logic        [StrbBits-1:0] ini_rsp_be;
+  logic                       ini_rsp_last;
 
   wn_ni_init #(
       .Cfg       (Cfg),
@@ -160,23 +160,23 @@ module wn_tile
   // Target port
   // --------------------------------------------------------------------------
 
-  logic                targ_req_hdr_valid;
-  logic                targ_req_hdr_ready;
-  wn_pkt_hdr_t         targ_req_hdr;
-  logic                targ_req_data_valid;
-  logic                targ_req_data_ready;
-  logic [DataBits-1:0] targ_req_data;
-  logic [StrbBits-1:0] targ_req_be;
-  logic                targ_req_last;
+  logic                       targ_req_hdr_valid;
+  logic                       targ_req_hdr_ready;
+  wn_pkt_hdr_t                targ_req_hdr;
+  logic                       targ_req_data_valid;
+  logic                       targ_req_data_ready;
+  logic        [DataBits-1:0] targ_req_data;
+  logic        [StrbBits-1:0] targ_req_be;
+  logic                       targ_req_last;
 
-  logic                targ_rsp_hdr_valid;
-  logic                targ_rsp_hdr_ready;
-  wn_pkt_hdr_t         targ_rsp_hdr;
-  logic                targ_rsp_data_valid;
-  logic                targ_rsp_data_ready;
-  logic [DataBits-1:0] targ_rsp_data;
-  logic [StrbBits-1:0] targ_rsp_be;
-  logic                targ_rsp_last;
+  logic                       targ_rsp_hdr_valid;
+  logic                       targ_rsp_hdr_ready;
+  wn_pkt_hdr_t                targ_rsp_hdr;
+  logic                       targ_rsp_data_valid;
+  logic                       targ_rsp_data_ready;
+  logic        [DataBits-1:0] targ_rsp_data;
+  logic        [StrbBits-1:0] targ_rsp_be;
+  logic                       targ_rsp_last;
 
   wn_ni_targ #(
       .Cfg        (Cfg),
@@ -211,18 +211,26 @@ module wn_tile
   // Clock crossings
   // --------------------------------------------------------------------------
 
-  flit_t                      req_inj_flit;
-  wn_credit_t                 req_inj_credit;
-  flit_t                      req_ej_flit;
-  wn_credit_t                 req_ej_credit;
-  flit_t                      rsp_inj_flit;
-  wn_credit_t                 rsp_inj_credit;
-  flit_t                      rsp_ej_flit;
-  wn_credit_t                 rsp_ej_credit;
-  logic       [WnCntBits-1:0] req_inj_credits;
-  logic       [WnCntBits-1:0] rsp_inj_credits;
-  logic       [WnCntBits-1:0] req_ej_occupancy;
-  logic       [WnCntBits-1:0] rsp_ej_occupancy;
+  // The counts are observation only, read by the testbench by hierarchical name
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [ WnCntBits-1:0]                req_inj_credits;
+  logic       [ WnCntBits-1:0]                rsp_inj_credits;
+  logic       [ WnCntBits-1:0]                req_ej_occupancy;
+  logic       [ WnCntBits-1:0]                rsp_ej_occupancy;
+  logic       [WnNumPorts-1:0][WnCntBits-1:0] req_out_credits;
+  logic       [WnNumPorts-1:0][WnCntBits-1:0] req_in_occupancy;
+  logic       [WnNumPorts-1:0][WnCntBits-1:0] rsp_out_credits;
+  logic       [WnNumPorts-1:0][WnCntBits-1:0] rsp_in_occupancy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  flit_t                                      req_inj_flit;
+  wn_credit_t                                 req_inj_credit;
+  flit_t                                      req_ej_flit;
+  wn_credit_t                                 req_ej_credit;
+  flit_t                                      rsp_inj_flit;
+  wn_credit_t                                 rsp_inj_credit;
+  flit_t                                      rsp_ej_flit;
+  wn_credit_t                                 rsp_ej_credit;
 
   wn_cdc #(
       .Cfg   (Cfg),
@@ -285,12 +293,10 @@ module wn_tile
   // Request network
   // --------------------------------------------------------------------------
 
-  flit_t      [ WnNumPorts-1:0] req_router_in_flit;
-  wn_credit_t [ WnNumPorts-1:0] req_router_in_credit;
-  flit_t      [ WnNumPorts-1:0] req_router_out_flit;
-  wn_credit_t [ WnNumPorts-1:0] req_router_out_credit;
-  logic       [ WnNumPorts-1:0] [WnCntBits-1:0] req_out_credits;
-  logic       [ WnNumPorts-1:0] [WnCntBits-1:0] req_in_occupancy;
+  flit_t      [WnNumPorts-1:0] req_router_in_flit;
+  wn_credit_t [WnNumPorts-1:0] req_router_in_credit;
+  flit_t      [WnNumPorts-1:0] req_router_out_flit;
+  wn_credit_t [WnNumPorts-1:0] req_router_out_credit;
 
   assign req_router_in_flit[WnPortLocal]    = req_inj_flit;
   assign req_inj_credit                     = req_router_in_credit[WnPortLocal];
@@ -314,8 +320,11 @@ module wn_tile
   );
 
   for (genvar port = 1; port < WnNumPorts; port++) begin : g_req_link
-    logic [1:0] flits_in_flight;
-    logic [1:0] credits_in_flight;
+    // Observation only: the testbench reads the counts by hierarchical name
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [WnCntBits-1:0] flits_in_flight;
+    logic [WnCntBits-1:0] credits_in_flight;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign req_router_in_flit[port] = req_in_flit_i[port];
     assign req_in_credit_o[port]    = req_router_in_credit[port];
@@ -339,12 +348,10 @@ module wn_tile
   // Response network
   // --------------------------------------------------------------------------
 
-  flit_t      [ WnNumPorts-1:0] rsp_router_in_flit;
-  wn_credit_t [ WnNumPorts-1:0] rsp_router_in_credit;
-  flit_t      [ WnNumPorts-1:0] rsp_router_out_flit;
-  wn_credit_t [ WnNumPorts-1:0] rsp_router_out_credit;
-  logic       [ WnNumPorts-1:0] [WnCntBits-1:0] rsp_out_credits;
-  logic       [ WnNumPorts-1:0] [WnCntBits-1:0] rsp_in_occupancy;
+  flit_t      [WnNumPorts-1:0] rsp_router_in_flit;
+  wn_credit_t [WnNumPorts-1:0] rsp_router_in_credit;
+  flit_t      [WnNumPorts-1:0] rsp_router_out_flit;
+  wn_credit_t [WnNumPorts-1:0] rsp_router_out_credit;
 
   assign rsp_router_in_flit[WnPortLocal]    = rsp_inj_flit;
   assign rsp_inj_credit                     = rsp_router_in_credit[WnPortLocal];
@@ -368,8 +375,11 @@ module wn_tile
   );
 
   for (genvar port = 1; port < WnNumPorts; port++) begin : g_rsp_link
-    logic [1:0] flits_in_flight;
-    logic [1:0] credits_in_flight;
+    // Observation only: the testbench reads the counts by hierarchical name
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [WnCntBits-1:0] flits_in_flight;
+    logic [WnCntBits-1:0] credits_in_flight;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign rsp_router_in_flit[port] = rsp_in_flit_i[port];
     assign rsp_in_credit_o[port]    = rsp_router_in_credit[port];

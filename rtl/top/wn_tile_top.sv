@@ -6,27 +6,27 @@ module wn_tile_top
   import wn_pkg::*;
   import wn_build_pkg::*;
 (
-    input  logic                                    clk_noc_i,
-    input  logic                                    rst_noc_ni,
-    input  logic                                    clk_tile_i,
-    input  logic                                    rst_tile_ni,
-    input  logic       [           WnCoordBits-1:0] tile_x_i,
-    input  logic       [           WnCoordBits-1:0] tile_y_i,
-    input  ini_req_t                                ini_req_i,
-    output ini_resp_t                               ini_resp_o,
-    output targ_req_t                               targ_req_o,
-    input  targ_resp_t                              targ_resp_i,
-    input  apb_req_t                                apb_req_i,
-    output apb_resp_t                               apb_resp_o,
-    output logic                                    irq_o,
-    output flit_t      [            WnNumPorts-1:1] req_out_flit_o,
-    input  wn_credit_t [            WnNumPorts-1:1] req_out_credit_i,
-    input  flit_t      [            WnNumPorts-1:1] req_in_flit_i,
-    output wn_credit_t [            WnNumPorts-1:1] req_in_credit_o,
-    output flit_t      [            WnNumPorts-1:1] rsp_out_flit_o,
-    input  wn_credit_t [            WnNumPorts-1:1] rsp_out_credit_i,
-    input  flit_t      [            WnNumPorts-1:1] rsp_in_flit_i,
-    output wn_credit_t [            WnNumPorts-1:1] rsp_in_credit_o
+    input  logic                         clk_noc_i,
+    input  logic                         rst_noc_ni,
+    input  logic                         clk_tile_i,
+    input  logic                         rst_tile_ni,
+    input  logic       [WnCoordBits-1:0] tile_x_i,
+    input  logic       [WnCoordBits-1:0] tile_y_i,
+    input  ini_req_t                     ini_req_i,
+    output ini_resp_t                    ini_resp_o,
+    output targ_req_t                    targ_req_o,
+    input  targ_resp_t                   targ_resp_i,
+    input  apb_req_t                     apb_req_i,
+    output apb_resp_t                    apb_resp_o,
+    output logic                         irq_o,
+    output flit_t      [ WnNumPorts-1:1] req_out_flit_o,
+    input  wn_credit_t [ WnNumPorts-1:1] req_out_credit_i,
+    input  flit_t      [ WnNumPorts-1:1] req_in_flit_i,
+    output wn_credit_t [ WnNumPorts-1:1] req_in_credit_o,
+    output flit_t      [ WnNumPorts-1:1] rsp_out_flit_o,
+    input  wn_credit_t [ WnNumPorts-1:1] rsp_out_credit_i,
+    input  flit_t      [ WnNumPorts-1:1] rsp_in_flit_i,
+    output wn_credit_t [ WnNumPorts-1:1] rsp_in_credit_o
 );
 
   wn_tile #(
