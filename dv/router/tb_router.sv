@@ -1,0 +1,1018 @@
+// ============================================================================
+// tb_router.sv : single-router and torus tests of wn_router
+// ============================================================================
+
+`include "wn_typedef.svh"
+
+`ifndef TB_NUM_X
+`define TB_NUM_X 8
+`endif
+`ifndef TB_NUM_Y
+`define TB_NUM_Y 8
+`endif
+`ifndef TB_FLIT
+`define TB_FLIT 256
+`endif
+`ifndef TB_VC_ADAPTIVE
+`define TB_VC_ADAPTIVE 1
+`endif
+`ifndef TB_VC_ESCAPE
+`define TB_VC_ESCAPE 1
+`endif
+`ifndef TB_VC_MCAST
+`define TB_VC_MCAST 1
+`endif
+`ifndef TB_BUF_PACKETS
+`define TB_BUF_PACKETS 2
+`endif
+`ifndef TB_LINK_STAGES
+`define TB_LINK_STAGES 0
+`endif
+`ifndef TB_SINGLE
+`define TB_SINGLE 0
+`endif
+
+module tb_router;
+
+  import wn_pkg::*;
+  import tb_router_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Configuration
+  // --------------------------------------------------------------------------
+
+  function automatic wn_cfg_t tb_cfg();
+    wn_cfg_t cfg;
+    cfg             = WnCfgDefault;
+    cfg.num_x       = `TB_NUM_X;
+    cfg.num_y       = `TB_NUM_Y;
+    cfg.flit_width  = `TB_FLIT;
+    cfg.vc_adaptive = `TB_VC_ADAPTIVE;
+    cfg.vc_escape   = `TB_VC_ESCAPE;
+    cfg.vc_mcast    = `TB_VC_MCAST;
+    cfg.buf_packets = `TB_BUF_PACKETS;
+    cfg.link_stages = `TB_LINK_STAGES;
+    return cfg;
+  endfunction
+
+  localparam wn_cfg_t Cfg = tb_cfg();
+  localparam bit Single = `TB_SINGLE;
+  localparam int unsigned NumX = Cfg.num_x;
+  localparam int unsigned NumY = Cfg.num_y;
+  localparam int unsigned NumNodes = Single ? 1 : NumX * NumY;
+  localparam int unsigned MaxPkt = max_pkt(Cfg);
+  localparam int unsigned BufDepth = buf_depth(Cfg);
+  localparam int unsigned EjectDepth = eject_depth(Cfg);
+  localparam int unsigned NumVcs = num_vcs(Cfg);
+  localparam int unsigned UnicastVcs = Cfg.vc_adaptive + 2 * Cfg.vc_escape;
+  localparam int unsigned CreditLoop = credit_loop(Cfg);
+
+  // Router under test in single mode, away from the datelines
+  localparam int unsigned DutX = 5;
+  localparam int unsigned DutY = 5;
+
+  localparam int unsigned PortL = WnPortLocal;
+  localparam int unsigned PortE = WnPortEast;
+  localparam int unsigned PortW = WnPortWest;
+  localparam int unsigned PortN = WnPortNorth;
+  localparam int unsigned PortS = WnPortSouth;
+
+  `WN_TYPEDEF_FLIT(flit_t, Cfg.flit_width)
+
+  // --------------------------------------------------------------------------
+  // Clock and reset
+  // --------------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // Counted on the falling edge so that every block sees one value per edge
+  always @(negedge clk) cycle++;
+
+  // --------------------------------------------------------------------------
+  // Router ports
+  // --------------------------------------------------------------------------
+
+  flit_t      [WnNumPorts-1:0]                rt_in_flit     [NumNodes];
+  wn_credit_t [WnNumPorts-1:0]                rt_in_credit   [NumNodes];
+  flit_t      [WnNumPorts-1:0]                rt_out_flit    [NumNodes];
+  wn_credit_t [WnNumPorts-1:0]                rt_out_credit  [NumNodes];
+  logic       [WnNumPorts-1:0][WnCntBits-1:0] rt_out_credits [NumNodes];
+  logic       [WnNumPorts-1:0][WnCntBits-1:0] rt_in_occupancy[NumNodes];
+
+  // Testbench side of the invariant
+  logic       [WnNumPorts-1:0][WnCntBits-1:0] bfm_credits    [NumNodes];
+  logic       [WnNumPorts-1:0][WnCntBits-1:0] bfm_occupancy  [NumNodes];
+  logic       [WnNumPorts-1:0][WnCntBits-1:0] link_flits     [NumNodes];
+  logic       [WnNumPorts-1:0][WnCntBits-1:0] link_credits   [NumNodes];
+
+  // ==========================================================================
+  // Single router with a model on every port
+  // ==========================================================================
+
+  if (Single) begin : g_single
+
+    wn_router #(
+        .Cfg   (Cfg),
+        .flit_t(flit_t)
+    ) u_dut (
+        .clk_i         (clk),
+        .rst_ni        (rst_n),
+        .my_x_i        (WnCoordBits'(DutX)),
+        .my_y_i        (WnCoordBits'(DutY)),
+        .in_flit_i     (rt_in_flit[0]),
+        .in_credit_o   (rt_in_credit[0]),
+        .out_flit_o    (rt_out_flit[0]),
+        .out_credit_i  (rt_out_credit[0]),
+        .out_credits_o (rt_out_credits[0]),
+        .in_occupancy_o(rt_in_occupancy[0])
+    );
+
+    for (genvar p = 0; p < WnNumPorts; p++) begin : g_port
+
+      tb_inject #(
+          .Cfg   (Cfg),
+          .flit_t(flit_t),
+          .Index (p)
+      ) u_inject (
+          .clk_i    (clk),
+          .rst_ni   (rst_n),
+          .cur_x_i  (WnCoordBits'(DutX)),
+          .cur_y_i  (WnCoordBits'(DutY)),
+          .flit_o   (rt_in_flit[0][p]),
+          .credit_i (rt_in_credit[0][p]),
+          .credits_o(bfm_credits[0][p])
+      );
+
+      tb_receive #(
+          .Cfg        (Cfg),
+          .flit_t     (flit_t),
+          .Index      (p),
+          .NumVcs     ((p == 0) ? 1 : NumVcs),
+          .Depth      ((p == 0) ? EjectDepth : BufDepth),
+          .ResFlits   ((p == 0) ? EjectDepth : MaxPkt),
+          .SharedFlits((p == 0) ? 0 : shared_flits(Cfg)),
+          .SharedVcs  ((p == 0) ? 1 : UnicastVcs)
+      ) u_receive (
+          .clk_i      (clk),
+          .rst_ni     (rst_n),
+          .flit_i     (rt_out_flit[0][p]),
+          .credit_o   (rt_out_credit[0][p]),
+          .occupancy_o(bfm_occupancy[0][p])
+      );
+
+      tb_monitor #(
+          .Cfg   (Cfg),
+          .flit_t(flit_t),
+          .X     (DutX),
+          .Y     (DutY),
+          .Port  (p)
+      ) u_monitor (
+          .clk_i   (clk),
+          .rst_ni  (rst_n),
+          .flit_i  (rt_out_flit[0][p]),
+          .credit_i(rt_out_credit[0][p])
+      );
+
+      assign link_flits[0][p]   = '0;
+      assign link_credits[0][p] = '0;
+    end
+
+  end else begin : g_net
+
+    // ==========================================================================
+    // Torus of routers and links
+    // ==========================================================================
+
+    for (genvar n = 0; n < NumNodes; n++) begin : g_node
+      localparam int unsigned X = n % NumX;
+      localparam int unsigned Y = n / NumX;
+
+      wn_router #(
+          .Cfg   (Cfg),
+          .flit_t(flit_t)
+      ) u_router (
+          .clk_i         (clk),
+          .rst_ni        (rst_n),
+          .my_x_i        (WnCoordBits'(X)),
+          .my_y_i        (WnCoordBits'(Y)),
+          .in_flit_i     (rt_in_flit[n]),
+          .in_credit_o   (rt_in_credit[n]),
+          .out_flit_o    (rt_out_flit[n]),
+          .out_credit_i  (rt_out_credit[n]),
+          .out_credits_o (rt_out_credits[n]),
+          .in_occupancy_o(rt_in_occupancy[n])
+      );
+
+      tb_inject #(
+          .Cfg   (Cfg),
+          .flit_t(flit_t),
+          .Index (n)
+      ) u_inject (
+          .clk_i    (clk),
+          .rst_ni   (rst_n),
+          .cur_x_i  (WnCoordBits'(X)),
+          .cur_y_i  (WnCoordBits'(Y)),
+          .flit_o   (rt_in_flit[n][PortL]),
+          .credit_i (rt_in_credit[n][PortL]),
+          .credits_o(bfm_credits[n][PortL])
+      );
+
+      tb_receive #(
+          .Cfg        (Cfg),
+          .flit_t     (flit_t),
+          .Index      (n),
+          .NumVcs     (1),
+          .Depth      (EjectDepth),
+          .ResFlits   (EjectDepth),
+          .SharedFlits(0),
+          .SharedVcs  (1)
+      ) u_eject (
+          .clk_i      (clk),
+          .rst_ni     (rst_n),
+          .flit_i     (rt_out_flit[n][PortL]),
+          .credit_o   (rt_out_credit[n][PortL]),
+          .occupancy_o(bfm_occupancy[n][PortL])
+      );
+
+      assign link_flits[n][PortL]   = '0;
+      assign link_credits[n][PortL] = '0;
+
+      tb_monitor #(
+          .Cfg   (Cfg),
+          .flit_t(flit_t),
+          .X     (X),
+          .Y     (Y),
+          .Port  (PortL)
+      ) u_monitor (
+          .clk_i   (clk),
+          .rst_ni  (rst_n),
+          .flit_i  (rt_out_flit[n][PortL]),
+          .credit_i(rt_out_credit[n][PortL])
+      );
+
+      for (genvar d = 1; d < WnNumPorts; d++) begin : g_link
+        localparam int unsigned NextX = (d == 1) ? (X + 1) % NumX :
+                                        (d == 2) ? (X + NumX - 1) % NumX : X;
+        localparam int unsigned NextY = (d == 3) ? (Y + 1) % NumY :
+                                        (d == 4) ? (Y + NumY - 1) % NumY : Y;
+        localparam int unsigned Next = NextY * NumX + NextX;
+        localparam int unsigned Back = (d == 1) ? 2 : (d == 2) ? 1 : (d == 3) ? 4 : 3;
+
+        assign bfm_credits[n][d]   = '0;
+        assign bfm_occupancy[n][d] = '0;
+
+        // Checks the credit of the downstream buffer where a link exists
+        tb_monitor #(
+            .Cfg   (Cfg),
+            .flit_t(flit_t),
+            .X     (X),
+            .Y     (Y),
+            .Port  (d)
+        ) u_monitor (
+            .clk_i   (clk),
+            .rst_ni  (rst_n),
+            .flit_i  (rt_out_flit[n][d]),
+            .credit_i(port_exists(Cfg, d) ? rt_in_credit[Next][Back] : '0)
+        );
+
+        if (port_exists(Cfg, d)) begin : g_wire
+          wn_link #(
+              .Cfg   (Cfg),
+              .flit_t(flit_t)
+          ) u_link (
+              .clk_i              (clk),
+              .rst_ni             (rst_n),
+              .in_flit_i          (rt_out_flit[n][d]),
+              .out_flit_o         (rt_in_flit[Next][Back]),
+              .credit_i           (rt_in_credit[Next][Back]),
+              .credit_o           (rt_out_credit[n][d]),
+              .flits_in_flight_o  (link_flits[n][d]),
+              .credits_in_flight_o(link_credits[n][d])
+          );
+        end else begin : g_none
+          assign rt_in_flit[n][d]    = '0;
+          assign rt_out_credit[n][d] = '0;
+          assign link_flits[n][d]    = '0;
+          assign link_credits[n][d]  = '0;
+        end
+      end
+    end
+
+  end
+
+  // ==========================================================================
+  // Credit invariant
+  // ==========================================================================
+
+  function automatic int unsigned next_node(input int unsigned n, input int unsigned port);
+    if (Single) return 0;
+    return next_y(Cfg, n / NumX, port) * NumX + next_x(Cfg, n % NumX, port);
+  endfunction
+
+  int unsigned invariant_errors = 0;
+
+  function automatic void invariant_fail(input string what, input int unsigned sum,
+                                         input int unsigned size);
+    invariant_errors++;
+    tb_error($sformatf("credit invariant, %s: sum %0d, buffer %0d", what, sum, size));
+  endfunction
+
+  always @(posedge clk) begin
+    int unsigned sum;
+    int unsigned m;
+    if (rst_n) begin
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        for (int unsigned p = 0; p < WnNumPorts; p++) begin
+          if (!port_exists(Cfg, p) && !Single) continue;
+
+          // Into input p of node n
+          if (Single || p == PortL) begin
+            sum = bfm_credits[n][p] + rt_in_occupancy[n][p] + rt_in_credit[n][p].valid;
+            if (sum != BufDepth)
+              invariant_fail($sformatf("node %0d input %0d", n, p), sum, BufDepth);
+          end
+
+          // Out of output p of node n
+          if (Single || p == PortL) begin
+            sum = rt_out_credits[n][p] + rt_out_flit[n][p].valid + bfm_occupancy[n][p];
+            if (sum != ((p == PortL) ? EjectDepth : BufDepth)) begin
+              invariant_fail($sformatf("node %0d output %0d", n, p), sum,
+                             (p == PortL) ? EjectDepth : BufDepth);
+            end
+          end else begin
+            m = next_node(n, p);
+            sum = rt_out_credits[n][p] + link_flits[n][p] + link_credits[n][p] +
+                  rt_in_occupancy[m][opposite(p)];
+            if (sum != BufDepth)
+              invariant_fail($sformatf("link node %0d port %0d", n, p), sum, BufDepth);
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Test helpers
+  // ==========================================================================
+
+  function automatic int unsigned node_of(input int unsigned x, input int unsigned y);
+    return y * NumX + x;
+  endfunction
+
+  function automatic int unsigned random_len();
+    int unsigned pick;
+    pick = rnd_below(100);
+    if (pick < 35) return 1;
+    if (pick < 75) return MaxPkt;
+    return 2 + rnd_below(MaxPkt - 2);
+  endfunction
+
+  // A packet at input port p of the single router must have arrived from the
+  // neighbour on that side, so that side's router had it on a productive hop
+  function automatic bit consistent(input int unsigned port, input int unsigned dx,
+                                    input int unsigned dy);
+    wn_route_t   prev;
+    int unsigned px;
+    int unsigned py;
+    if (port == PortL) return 1'b1;
+    px   = next_x(Cfg, DutX, port);
+    py   = next_y(Cfg, DutY, port);
+    prev = ref_route(Cfg, px, py, dx, dy);
+    return prev.cand[opposite(port)];
+  endfunction
+
+  // Packet into input port p of the single router
+  function automatic int unsigned single_packet(input int unsigned port, input int unsigned dx,
+                                                input int unsigned dy, input int unsigned len,
+                                                input bit qos);
+    int unsigned id;
+    if (!consistent(port, dx, dy)) begin
+      tb_error($sformatf("test error: (%0d,%0d) cannot arrive on port %0d", dx, dy, port));
+    end
+    id = new_packet(next_x(Cfg, DutX, port), next_y(Cfg, DutY, port), dx, dy, len, qos);
+    inject(port, id);
+    return id;
+  endfunction
+
+  function automatic int unsigned net_packet(input int unsigned src, input int unsigned dst,
+                                             input int unsigned len, input bit qos);
+    int unsigned id;
+    id = new_packet(src % NumX, src / NumX, dst % NumX, dst / NumX, len, qos);
+    inject(src, id);
+    return id;
+  endfunction
+
+  function automatic void dump_outstanding();
+    int unsigned shown;
+    shown = 0;
+    foreach (db[id]) begin
+      if (!db[id].delivered && shown < 10) begin
+        $display("  outstanding %0d: (%0d,%0d)->(%0d,%0d) len %0d started %0b hops %0d", id,
+                 db[id].src_x, db[id].src_y, db[id].dst_x, db[id].dst_y, db[id].len,
+                 db[id].started, db[id].hops);
+        shown++;
+      end
+    end
+  endfunction
+
+  // Run until every packet is out or nothing has moved for a while
+  task automatic run_until_done(input int unsigned watchdog, input bit vary = 1'b0);
+    last_progress = cycle;
+    while (outstanding > 0) begin
+      @(negedge clk);
+      if (vary && cycle % 400 == 0) begin
+        for (int unsigned i = 0; i < TbMaxBfm; i++) begin
+          drain_pct[i] = chance(10) ? 0 : 30 + rnd_below(71);
+          send_pct[i]  = chance(50) ? 100 : 40 + rnd_below(61);
+        end
+      end
+      if (cycle - last_progress > watchdog) begin
+        tb_error(
+            $sformatf(
+            "watchdog: no packet delivered for %0d cycles, %0d outstanding", watchdog, outstanding
+            ));
+        dump_outstanding();
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_out(input int unsigned id, input int unsigned limit);
+    for (int unsigned i = 0; i < limit && !db[id].delivered; i++) @(negedge clk);
+  endtask
+
+  task automatic wait_started(input int unsigned id, input int unsigned limit);
+    for (int unsigned i = 0; i < limit && !db[id].started; i++) @(negedge clk);
+  endtask
+
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // Everything returned: full credits and empty buffers
+  task automatic check_quiet();
+    bit busy;
+    for (int unsigned i = 0; i < 2000; i++) begin
+      busy = 1'b0;
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        for (int unsigned p = 0; p < WnNumPorts; p++) if (bfm_occupancy[n][p] != 0) busy = 1'b1;
+      end
+      if (!busy) break;
+      idle(1);
+    end
+    idle(4 * CreditLoop + 10);
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      for (int unsigned p = 0; p < WnNumPorts; p++) begin
+        if (!Single && !port_exists(Cfg, p)) continue;
+        if (rt_in_occupancy[n][p] != 0) begin
+          tb_error($sformatf("idle: node %0d input %0d occupancy %0d", n, p, rt_in_occupancy[n][p]
+                   ));
+        end
+        if (rt_out_credits[n][p] != ((p == PortL) ? EjectDepth : BufDepth)) begin
+          tb_error($sformatf(
+                   "idle: node %0d output %0d holds %0d credits", n, p, rt_out_credits[n][p]));
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  // --------------------------------------------------------------------------
+  // Random uniform traffic at saturation
+  // --------------------------------------------------------------------------
+
+  task automatic test_random(input int unsigned packets);
+    for (int unsigned i = 0; i < TbMaxBfm; i++) max_active[i] = 1 + rnd_below(3);
+    queue_random(packets);
+    run_until_done(4000, 1'b1);
+    $display("random: headers on adaptive VCs %0d, on escape VCs %0d (minus VC1 flits %0d)",
+             adaptive_heads, escape_heads, esc_vc1_minus);
+    for (int unsigned i = 0; i < TbMaxBfm; i++) drain_pct[i] = 100;
+    check_quiet();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Zero-load latency, one packet at a time
+  // --------------------------------------------------------------------------
+
+  task automatic test_latency();
+    int unsigned id;
+    int unsigned hops;
+    int unsigned len;
+    longint      head_expect;
+    longint      head_seen;
+    longint      tail_seen;
+    int unsigned bad;
+    bad = 0;
+    for (int unsigned i = 0; i < TbMaxBfm; i++) max_active[i] = 1;
+    for (int unsigned s = 0; s < NumNodes; s++) begin
+      // Every pair up to 3x3, every fifth source beyond
+      if (NumNodes > 9 && s % 5 != 0) continue;
+      for (int unsigned d = 0; d < NumNodes; d++) begin
+        len  = ((s + d) % 2 == 0) ? MaxPkt : 1;
+        id   = net_packet(s, d, len, 1'b0);
+        hops = min_hops(Cfg, s % NumX, s / NumX, d % NumX, d / NumX);
+        wait_out(id, 500);
+        if (!db[id].delivered) begin
+          tb_error($sformatf("latency: packet %0d node %0d to %0d not delivered", id, s, d));
+          return;
+        end
+        head_expect = 3 * (hops + 1) + Cfg.link_stages * hops;
+        head_seen   = db[id].t_head_out - db[id].t_head_in;
+        tail_seen   = db[id].t_tail_out - db[id].t_head_out;
+        if (head_seen != head_expect || tail_seen != len - 1) begin
+          bad++;
+          tb_error($sformatf(
+                   "latency: node %0d to %0d, %0d links, len %0d: header %0d cycles (expected %0d), tail %0d after header (expected %0d)",
+                   s,
+                   d,
+                   hops,
+                   len,
+                   head_seen,
+                   head_expect,
+                   tail_seen,
+                   len - 1
+                   ));
+        end
+        idle(2 * CreditLoop);
+      end
+    end
+    $display("latency: %0d off the zero-load figure", bad);
+    check_quiet();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Ring with every node sending to offsets -3 and -4
+  // --------------------------------------------------------------------------
+
+  task automatic test_ring_escape(input int unsigned packets);
+    int unsigned size;
+    int unsigned dst;
+    size = NumNodes;
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      for (int unsigned k = 0; k < packets; k++) begin
+        dst = (n + size - ((k % 2 == 0) ? 3 : 4)) % size;
+        void'(net_packet(n, dst, (k % 8 == 7) ? 1 : MaxPkt, 1'b0));
+      end
+    end
+    run_until_done(3000);
+    $display("ring: escape flits plus %0d minus %0d (VC1 %0d), headers adaptive %0d escape %0d",
+             esc_flits_plus, esc_flits_minus, esc_vc1_minus, adaptive_heads, escape_heads);
+    if (esc_flits_minus == 0 || esc_vc1_minus == 0) begin
+      tb_error("ring: minus-direction escape VC1 never used, so the test did not saturate");
+    end
+    check_quiet();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Every node into one ejection port
+  // --------------------------------------------------------------------------
+
+  task automatic test_hotspot(input int unsigned packets);
+    int unsigned hot;
+    int unsigned ids   [$];
+    longint      first;
+    longint      last;
+    longint      flits;
+    int unsigned count;
+    real         rate;
+    hot = node_of(NumX / 2, NumY / 2);
+    for (int unsigned k = 0; k < packets; k++) begin
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        if (n != hot) ids.push_back(net_packet(n, hot, MaxPkt, chance(20)));
+      end
+    end
+    run_until_done(3000);
+
+    // Measured over the middle of the run, where the port is backlogged
+    ids.sort() with (db[item].t_head_out);
+    first = db[ids[ids.size()/5]].t_head_out;
+    last  = db[ids[ids.size()*4/5]].t_tail_out;
+    flits = 0;
+    count = 0;
+    foreach (ids[i]) begin
+      if (db[ids[i]].t_head_out >= first && db[ids[i]].t_tail_out <= last) begin
+        flits += db[ids[i]].len;
+        count++;
+      end
+    end
+    rate = real'(flits) / real'(last - first + 1);
+    $display("hotspot: %0d flits ejected in %0d cycles, %0.3f flits per cycle", flits,
+             last - first + 1, rate);
+
+    // The single ejection VC stays busy until a tail is sent, so one idle
+    // cycle per packet is allowed. More means the credit loop limits ejection.
+    if (last - first + 1 > flits + count + CreditLoop) begin
+      tb_error($sformatf(
+               "hotspot: %0d cycles for %0d flits in %0d packets", last - first + 1, flits, count));
+    end
+    check_quiet();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Two headers race for the last shared packet of one output
+  // --------------------------------------------------------------------------
+
+  task automatic test_race(input bit swap, input int unsigned len);
+    int unsigned held;
+    int unsigned fill   [$];
+    int unsigned left;
+    int unsigned part;
+    int unsigned first;
+    int unsigned second;
+    int unsigned port_a;
+    int unsigned port_b;
+    port_a           = swap ? PortL : PortS;
+    port_b           = swap ? PortS : PortL;
+
+    // East neighbour returns no credits while the space is set up
+    drain_pct[PortE] = 0;
+
+    // Adaptive VC held busy by a packet without its tail
+    held             = single_packet(PortW, 6, 5, MaxPkt, 1'b0);
+    db[held].hold_at = MaxPkt - 1;
+    db[held].hold    = 1'b1;
+    idle(30);
+
+    // Escape VC0 and VC1 reservations, then shared space on VC0 until only
+    // len flits are left
+    fill.push_back(single_packet(PortN, 6, 5, MaxPkt, 1'b0));
+    idle(30);
+    fill.push_back(single_packet(PortN, 0, 5, MaxPkt, 1'b0));
+    idle(30);
+    left = shared_flits(Cfg) - len;
+    while (left > 0) begin
+      part = (left > MaxPkt) ? MaxPkt : left;
+      fill.push_back(single_packet(PortN, 6, 5, part, 1'b0));
+      left -= part;
+      idle(30);
+    end
+    foreach (fill[i]) begin
+      if (!db[fill[i]].delivered) tb_error($sformatf("race: fill packet %0d held back", i));
+    end
+
+    // Both headers enter in the same cycle, for VC0 and VC1 of east
+    paused[port_a] = 1'b1;
+    paused[port_b] = 1'b1;
+    first          = single_packet(port_a, 6, 5, len, 1'b0);
+    second         = single_packet(port_b, 0, 5, len, 1'b0);
+    idle(10);
+    paused[port_a] = 1'b0;
+    paused[port_b] = 1'b0;
+    idle(40);
+    if (db[first].t_head_in != db[second].t_head_in) begin
+      tb_error("race: headers did not enter in the same cycle");
+    end
+    if (db[first].started && db[second].started) begin
+      tb_error($sformatf("race: both %0d-flit packets admitted into %0d shared flits", len, len));
+    end else if (!db[first].started && !db[second].started && (len == 1 || len == MaxPkt)) begin
+      // Admission flags exist for one-flit and maximum-size packets only, so
+      // a packet of another length may wait for room for a maximum-size one
+      tb_error($sformatf("race: neither %0d-flit packet admitted although one fits", len));
+    end
+
+    drain_pct[PortE] = 100;
+    db[held].hold    = 1'b0;
+    run_until_done(1000);
+    check_quiet();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Body flits of a low-priority packet against high-priority headers
+  // --------------------------------------------------------------------------
+
+  task automatic test_priority_body();
+    int unsigned slow;
+    longint      release_cycle;
+    longint      bound;
+    longint      seen;
+
+    slow             = single_packet(PortW, 6, 5, MaxPkt, 1'b0);
+    db[slow].hold_at = 1;
+    db[slow].hold    = 1'b1;
+    idle(20);
+    if (!db[slow].started) tb_error("priority: low-priority header not sent at zero load");
+
+    for (int unsigned k = 0; k < 40; k++) begin
+      void'(single_packet(PortN, (k % 2) ? 0 : 6, 5, MaxPkt, 1'b1));
+      void'(single_packet(PortS, (k % 2) ? 6 : 0, 5, MaxPkt, 1'b1));
+      void'(single_packet(PortL, (k % 2) ? 0 : 6, 5, MaxPkt, 1'b1));
+    end
+    idle(40);
+
+    release_cycle = cycle;
+    db[slow].hold = 1'b0;
+    wait_out(slow, 1000);
+    bound = 4 + (WnNumPorts - 1) * MaxPkt;
+    seen  = db[slow].t_tail_out - release_cycle;
+    $display("priority: held packet finished %0d cycles after release, bound %0d", seen, bound);
+    if (!db[slow].delivered || seen > bound) begin
+      tb_error($sformatf(
+               "priority: held packet took %0d cycles after release, bound %0d", seen, bound));
+    end
+    run_until_done(2000);
+    check_quiet();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // High priority first, then age against a high-priority stream
+  // --------------------------------------------------------------------------
+
+  task automatic test_priority_head();
+    int unsigned low_port [4] = '{PortW, PortN, PortS, PortL};
+    int unsigned high_port[4] = '{PortN, PortW, PortL, PortS};
+    int unsigned low;
+    int unsigned high;
+    int unsigned slow;
+    longint      bound;
+    longint      seen;
+
+    for (int unsigned t = 0; t < 4; t++) begin
+      paused[low_port[t]]  = 1'b1;
+      paused[high_port[t]] = 1'b1;
+      low                  = single_packet(low_port[t], 6, 5, MaxPkt, 1'b0);
+      high                 = single_packet(high_port[t], 6, 5, MaxPkt, 1'b1);
+      idle(5);
+      paused[low_port[t]]  = 1'b0;
+      paused[high_port[t]] = 1'b0;
+      wait_out(low, 200);
+      wait_out(high, 200);
+      if (db[low].t_head_in != db[high].t_head_in) begin
+        tb_error("priority: headers did not enter in the same cycle");
+      end
+      if (!(db[high].t_head_out < db[low].t_head_out)) begin
+        tb_error($sformatf(
+                 "priority: high-priority header from port %0d left at %0d, low-priority from port %0d at %0d",
+                 high_port[t],
+                 db[high].t_head_out,
+                 low_port[t],
+                 db[low].t_head_out
+                 ));
+      end
+      idle(20);
+    end
+
+    // Age lets a low-priority header through a saturating high-priority stream
+    for (int unsigned k = 0; k < 60; k++) begin
+      void'(single_packet(PortN, (k % 2) ? 0 : 6, 5, MaxPkt, 1'b1));
+      void'(single_packet(PortS, (k % 2) ? 6 : 0, 5, MaxPkt, 1'b1));
+      void'(single_packet(PortL, (k % 3) ? 0 : 6, 5, MaxPkt, 1'b1));
+    end
+    idle(60);
+    slow = single_packet(PortW, 6, 5, MaxPkt, 1'b0);
+    wait_started(slow, 1500);
+    bound = 3 + (2 ** WnAgeBits) + (WnNumPorts - 1) * (MaxPkt + CreditLoop);
+    seen  = db[slow].t_head_out - db[slow].t_head_in;
+    $display("priority: low-priority header waited %0d cycles, bound %0d, %0d still queued", seen,
+             bound, outstanding);
+    if (!db[slow].started || seen > bound) begin
+      tb_error($sformatf("priority: low-priority header took %0d cycles, bound %0d", seen, bound));
+    end
+    run_until_done(2000);
+    check_quiet();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Back-to-back streams, with and without contention
+  // --------------------------------------------------------------------------
+
+  task automatic check_stream(input int unsigned ids[$], input string what,
+                              input bit first_zero_load);
+    int unsigned gaps;
+    longint      span;
+    gaps = 0;
+    foreach (ids[i]) begin
+      span = db[ids[i]].t_tail_out - db[ids[i]].t_head_out;
+      if (span != db[ids[i]].len - 1) gaps++;
+    end
+    if (gaps > 0) tb_error($sformatf("%s: %0d packets not contiguous at the output", what, gaps));
+    if (first_zero_load && db[ids[0]].t_head_out - db[ids[0]].t_head_in != 3) begin
+      tb_error($sformatf(
+               "%s: first header took %0d cycles through the router, expected 3",
+               what,
+               db[ids[0]].t_head_out - db[ids[0]].t_head_in
+               ));
+    end
+    span = db[ids[$]].t_tail_out - db[ids[0]].t_head_out + 1;
+    $display("%s: %0d packets, %0d flits in %0d output cycles", what, ids.size(),
+             ids.size() * db[ids[0]].len, span);
+  endtask
+
+  task automatic test_stream();
+    int unsigned ids  [WnNumPorts]                                                [$];
+    int unsigned dst_x[WnNumPorts] = '{5, 4, 6, 5, 5};
+    int unsigned dst_y[WnNumPorts] = '{5, 5, 5, 4, 6};
+    string       name [WnNumPorts] = '{"local", "east", "west", "north", "south"};
+
+    for (int unsigned i = 0; i < TbMaxBfm; i++) max_active[i] = 1;
+
+    // One stream, west to east
+    for (int unsigned k = 0; k < 20; k++)
+      ids[PortW].push_back(single_packet(PortW, 6, 5, MaxPkt, 0));
+    run_until_done(1000);
+    check_stream(ids[PortW], "stream west to east", 1'b1);
+    ids[PortW].delete();
+    idle(20);
+
+    // Five streams through disjoint outputs at once
+    for (int unsigned k = 0; k < 20; k++) begin
+      for (int unsigned p = 0; p < WnNumPorts; p++) begin
+        ids[p].push_back(single_packet(p, dst_x[p], dst_y[p], MaxPkt, 0));
+      end
+    end
+    run_until_done(1000);
+    for (int unsigned p = 0; p < WnNumPorts; p++) begin
+      check_stream(ids[p], $sformatf("stream from %s", name[p]), 1'b1);
+      ids[p].delete();
+    end
+    idle(20);
+
+    // Four inputs into one output, checked flit by flit
+    for (int unsigned i = 0; i < TbMaxBfm; i++) max_active[i] = 2;
+    for (int unsigned k = 0; k < 30; k++) begin
+      void'(single_packet(PortW, 6, 5, random_len(), chance(20)));
+      void'(single_packet(PortN, (k % 2) ? 0 : 6, 5, random_len(), chance(20)));
+      void'(single_packet(PortS, (k % 3) ? 6 : 0, 5, random_len(), chance(20)));
+      void'(single_packet(PortL, 6, 5, random_len(), chance(20)));
+    end
+    drain_pct[PortE] = 70;
+    run_until_done(2000);
+    drain_pct[PortE] = 100;
+    check_quiet();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Full-size packet against one-flit packets at a slow ejection port
+  // --------------------------------------------------------------------------
+
+  task automatic test_starve(input int unsigned out_port);
+    int unsigned big;
+    int unsigned dx;
+    int unsigned space;
+    longint      bound;
+    longint      seen;
+
+    // Ejection, or east where the full-size packet may take any unicast VC
+    dx                     = (out_port == PortL) ? DutX : DutX + 1;
+    space                  = (out_port == PortL) ? EjectDepth : BufDepth;
+    drain_period[out_port] = 2;
+    for (int unsigned k = 0; k < 400; k++) begin
+      if (out_port == PortL) void'(single_packet(PortE, dx, DutY, 1, 1'b0));
+      void'(single_packet(PortN, dx, DutY, 1, 1'b0));
+      void'(single_packet(PortS, dx, DutY, 1, 1'b0));
+      if (out_port != PortL) void'(single_packet(PortL, dx, DutY, 1, 1'b0));
+    end
+    idle(60);
+    big = single_packet(PortW, dx, DutY, MaxPkt, 1'b0);
+    wait_started(big, 3000);
+    bound = 3 + (2 ** WnAgeBits) + 2 * space + 2 * CreditLoop;
+    seen  = db[big].t_head_out - db[big].t_head_in;
+    $display("starvation at port %0d: full-size header waited %0d cycles, bound %0d, %0d queued",
+             out_port, seen, bound, outstanding);
+    if (!db[big].started || seen > bound) begin
+      tb_error($sformatf(
+               "starvation at port %0d: full-size packet admitted after %0d cycles, bound %0d",
+               out_port,
+               seen,
+               bound
+               ));
+    end
+    run_until_done(3000);
+    drain_period[out_port] = 0;
+    check_quiet();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reset in mid-traffic, then traffic from the first cycle after it
+  // --------------------------------------------------------------------------
+
+  task automatic queue_random(input int unsigned packets);
+    int unsigned dst;
+    int unsigned dx;
+    int unsigned dy;
+    if (Single) begin
+      for (int unsigned p = 0; p < WnNumPorts; p++) begin
+        for (int unsigned k = 0; k < packets; k++) begin
+          do begin
+            dx = rnd_below(NumX);
+            dy = rnd_below(NumY);
+          end while (!consistent(
+              p, dx, dy
+          ));
+          void'(single_packet(p, dx, dy, random_len(), chance(20)));
+        end
+      end
+    end else begin
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        for (int unsigned k = 0; k < packets; k++) begin
+          dst = rnd_below(NumNodes);
+          void'(net_packet(n, dst, random_len(), chance(20)));
+        end
+      end
+    end
+  endtask
+
+  task automatic test_reset(input int unsigned packets);
+    for (int unsigned round = 0; round < 3; round++) begin
+      queue_random(packets);
+      idle(150 + rnd_below(200));
+      #2 rst_n = 1'b0;
+      drop_all();
+      idle(3);
+      rst_n = 1'b1;
+      queue_random(packets / 4);
+      run_until_done(4000);
+      check_quiet();
+    end
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    string       test;
+    int unsigned seed;
+    int unsigned packets;
+    bit          known_test;
+
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("packets=%d", packets)) packets = 100;
+    verbose = $test$plusargs("verbose");
+    rng_seed(seed);
+    reset_knobs();
+    single_mode = Single;
+
+    $display("test %s seed %0d: %0dx%0d flit %0d VCs %0d/%0d/%0d buffer %0d+%0d link %0d%s", test,
+             seed, NumX, NumY, Cfg.flit_width, Cfg.vc_adaptive, Cfg.vc_escape, Cfg.vc_mcast,
+             NumVcs, Cfg.buf_packets, Cfg.link_stages, Single ? " single router" : "");
+
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n <= 1'b1;
+    idle(5);
+
+    known_test = 1'b1;
+    if (Single) begin
+      case (test)
+        "race": begin
+          test_race(1'b0, MaxPkt);
+          test_race(1'b1, MaxPkt);
+          test_race(1'b0, 1);
+          test_race(1'b1, 1);
+          test_race(1'b0, MaxPkt / 2);
+        end
+        "priority_body": test_priority_body();
+        "priority_head": test_priority_head();
+        "stream":        test_stream();
+        "starve": begin
+          test_starve(PortL);
+          test_starve(PortE);
+        end
+        "random":        test_random(packets);
+        "reset":         test_reset(packets);
+        default:         known_test = 1'b0;
+      endcase
+    end else begin
+      case (test)
+        "random":      test_random(packets);
+        "latency":     test_latency();
+        "ring_escape": test_ring_escape(packets);
+        "hotspot":     test_hotspot(packets);
+        "reset":       test_reset(packets);
+        default:       known_test = 1'b0;
+      endcase
+    end
+    if (!known_test) tb_error($sformatf("test %s does not exist for this configuration", test));
+    if (outstanding > 0) tb_error($sformatf("%0d packets never delivered", outstanding));
+
+    $display("%0d packets delivered in %0d cycles, %0d credit invariant failures", delivered_count,
+             cycle, invariant_errors);
+    if (errors == 0) begin
+      $display("1 passed, 0 failed");
+      $finish;
+    end else begin
+      $display("%0d errors", errors);
+      $display("0 passed, 1 failed");
+      $fatal(1, "test %s failed", test);
+    end
+  end
+
+  // Hard limit on simulated time
+  initial begin
+    int unsigned limit;
+    if (!$value$plusargs("max_cycles=%d", limit)) limit = 400000;
+    wait (cycle > limit);
+    tb_error($sformatf("run exceeded %0d cycles", limit));
+    $display("0 passed, 1 failed");
+    $fatal(1, "cycle limit");
+  end
+
+endmodule
