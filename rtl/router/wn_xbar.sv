@@ -101,9 +101,10 @@ module wn_xbar
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // One-hot selects are asserted by the router under reset; here only the
+  // structural rule is checked, because the selects are random before reset
   always_comb begin
     for (int o = 0; o < WnNumPorts; o++) begin
-      a_sel_onehot : assert final ($onehot0(sel_i[o]));
       a_no_sel_idle : assert final (sel_i[o] != '0 || !out_flit_o[o].valid);
     end
   end

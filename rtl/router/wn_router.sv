@@ -1,0 +1,460 @@
+// ============================================================================
+// wn_router.sv : five-port virtual cut-through torus router
+// ============================================================================
+
+module wn_router
+  import wn_pkg::*;
+#(
+    parameter wn_cfg_t Cfg = WnCfgDefault,
+    parameter type flit_t = struct packed {
+      logic                        valid;
+      logic                        head;
+      logic                        tail;
+      logic [WnVcBits-1:0]         vc;
+      logic [Cfg.flit_width/8-1:0] be;
+      logic [Cfg.flit_width-1:0]   data;
+    }
+) (
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic       [WnCoordBits-1:0]                my_x_i,
+    input  logic       [WnCoordBits-1:0]                my_y_i,
+    input  flit_t      [ WnNumPorts-1:0]                in_flit_i,
+    output wn_credit_t [ WnNumPorts-1:0]                in_credit_o,
+    output flit_t      [ WnNumPorts-1:0]                out_flit_o,
+    input  wn_credit_t [ WnNumPorts-1:0]                out_credit_i,
+    output logic       [ WnNumPorts-1:0][WnCntBits-1:0] out_credits_o,
+    output logic       [ WnNumPorts-1:0][WnCntBits-1:0] in_occupancy_o
+);
+
+  localparam int unsigned Ports = WnNumPorts;
+  localparam int unsigned NumVcs = num_vcs(Cfg);
+  localparam int unsigned MaxPkt = max_pkt(Cfg);
+  localparam int unsigned RankBits = clog2_min1(Ports);
+  localparam logic [WnAgeBits-1:0] AgeLimit = WnAgeBits'(Cfg.age_threshold);
+  localparam logic [WnAgeBits-1:0] AgeMax = '1;
+
+  typedef logic [WnVcBits-1:0] vc_t;
+
+  // --------------------------------------------------------------------------
+  // Input buffers
+  // --------------------------------------------------------------------------
+
+  logic         [Ports-1:0][NumVcs-1:0] vc_ready;
+  logic         [Ports-1:0][NumVcs-1:0] vc_head;
+  wn_hdr_info_t [Ports-1:0][NumVcs-1:0] vc_info;
+  logic         [Ports-1:0]             rd_valid;
+  logic         [Ports-1:0][NumVcs-1:0] rd_sel;
+  vc_t          [Ports-1:0]             rd_vc;
+  flit_t        [Ports-1:0]             s2_flit;
+
+  for (genvar i = 0; i < Ports; i++) begin : g_in
+    wn_inbuf #(
+        .Cfg   (Cfg),
+        .flit_t(flit_t),
+        .NumVcs(NumVcs),
+        .Depth (buf_depth(Cfg))
+    ) u_inbuf (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_flit_i  (in_flit_i[i]),
+        .credit_o   (in_credit_o[i]),
+        .vc_ready_o (vc_ready[i]),
+        .vc_head_o  (vc_head[i]),
+        .vc_info_o  (vc_info[i]),
+        .rd_valid_i (rd_valid[i]),
+        .rd_vc_i    (rd_vc[i]),
+        .s2_flit_o  (s2_flit[i]),
+        .occupancy_o(in_occupancy_o[i])
+    );
+  end
+
+  always_comb begin
+    for (int i = 0; i < Ports; i++) begin
+      rd_vc[i] = '0;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (rd_sel[i][v]) rd_vc[i] = vc_t'(v);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output ports
+  // --------------------------------------------------------------------------
+
+  logic [    Ports-1:0]                               admit;
+  vc_t  [    Ports-1:0]                               admit_vc;
+  logic [    Ports-1:0][WnLenBits-1:0]                admit_len;
+  logic [    Ports-1:0]                               send;
+  vc_t  [    Ports-1:0]                               send_vc;
+  logic [    Ports-1:0]                               send_tail;
+  logic [    Ports-1:0][   NumVcs-1:0]                can_max;
+  logic [    Ports-1:0][   NumVcs-1:0]                can_one;
+  logic [    Ports-1:0][   NumVcs-1:0][WnCntBits-1:0] free;
+
+  // The local output feeds the ejection buffer, one VC with no reservation
+  // split, so only its VC 0 exists.
+  logic                                               eject_can_max;
+  logic                                               eject_can_one;
+  logic [WnCntBits-1:0]                               eject_free;
+
+  wn_outport #(
+      .NumVcs     (1),
+      .ResFlits   (eject_depth(Cfg)),
+      .SharedFlits(0),
+      .McMask     ('0),
+      .MaxLen     (MaxPkt)
+  ) u_eject_port (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .admit_i    (admit[WnPortLocal]),
+      .admit_vc_i (admit_vc[WnPortLocal]),
+      .admit_len_i(admit_len[WnPortLocal]),
+      .send_i     (send[WnPortLocal]),
+      .send_vc_i  (send_vc[WnPortLocal]),
+      .send_tail_i(send_tail[WnPortLocal]),
+      .credit_i   (out_credit_i[WnPortLocal]),
+      .can_max_o  (eject_can_max),
+      .can_one_o  (eject_can_one),
+      .free_o     (eject_free),
+      .credits_o  (out_credits_o[WnPortLocal])
+  );
+
+  always_comb begin
+    can_max[WnPortLocal]    = '0;
+    can_one[WnPortLocal]    = '0;
+    free[WnPortLocal]       = '0;
+    can_max[WnPortLocal][0] = eject_can_max;
+    can_one[WnPortLocal][0] = eject_can_one;
+    free[WnPortLocal][0]    = eject_free;
+  end
+
+  for (genvar o = 1; o < Ports; o++) begin : g_out
+    wn_outport #(
+        .NumVcs     (NumVcs),
+        .ResFlits   (MaxPkt),
+        .SharedFlits(shared_flits(Cfg)),
+        .McMask     (vc_mcast_mask(Cfg)),
+        .MaxLen     (MaxPkt)
+    ) u_outport (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .admit_i    (admit[o]),
+        .admit_vc_i (admit_vc[o]),
+        .admit_len_i(admit_len[o]),
+        .send_i     (send[o]),
+        .send_vc_i  (send_vc[o]),
+        .send_tail_i(send_tail[o]),
+        .credit_i   (out_credit_i[o]),
+        .can_max_o  (can_max[o]),
+        .can_one_o  (can_one[o]),
+        .free_o     (free[o]),
+        .credits_o  (out_credits_o[o])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Per-VC packet state
+  // --------------------------------------------------------------------------
+
+  // held_q marks the outputs whose downstream VC this input VC holds, and
+  // left_q counts the flits of the current packet still to be read after the
+  // front one, so that stage 1 knows the tail without the flit.
+  logic [Ports-1:0][NumVcs-1:0][    Ports-1:0] held_q;
+  vc_t  [Ports-1:0][NumVcs-1:0][    Ports-1:0] out_vc_q;
+  logic [Ports-1:0][NumVcs-1:0][WnLenBits-1:0] left_q;
+  logic [Ports-1:0][NumVcs-1:0][WnAgeBits-1:0] age_q;
+
+  logic [Ports-1:0][NumVcs-1:0]                is_tail;
+  logic [Ports-1:0][NumVcs-1:0]                hdr_req;
+  logic [Ports-1:0][NumVcs-1:0]                ns_req;
+  logic [Ports-1:0][NumVcs-1:0]                high;
+
+  // A multicast header takes the VCs of all its branches at once, so in
+  // either kind of packet any held VC means the packet holds all it needs.
+  always_comb begin
+    for (int i = 0; i < Ports; i++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        is_tail[i][v] = vc_head[i][v] ? (vc_info[i][v].len == WnLenBits'(1)) :
+            (left_q[i][v] == WnLenBits'(1));
+        high[i][v] = vc_info[i][v].qos_high || (age_q[i][v] >= AgeLimit);
+        hdr_req[i][v] = vc_ready[i][v] && vc_head[i][v] && (held_q[i][v] == '0);
+        ns_req[i][v] = vc_ready[i][v] && (held_q[i][v] != '0);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Rotating input rank
+  // --------------------------------------------------------------------------
+
+  // The switch allocator orders requests that hold their VCs by this rank,
+  // so every input comes first once in every Ports cycles.
+  logic [Ports-1:0][RankBits-1:0] rank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Ports; i++) rank_q[i] <= RankBits'(i);
+    end else begin
+      for (int i = 0; i < Ports; i++) rank_q[i] <= rank_q[(i+Ports-1)%Ports];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // VC allocation
+  // --------------------------------------------------------------------------
+
+  logic [Ports-1:0][NumVcs-1:0] va_cand;
+  logic [Ports-1:0]             spec_valid;
+  logic [Ports-1:0][ Ports-1:0] spec_port;
+  logic [Ports-1:0][ Ports-1:0] va_gnt;
+  logic [Ports-1:0][ Ports-1:0] va_order;
+
+  wn_vcalloc #(
+      .Cfg(Cfg)
+  ) u_vcalloc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .hdr_req_i   (hdr_req),
+      .info_i      (vc_info),
+      .high_i      (high),
+      .age_i       (age_q),
+      .can_max_i   (can_max),
+      .can_one_i   (can_one),
+      .free_i      (free),
+      .cand_o      (va_cand),
+      .spec_valid_o(spec_valid),
+      .spec_port_o (spec_port),
+      .gnt_o       (va_gnt),
+      .admit_o     (admit),
+      .admit_vc_o  (admit_vc),
+      .admit_len_o (admit_len),
+      .order_o     (va_order)
+  );
+
+  // --------------------------------------------------------------------------
+  // Switch allocation
+  // --------------------------------------------------------------------------
+
+  logic [Ports-1:0]            spec_high;
+  logic [Ports-1:0]            rd_spec;
+  logic [Ports-1:0][Ports-1:0] xfer;
+
+  always_comb begin
+    for (int i = 0; i < Ports; i++) begin
+      spec_high[i] = 1'b0;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (va_cand[i][v]) spec_high[i] = high[i][v];
+      end
+    end
+  end
+
+  wn_swalloc #(
+      .Cfg(Cfg)
+  ) u_swalloc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ns_req_i    (ns_req),
+      .ns_ports_i  (held_q),
+      .spec_valid_i(spec_valid),
+      .spec_vc_i   (va_cand),
+      .spec_port_i (spec_port),
+      .spec_high_i (spec_high),
+      .rank_i      (rank_q),
+      .order_i     (va_order),
+      .admit_gnt_i (va_gnt),
+      .rd_valid_o  (rd_valid),
+      .rd_sel_o    (rd_sel),
+      .rd_spec_o   (rd_spec),
+      .xfer_o      (xfer)
+  );
+
+  // --------------------------------------------------------------------------
+  // Packet state update
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      left_q <= '0;
+      age_q  <= '0;
+    end else begin
+      for (int i = 0; i < Ports; i++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          for (int o = 0; o < Ports; o++) begin
+            if (va_gnt[o][i] && va_cand[i][v]) held_q[i][v][o] <= 1'b1;
+          end
+          if (rd_sel[i][v] && is_tail[i][v]) held_q[i][v] <= '0;
+
+          if (rd_sel[i][v]) begin
+            left_q[i][v] <= vc_head[i][v] ? vc_info[i][v].len - 1'b1 : left_q[i][v] - 1'b1;
+          end
+
+          if (!(vc_ready[i][v] && vc_head[i][v]) || rd_sel[i][v]) begin
+            age_q[i][v] <= '0;
+          end else if (age_q[i][v] != AgeMax) begin
+            age_q[i][v] <= age_q[i][v] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Downstream VC numbers are data under held_q and need no reset
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < Ports; i++) begin
+      for (int o = 0; o < Ports; o++) begin
+        if (va_gnt[o][i]) begin
+          for (int v = 0; v < NumVcs; v++) begin
+            if (va_cand[i][v]) out_vc_q[i][v][o] <= admit_vc[o];
+          end
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage-2 control registers
+  // --------------------------------------------------------------------------
+
+  logic [Ports-1:0]            s2_valid_q;
+  logic [Ports-1:0][Ports-1:0] s2_sel_q;
+  vc_t  [Ports-1:0]            s2_vc_q;
+  vc_t  [Ports-1:0]            s2_vc_next;
+
+  always_comb begin
+    for (int o = 0; o < Ports; o++) begin
+      s2_vc_next[o] = '0;
+      for (int i = 0; i < Ports; i++) begin
+        if (xfer[o][i]) begin
+          if (rd_spec[i]) begin
+            s2_vc_next[o] = admit_vc[o];
+          end else begin
+            for (int v = 0; v < NumVcs; v++) begin
+              if (rd_sel[i][v]) s2_vc_next[o] = out_vc_q[i][v][o];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= '0;
+      s2_sel_q   <= '0;
+      s2_vc_q    <= '0;
+    end else begin
+      for (int o = 0; o < Ports; o++) begin
+        s2_valid_q[o] <= |xfer[o];
+        s2_sel_q[o]   <= xfer[o];
+        s2_vc_q[o]    <= s2_vc_next[o];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Crossbar and output registers
+  // --------------------------------------------------------------------------
+
+  flit_t [Ports-1:0] xbar_flit;
+  flit_t [Ports-1:0] out_flit_q;
+  logic  [Ports-1:0] out_valid_q;
+
+  wn_xbar #(
+      .Cfg   (Cfg),
+      .flit_t(flit_t)
+  ) u_xbar (
+      .in_flit_i (s2_flit),
+      .sel_i     (s2_sel_q),
+      .out_vc_i  (s2_vc_q),
+      .my_x_i    (my_x_i),
+      .my_y_i    (my_y_i),
+      .out_flit_o(xbar_flit)
+  );
+
+  always_comb begin
+    for (int o = 0; o < Ports; o++) begin
+      send[o]      = s2_valid_q[o];
+      send_vc[o]   = s2_vc_q[o];
+      send_tail[o] = xbar_flit[o].tail;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= '0;
+    end else begin
+      out_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int o = 0; o < Ports; o++) begin
+      if (s2_valid_q[o]) out_flit_q[o] <= xbar_flit[o];
+    end
+  end
+
+  always_comb begin
+    for (int o = 0; o < Ports; o++) begin
+      out_flit_o[o]       = out_flit_q[o];
+      out_flit_o[o].valid = out_valid_q[o];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (cfg_valid(Cfg))
+    else $fatal(1, "wn_router: configuration out of range");
+  end
+
+  for (genvar o = 0; o < Ports; o++) begin : g_out_check
+    a_xbar_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(s2_sel_q[o]));
+    a_s2_flit_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q[o] |-> xbar_flit[o].valid);
+    a_one_admit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) admit[o] |-> $onehot(va_gnt[o]));
+    a_out_vc_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     out_flit_o[o].valid |-> out_flit_o[o].vc < vc_t'(NumVcs));
+  end
+
+  for (genvar i = 0; i < Ports; i++) begin : g_in_check
+    a_one_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rd_sel[i]));
+    a_read_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     rd_valid[i] |-> |(rd_sel[i] & vc_ready[i]));
+    a_s2_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid[i] |=> s2_flit[i].valid);
+    a_framing :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     rd_valid[i] |=> s2_flit[i].tail == $past(
+        |(rd_sel[i] & is_tail[i])
+    ) && s2_flit[i].head == $past(
+        |(rd_sel[i] & vc_head[i])
+    ));
+
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc_check
+      a_read_holds_vc :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       rd_sel[i][v] && !rd_spec[i] |-> held_q[i][v] != '0);
+      a_unicast_single :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       !vc_info[i][v].mcast && vc_ready[i][v] |-> $onehot0(
+          held_q[i][v]
+      ));
+      a_mcast_whole :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       vc_info[i][v].mcast && vc_ready[i][v] |->
+                       held_q[i][v] == '0 || held_q[i][v] == vc_info[i][v].route.cand);
+    end
+  end
+`endif
+
+endmodule

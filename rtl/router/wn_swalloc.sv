@@ -1,0 +1,163 @@
+// ============================================================================
+// wn_swalloc.sv : speculative separable switch allocator
+// ============================================================================
+
+module wn_swalloc
+  import wn_pkg::*;
+#(
+    parameter  wn_cfg_t     Cfg      = WnCfgDefault,
+    localparam int unsigned NumVcs   = num_vcs(Cfg),
+    localparam int unsigned Ports    = WnNumPorts,
+    localparam int unsigned RankBits = clog2_min1(Ports)
+) (
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic [Ports-1:0][  NumVcs-1:0]            ns_req_i,
+    input  logic [Ports-1:0][  NumVcs-1:0][Ports-1:0] ns_ports_i,
+    input  logic [Ports-1:0]                          spec_valid_i,
+    input  logic [Ports-1:0][  NumVcs-1:0]            spec_vc_i,
+    input  logic [Ports-1:0][   Ports-1:0]            spec_port_i,
+    input  logic [Ports-1:0]                          spec_high_i,
+    input  logic [Ports-1:0][RankBits-1:0]            rank_i,
+    input  logic [Ports-1:0][   Ports-1:0]            order_i,
+    input  logic [Ports-1:0][   Ports-1:0]            admit_gnt_i,
+    output logic [Ports-1:0]                          rd_valid_o,
+    output logic [Ports-1:0][  NumVcs-1:0]            rd_sel_o,
+    output logic [Ports-1:0]                          rd_spec_o,
+    output logic [Ports-1:0][   Ports-1:0]            xfer_o
+);
+
+  // --------------------------------------------------------------------------
+  // Input stage
+  // --------------------------------------------------------------------------
+
+  logic [Ports-1:0][NumVcs-1:0] ns_pick;
+  logic [Ports-1:0][NumVcs-1:0] ns_served;
+  logic [Ports-1:0]             has_ns;
+  logic [Ports-1:0][ Ports-1:0] chosen_ports;
+  logic [Ports-1:0][NumVcs-1:0] chosen_vc;
+
+  for (genvar i = 0; i < Ports; i++) begin : g_input
+    wn_matrix_arb #(
+        .N       (NumVcs),
+        .PrioBits(1)
+    ) u_arb (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .req_i   (ns_req_i[i]),
+        .prio_i  ('0),
+        .served_i(ns_served[i]),
+        .gnt_o   (ns_pick[i])
+    );
+  end
+
+  // Requests that already hold their VCs go ahead of a speculative header
+  always_comb begin
+    for (int i = 0; i < Ports; i++) begin
+      has_ns[i]       = |ns_req_i[i];
+      chosen_ports[i] = '0;
+      chosen_vc[i]    = '0;
+      if (has_ns[i]) begin
+        chosen_vc[i] = ns_pick[i];
+        for (int v = 0; v < NumVcs; v++) begin
+          if (ns_pick[i][v]) chosen_ports[i] = ns_ports_i[i][v];
+        end
+      end else if (spec_valid_i[i]) begin
+        chosen_vc[i]    = spec_vc_i[i];
+        chosen_ports[i] = spec_port_i[i];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output stage
+  // --------------------------------------------------------------------------
+
+  // Requests that hold their VCs go first and are ordered by the rotating
+  // input rank. They ask every cycle until served, so each is on top within
+  // Ports cycles and then wins all of its outputs at once, which a multicast
+  // flit needs. Speculative headers follow, high first, in the order of the
+  // VC allocator, so a header that wins its VC tends to win the switch too.
+  logic [Ports-1:0][Ports-1:0] ahead;
+  logic [Ports-1:0][Ports-1:0] out_gnt;
+
+  always_comb begin
+    for (int j = 0; j < Ports; j++) begin
+      for (int i = 0; i < Ports; i++) begin
+        if (has_ns[j] != has_ns[i]) begin
+          ahead[j][i] = has_ns[j];
+        end else if (has_ns[j]) begin
+          ahead[j][i] = (rank_i[j] > rank_i[i]);
+        end else begin
+          ahead[j][i] = (spec_high_i[j] && !spec_high_i[i]) ||
+              ((spec_high_i[j] == spec_high_i[i]) && order_i[j][i]);
+        end
+      end
+    end
+    for (int o = 0; o < Ports; o++) begin
+      for (int i = 0; i < Ports; i++) begin
+        out_gnt[o][i] = chosen_ports[i][o];
+        for (int j = 0; j < Ports; j++) begin
+          if (j != i && chosen_ports[j][o] && ahead[j][i]) out_gnt[o][i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Grant
+  // --------------------------------------------------------------------------
+
+  // A multicast flit leaves only when every branch output granted it, and a
+  // speculative header only when its VC was admitted in the same cycle.
+  logic [Ports-1:0][Ports-1:0] won;
+  logic [Ports-1:0][Ports-1:0] admitted;
+  logic [Ports-1:0]            success;
+
+  always_comb begin
+    for (int i = 0; i < Ports; i++) begin
+      for (int o = 0; o < Ports; o++) begin
+        won[i][o]      = out_gnt[o][i];
+        admitted[i][o] = admit_gnt_i[o][i];
+      end
+      if (has_ns[i]) begin
+        success[i] = (chosen_ports[i] != '0) && ((won[i] & chosen_ports[i]) == chosen_ports[i]);
+      end else begin
+        success[i] = spec_valid_i[i] && (|(won[i] & chosen_ports[i] & admitted[i]));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int o = 0; o < Ports; o++) begin
+      for (int i = 0; i < Ports; i++) xfer_o[o][i] = out_gnt[o][i] && success[i];
+    end
+    for (int i = 0; i < Ports; i++) begin
+      rd_valid_o[i] = success[i];
+      rd_sel_o[i]   = success[i] ? chosen_vc[i] : '0;
+      rd_spec_o[i]  = success[i] && !has_ns[i];
+      ns_served[i]  = (success[i] && has_ns[i]) ? ns_pick[i] : '0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  for (genvar o = 0; o < Ports; o++) begin : g_out_check
+    a_xfer_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(xfer_o[o]));
+  end
+
+  for (genvar i = 0; i < Ports; i++) begin : g_in_check
+    a_rd_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o[i] |-> $onehot(rd_sel_o[i]));
+    a_spec_one_port :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) spec_valid_i[i] |-> $onehot(
+        spec_port_i[i]
+    ));
+  end
+`endif
+
+endmodule
