@@ -326,6 +326,71 @@ array with its address registered at the end of stage 1. One flit is read per
 input per cycle. Stage 2 crosses the crossbar, rewrites the header and loads
 the output register.
 
+4.1 Allocation
+--------------
+
+Each input offers one waiting header per cycle to VC allocation. A unicast
+header targets an adaptive VC on the candidate output whose adaptive VCs had
+the most free space in the previous cycle, with a rotating tie-break. When no
+adaptive VC on any candidate can take it, it targets the escape VC of parity
+``route.esc_vc`` on ``route.esc_port``, in either escape pair. A VC can take a
+packet when its ``can_one_o`` (one flit) or ``can_max_o`` (longer) flag is set
+and no other header has claimed it, so a packet longer than one flit waits for
+room for a maximum-size packet. A multicast header needs a multicast VC on
+every branch (VC0 on the local output) and is admitted on all of them or none.
+
+An output admits one packet per cycle and charges its whole length. A VC is
+busy from admission until its tail leaves stage 2 and can be admitted again in
+the next cycle, so packets that follow each other on one downstream VC are one
+cycle apart. A header without a VC also requests the switch in the same cycle,
+and it leaves only if its VC is admitted in that cycle. A packet that holds its
+VCs requests the switch for every flit.
+
+4.2 Priority
+------------
+
+A header is high when ``qos_high`` is set or its age (cycles waited at the
+front of its VC, saturating at 15) has reached ``age_threshold``. Age is
+compared among the headers of one input. Across inputs the allocators use one
+least-recently-served order that is the same at every output, because an
+all-or-nothing multicast admission needs the same order everywhere and an age
+compare across inputs does not fit the 450 MHz stage. The order of each
+arbiter is given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Arbiter
+     - Order
+   * - VC allocation, per input
+     - high, then greater age, then least recently served
+   * - VC allocation, per output
+     - high, then least recently served input
+   * - switch, per input
+     - VCs that hold their downstream VCs, least recently served, else the
+       header offered to VC allocation
+   * - switch, per output
+     - flits of packets that hold their VCs by a rotating rank, then headers
+       in the order of VC allocation
+
+A header whose age has reached ``age_threshold`` and that finds no VC claims
+its escape VC (VC0 on the local output). An output holds one claim at a time.
+No other packet is admitted to a claimed VC, and the claim ends when its owner
+is admitted.
+
+4.3 Service bound
+-----------------
+
+With *V* VCs per input the router guarantees the following:
+
+1. A flit at the front of a VC that holds its downstream VCs is read within
+   5 *V* cycles.
+2. A high header whose target VC can take it in every cycle, or whose claim
+   finds the output free of claims, is granted within 5 *V* cycles.
+3. A claimed VC admits nothing else, so it can take its claimant once the
+   packets already admitted to it have drained, and rule 2 then applies.
+
 5. Routing and deadlock freedom
 ===============================
 
