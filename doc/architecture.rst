@@ -287,8 +287,9 @@ ejection and response ejection. Packets cross as entries of
 words. Injection holds each packet in the network domain until its last entry
 has arrived, and only then offers the header. A multicast packet waits in a
 queue of its own. The injection port admits a packet to the first adaptive VC
-that can take it, else to escape VC0 of pair 0, and sends the header one cycle
-later. Ejection passes the header and each data word on as soon as they cross.
+that can take it, else to escape VC0 of pair 0, and drives the header into
+the router's local input register in the next cycle. The input register of
+the local port is the injection port's output register. Ejection passes the header and each data word on as soon as they cross.
 The sizes are given in the table below.
 
 .. list-table::

@@ -581,7 +581,7 @@ credit invariant. ``g_tile[i].u_tile`` is tile *i* of ``wn_noc``; *net* is
      - credits at the link's credit input and in its return stages
    * - ``u_cdc.<net>_inj_credits_o``
      - credits held by the injection port, including a credit registered on
-       arrival, plus a flit in its output register
+       arrival
    * - ``u_cdc.<net>_ej_occupancy_o``
      - flits received by the ejection buffer and not yet returned as a credit
        (including its credit register)

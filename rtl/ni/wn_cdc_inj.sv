@@ -241,8 +241,6 @@ module wn_cdc_inj
   logic                     entry_done;
   logic  [  EntryBytes-1:0] body_entry_be;
   logic  [EntryBytes*8-1:0] body_entry;
-  logic                     flit_valid_q;
-  flit_t                    flit_q;
   flit_t                    flit_d;
 
   assign body_valid    = body_mc_q ? q_data_valid[NumQueues-1] : q_data_valid[QueueUni];
@@ -286,14 +284,12 @@ module wn_cdc_inj
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flit_valid_q <= 1'b0;
-      body_q       <= 1'b0;
-      body_vc_q    <= '0;
-      body_left_q  <= '0;
-      body_mc_q    <= 1'b0;
-      piece_q      <= '0;
+      body_q      <= 1'b0;
+      body_vc_q   <= '0;
+      body_left_q <= '0;
+      body_mc_q   <= 1'b0;
+      piece_q     <= '0;
     end else begin
-      flit_valid_q <= flit_d.valid;
       if (stage_send && stage_len_q != WnLenBits'(1)) begin
         body_q      <= 1'b1;
         body_vc_q   <= stage_vc_q;
@@ -308,17 +304,11 @@ module wn_cdc_inj
     end
   end
 
-  // Payload bits of the output register carry no control state
-  always_ff @(posedge clk_i) begin
-    if (flit_d.valid) flit_q <= flit_d;
-  end
+  // The router's local input register is the output register of this port,
+  // which keeps injection within the latency budget
+  assign flit_o    = flit_d;
 
-  always_comb begin
-    flit_o       = flit_q;
-    flit_o.valid = flit_valid_q;
-  end
-
-  assign credits_o = port_credits + WnCntBits'(flit_valid_q);
+  assign credits_o = port_credits;
 
   // --------------------------------------------------------------------------
   // Rate regulator

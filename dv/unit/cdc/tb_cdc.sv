@@ -615,10 +615,10 @@ module tb_cdc;
                inj_latency_min, ej_latency_min);
 
       // With one clock, a header handshake reaches the router's input
-      // register two edges later, and a flit from the router's output
+      // register on the next edge, and a flit from the router's output
       // register is offered to the tile two edges after it was loaded.
       if (Cfg.tile_sync) begin
-        check(inj_latency_min == 2, $sformatf("cfg %0d injection latency %0d", c, inj_latency_min));
+        check(inj_latency_min == 1, $sformatf("cfg %0d injection latency %0d", c, inj_latency_min));
         check(ej_latency_min == 2, $sformatf("cfg %0d ejection latency %0d", c, ej_latency_min));
       end
       cfgs_done++;
