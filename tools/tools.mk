@@ -26,10 +26,18 @@ SYNTH  ?= gatesyn
 LAYOUT ?= /usr/local/bin/laypnr
 EQUIV  ?= eqcheck
 
-# $(1) top, $(2) constraints, $(3) netlist, $(4) defines, include paths and
-# files, $(5) report folder
-synth_run = gatesyn --top $(1) \
-            $(addprefix --lib ,$(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS)) \
-            $(addprefix --dont-use ,$(ASAP7_DONT_USE)) \
-            --sdc $(2) --threads $(JOBS) --same-polarity -o $(3) $(4) \
-            > $(5)/synth.txt 2>&1
+# $(1) top, $(2) constraints, $(3) output folder, $(4) defines, include paths
+# and files. The folder receives the netlist, the reference for the
+# equivalence check, the stages that guide it, the reports and synth.log.
+synth_run = mkdir -p $(3) && \
+            $(SYNTH) tools/synth.tcl -top $(1) -sdc $(2) -out $(3) -threads $(JOBS) \
+              $(addprefix -lib ,$(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS)) \
+              $(foreach pattern,$(ASAP7_DONT_USE),-dont_use '$(pattern)') \
+              $(4) > $(3)/synth.log 2>&1 \
+            || { tail -20 $(3)/synth.log; exit 1; }
+
+# Cells, area and slack of a finished synthesis run
+synth_summary = grep -h -E 'FLOW-04[0-2]|PROOF-001' $(1)/synth.log | sort -u
+
+include tools/pnr.mk
+include tools/eq.mk

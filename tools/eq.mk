@@ -1,0 +1,42 @@
+# ============================================================================
+# eq.mk : eqcheck of synthesized and routed netlists against the RTL
+# ============================================================================
+
+EQ_BUDGET_S ?= 1800
+EQ_LIBS      = $(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS)
+
+# Findings of the reference that leave an x in the golden design
+EQ_X_FINDINGS := ^(x|undriven|full_case|parallel_case)[[:space:]]
+
+empty :=
+space := $(empty) $(empty)
+comma := ,
+
+# $(1) top, $(2) synthesis folder, $(3) candidate netlist, $(4) work folder.
+# eqcheck refuses inputs in its working folder, so they are copied into
+# in/ below it, and it runs there. With more than one clock the pulse
+# guards are off, which leaves glitches and crossings to other checks. A
+# reference that holds x is compared with the x as don't care.
+eq_run = rm -rf $(4) && mkdir -p $(4)/in && \
+         cp $(2)/reference.v $(2)/reference.v.boxes $(4)/in/ && \
+         cp $(3) $(4)/in/netlist.v && cp -r $(2)/stages $(4)/in/stages && \
+         clocks=$$(grep -oE 'input +(wire +)?clk_[a-z_]+' $(2)/netlist.v | awk '{print $$NF}' | sort -u | paste -sd, -) && \
+         if grep -qE '$(EQ_X_FINDINGS)' $(2)/reference.findings; then golden_x=dont_care; else golden_x=free; fi && \
+         { echo "input_paths:"; \
+           echo "  - ['in/reference.v', 'in/reference.v.boxes']"; \
+           echo "  - ['in/netlist.v', 'in/reference.v.boxes']"; \
+           echo "verilog_design1_top: '$(1)'"; \
+           echo "verilog_design2_top: '$(1)'"; \
+           echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(EQ_LIBS)))]"; \
+           echo "mode: replace"; \
+           echo "golden_x: $$golden_x"; \
+           echo "coarse_cells: true"; \
+           if [ -n "$$clocks" ]; then echo "clock: [$$clocks]"; fi; \
+           if [ $$(echo $$clocks | tr ',' '\n' | grep -c .) -gt 1 ]; then echo "control_rule: off"; fi; \
+           echo "hints: ['in/stages']"; \
+           echo "budget_wall_s: $(EQ_BUDGET_S)"; \
+           echo "report_json: report.json"; \
+           echo "log_file: eqcheck.log"; \
+         } > $(4)/job.yaml && \
+         cd $(4) && $(EQUIV) --config job.yaml > run.txt 2>&1; \
+         status=$$?; tail -5 $(4)/run.txt; echo "eqcheck exit $$status"; exit $$status
