@@ -78,16 +78,7 @@ elab-%:
 	$(call elab_run,wn_tile_top,$(MODEL_FILES),$(CFG_$*) $(INCLUDES) $(TILE_FILES))
 
 # ----------------------------------------------------------------------------
-# Synthesis of one tile at the default configuration
+# Synthesis, layout and equivalence
 # ----------------------------------------------------------------------------
 
-include syn/asap7.mk
-
-SYN_DIR := $(BUILD)/syn
-
-.PHONY: synth
-synth:
-	mkdir -p $(SYN_DIR)
-	$(call synth_run,wn_tile_top,syn/wn_tile.sdc,$(SYN_DIR)/wn_tile.v,$(INCLUDES) \
-	  $(call flist,rtl/wn_tile.f),$(SYN_DIR))
-	@grep -E "FLOW-0|slack|area" $(SYN_DIR)/synth.txt | head -20
+include syn/syn.mk

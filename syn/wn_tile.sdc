@@ -1,5 +1,5 @@
 # ============================================================================
-# wn_tile.sdc : clocks and port timing of one tile
+# wn_tile.sdc : clocks and port timing of a tile or one unit
 # ============================================================================
 
 # ----------------------------------------------------------------------------
@@ -8,45 +8,128 @@
 
 set noc_period  2222
 set tile_period 3333
+set hold_delay  20
 
-create_clock -name clk_noc  -period $noc_period  [get_ports clk_noc_i]
-create_clock -name clk_tile -period $tile_period [get_ports clk_tile_i]
+# A unit synthesized alone has clk_i. That is the tile clock in the register
+# block, which also has clk_noc_i, and the network clock everywhere else.
+# Units without a clock are timed against a virtual network clock.
+set noc_clock_port  [get_ports -quiet clk_noc_i]
+set tile_clock_port [get_ports -quiet clk_tile_i]
+set unit_clock_port [get_ports -quiet clk_i]
+set whole_tile      [llength $tile_clock_port]
 
-# The crossings carry gray-coded pointers and packet-mode data only
-set_clock_groups -asynchronous -group {clk_noc} -group {clk_tile}
+if {[llength $unit_clock_port]} {
+  if {[llength $noc_clock_port]} {
+    set tile_clock_port $unit_clock_port
+  } else {
+    set noc_clock_port $unit_clock_port
+  }
+}
+
+if {[llength $noc_clock_port]} {
+  create_clock -name clk_noc -period $noc_period $noc_clock_port
+} else {
+  create_clock -name clk_noc -period $noc_period
+}
+
+if {[llength $tile_clock_port]} {
+  create_clock -name clk_tile -period $tile_period $tile_clock_port
+
+  # The crossings carry gray-coded pointers and packet-mode data only
+  set_clock_groups -asynchronous -group {clk_noc} -group {clk_tile}
+}
 
 # ----------------------------------------------------------------------------
-# Network ports
+# Port budgets
 # ----------------------------------------------------------------------------
 
-# A link runs from an output register in one tile to an input register in the
-# next, two tile pitches away, so each end gets 40 % of the cycle.
-set noc_in  [get_ports {req_in_flit_i* req_out_credit_i* rsp_in_flit_i* rsp_out_credit_i*}]
-set noc_out [get_ports {req_out_flit_o* req_in_credit_o* rsp_out_flit_o* rsp_in_credit_o*}]
+proc input_budget {ports clock share} {
+  if {![llength $ports]} {
+    return
+  }
+  set period [get_property [get_clocks $clock] period]
+  set_input_delay -max [expr {$share * $period}] -clock $clock $ports
+  set_input_delay -min $::hold_delay             -clock $clock $ports
+}
 
-set_input_delay  -max [expr {0.6 * $noc_period}] -clock clk_noc $noc_in
-set_input_delay  -min 20                         -clock clk_noc $noc_in
-set_output_delay -max [expr {0.6 * $noc_period}] -clock clk_noc $noc_out
-set_output_delay -min 20                         -clock clk_noc $noc_out
+proc output_budget {ports clock share} {
+  if {![llength $ports]} {
+    return
+  }
+  set period [get_property [get_clocks $clock] period]
+  set_output_delay -max [expr {$share * $period}] -clock $clock $ports
+  set_output_delay -min $::hold_delay             -clock $clock $ports
+}
 
-# ----------------------------------------------------------------------------
-# Tile ports
-# ----------------------------------------------------------------------------
+proc ports_except {ports patterns} {
+  set kept {}
+  foreach port $ports {
+    set name [get_name $port]
+    set match 0
+    foreach pattern $patterns {
+      if {[string match $pattern $name]} {
+        set match 1
+      }
+    }
+    if {!$match} {
+      lappend kept $port
+    }
+  }
+  return $kept
+}
 
-set tile_in  [get_ports {ini_req_i* targ_resp_i* apb_req_i*}]
-set tile_out [get_ports {ini_resp_o* targ_req_o* apb_resp_o* irq_o}]
+if {$whole_tile} {
 
-set_input_delay  -max [expr {0.5 * $tile_period}] -clock clk_tile $tile_in
-set_input_delay  -min 20                          -clock clk_tile $tile_in
-set_output_delay -max [expr {0.5 * $tile_period}] -clock clk_tile $tile_out
-set_output_delay -min 20                          -clock clk_tile $tile_out
+  # A link runs from an output register in one tile to an input register in
+  # the next, two tile pitches away, so each end gets 40 % of the cycle.
+  set noc_in   [get_ports {req_in_flit_i* req_out_credit_i* rsp_in_flit_i* rsp_out_credit_i*}]
+  set noc_out  [get_ports {req_out_flit_o* req_in_credit_o* rsp_out_flit_o* rsp_in_credit_o*}]
+  set tile_in  [get_ports {ini_req_i* targ_resp_i* apb_req_i*}]
+  set tile_out [get_ports {ini_resp_o* targ_req_o* apb_resp_o* irq_o}]
+
+  input_budget  $noc_in   clk_noc  0.6
+  output_budget $noc_out  clk_noc  0.6
+  input_budget  $tile_in  clk_tile 0.5
+  output_budget $tile_out clk_tile 0.5
+
+  # Resets and straps are false paths below, and get delays only so that
+  # every port carries both limits.
+  input_budget [get_ports {rst_noc_ni tile_x_i* tile_y_i*}] clk_noc  0.5
+  input_budget [get_ports rst_tile_ni]                       clk_tile 0.5
+
+} else {
+
+  # A unit meets other logic of the tile at every port, so each side of a
+  # port gets a quarter of the cycle. Ports named *_noc_* of the register
+  # block are on the network clock.
+  if {[llength $tile_clock_port]} {
+    set unit_clock clk_tile
+  } else {
+    set unit_clock clk_noc
+  }
+  set unit_in  [ports_except [all_inputs -no_clocks] {*_noc_*}]
+  set unit_out [ports_except [all_outputs] {*_noc_*}]
+  set noc_in   [ports_except [get_ports -quiet *_noc_*i*] {clk_*}]
+  set noc_out  [get_ports -quiet *_noc_o*]
+
+  input_budget  $unit_in  $unit_clock 0.25
+  output_budget $unit_out $unit_clock 0.25
+  input_budget  $noc_in   clk_noc     0.25
+  output_budget $noc_out  clk_noc     0.25
+}
 
 # ----------------------------------------------------------------------------
 # Exceptions
 # ----------------------------------------------------------------------------
 
 # Resets assert asynchronously and are released through synchronizers
-set_false_path -from [get_ports {rst_noc_ni rst_tile_ni}]
+set reset_ports [get_ports -quiet rst_*]
+if {[llength $reset_ports]} {
+  set_false_path -from $reset_ports
+}
 
 # Tile coordinates are straps, constant after power-up
-set_false_path -from [get_ports {tile_x_i* tile_y_i*}]
+set strap_ports [get_ports -quiet {tile_x_i* tile_y_i* my_x_i* my_y_i*}]
+if {[llength $strap_ports]} {
+  set_false_path -from $strap_ports
+}

@@ -1,0 +1,54 @@
+# ============================================================================
+# config.mk : OpenROAD flow settings for a tile or one unit
+# ============================================================================
+
+export PLATFORM        = asap7
+export DESIGN_NAME    ?= wn_tile_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export SDC_FILE        = $(dir $(DESIGN_CONFIG))wn_tile.sdc
+
+# ----------------------------------------------------------------------------
+# Corners and macros
+# ----------------------------------------------------------------------------
+
+export CORNER  = WC
+export CORNERS = WC BC
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef  \
+                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef  \
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib  \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib  \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+
+# The macro libraries are in nanoseconds, so they follow the cells. They
+# exist for one corner only and serve both.
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# ----------------------------------------------------------------------------
+# Floorplan
+# ----------------------------------------------------------------------------
+
+export PLACE_DENSITY ?= 0.60
+
+# The register block, the crossbar and the links are mostly ports, so their
+# die is sized for the pins rather than the cells.
+ifneq ($(filter wn_csr wn_xbar wn_link wn_route,$(DESIGN_NAME)),)
+export DIE_AREA  = 0 0 190 190
+export CORE_AREA = 5 5 185 185
+else
+export CORE_UTILIZATION ?= 40
+endif
+
+# ----------------------------------------------------------------------------
+# Timing repair and sign-off
+# ----------------------------------------------------------------------------
+
+# Hold is repaired to 10 ps rather than to zero, to leave room for the
+# difference between the repair's estimate and the extracted layout.
+export HOLD_SLACK_MARGIN     = 10
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl
