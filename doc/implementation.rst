@@ -1,0 +1,119 @@
+================================
+Waratah-NoC Implementation
+================================
+
+1. Flow
+=======
+
+One tile (``wn_tile_top``, default configuration) is synthesized at the slow
+corner with a 2,222 ps network clock and a 3,333 ps tile clock (``make
+synth``). The tile is past 40,000 cells, so layout takes the router, its units
+and the register block one by one (``make pnr``), from the same configuration
+and constraints (``syn/wn_tile.sdc``, ``syn/config.mk``). A unit port has a
+quarter of its cycle on either side, a tile link port 60 % and a tile AXI or
+APB port half, and every port has minimum and maximum delays. Each
+synthesized and routed unit netlist is compared with its RTL (``make eq``).
+The tools that run each step are listed in ``tools/README.rst``.
+
+2. Synthesis
+============
+
+The table below gives the synthesis estimate of the tile and the router
+(``make synth``, ``make synth-unit UNIT=wn_router``), before the timing
+changes listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 14 14 19 19
+
+   * - Design
+     - Cells
+     - Registers
+     - Area (um2)
+     - clk_noc slack
+     - clk_tile slack
+   * - wn_tile_top
+     - 404,061
+     - 67,352
+     - 75,980
+     - -145 ps
+     - -2,942 ps
+   * - wn_router
+     - 77,497
+     - 17,251
+     - 17,176
+     - +55 ps
+     - none
+
+3. Layout
+=========
+
+Each unit below was routed with no router DRC violation and no open net. The
+table gives the worst slack after extraction at both corners (``make pnr``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 19 19 19 19
+
+   * - Unit
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - wn_inbuf
+     - 897 ps
+     - 59 ps
+     - 1,290 ps
+     - 17 ps
+   * - wn_outport
+     - 510 ps
+     - 29 ps
+     - 1,115 ps
+     - 18 ps
+   * - wn_vcalloc
+     - 65 ps
+     - 44 ps
+     - 598 ps
+     - 25 ps
+   * - wn_swalloc
+     - 413 ps
+     - 81 ps
+     - 773 ps
+     - 38 ps
+   * - wn_xbar
+     - 238 ps
+     - 40 ps
+     - 674 ps
+     - 40 ps
+   * - wn_route
+     - 488 ps
+     - 184 ps
+     - 806 ps
+     - 119 ps
+   * - wn_link
+     - 1,065 ps
+     - 40 ps
+     - 1,065 ps
+     - 40 ps
+   * - wn_csr
+     - 1,099 ps
+     - 63 ps
+     - 1,551 ps
+     - 27 ps
+   * - wn_qos
+     - 347 ps
+     - 25 ps
+     - 1,027 ps
+     - 20 ps
+   * - wn_router
+     - 249 ps
+     - 74 ps
+     - 1,092 ps
+     - 12 ps
+
+Every synthesized and routed unit netlist of the table was proved equal to
+its RTL by ``make eq``. The initiator port, the target port and the crossings
+have type parameters and are synthesized only inside the tile. The whole tile
+was neither laid out nor proved, the gate-level test from an unknown start
+state was not run, and these figures were taken on the RTL before the last
+timing changes.
