@@ -1,0 +1,7 @@
+# ============================================================================
+# 16x16.mk : largest torus, short runs
+# ============================================================================
+
+TOP_DEFINES_16x16 := +define+TB_NUM_X=16 +define+TB_NUM_Y=16 +define+TB_AXI_DATA_WIDTH=256 \
+                  +define+TB_TILE_SYNC=1
+TOP_TESTS_16x16   := random_short

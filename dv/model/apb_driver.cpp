@@ -1,0 +1,55 @@
+// ============================================================================
+// apb_driver.cpp : APB4 requester for the tile registers
+// ============================================================================
+
+#include "apb_driver.h"
+
+namespace tb {
+
+void ApbDriver::step(bool rst_n, bool pready, uint32_t prdata, bool pslverr, bool irq) {
+  if (!rst_n) {
+    ops.clear();
+    psel    = false;
+    penable = false;
+    return;
+  }
+
+  // Access phase ends
+  if (psel && penable && pready) {
+    const ApbOp& op = ops.front();
+    if (pslverr != op.expect_err)
+      env.error("tile %d APB %s 0x%03x (%s): PSLVERR %d, expected %d", tile,
+                op.kind == ApbOp::kWrite ? "write" : "read", op.addr, op.name.c_str(),
+                int(pslverr), int(op.expect_err));
+    if (op.kind == ApbOp::kRead && !op.expect_err && ((prdata ^ op.data) & op.mask))
+      env.error("tile %d APB read 0x%03x (%s): 0x%08x, expected 0x%08x under mask 0x%08x", tile,
+                op.addr, op.name.c_str(), prdata, op.data, op.mask);
+    ops.pop_front();
+    psel    = false;
+    penable = false;
+    env.progress();
+    return;
+  }
+  if (psel) {
+    penable = true;
+    return;
+  }
+
+  // Interrupt level checks need no bus cycle
+  while (!ops.empty() && ops.front().kind == ApbOp::kIrq) {
+    if (irq != bool(ops.front().data))
+      env.error("tile %d irq_o is %d, expected %d", tile, int(irq), int(ops.front().data));
+    ops.pop_front();
+  }
+  if (ops.empty()) return;
+
+  // Setup phase
+  const ApbOp& op = ops.front();
+  psel            = true;
+  penable         = false;
+  pwrite          = op.kind == ApbOp::kWrite;
+  paddr           = op.addr;
+  pwdata          = op.data;
+}
+
+}  // namespace tb

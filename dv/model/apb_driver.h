@@ -1,0 +1,39 @@
+// ============================================================================
+// apb_driver.h : APB4 requester for the tile registers
+// ============================================================================
+
+#pragma once
+
+#include <deque>
+#include <string>
+
+#include "tb_env.h"
+
+namespace tb {
+
+struct ApbOp {
+  enum Kind { kRead, kWrite, kIrq } kind = kRead;
+  uint32_t    addr       = 0;
+  uint32_t    data       = 0;
+  uint32_t    mask       = 0xffffffffu;
+  bool        expect_err = false;
+  std::string name;
+};
+
+class ApbDriver {
+ public:
+  explicit ApbDriver(int tile_index) : tile(tile_index) {}
+
+  void step(bool rst_n, bool pready, uint32_t prdata, bool pslverr, bool irq);
+  bool idle() const { return ops.empty() && !psel; }
+
+  int               tile;
+  std::deque<ApbOp> ops;
+  bool              psel    = false;
+  bool              penable = false;
+  bool              pwrite  = false;
+  uint32_t          paddr   = 0;
+  uint32_t          pwdata  = 0;
+};
+
+}  // namespace tb

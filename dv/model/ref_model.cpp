@@ -1,0 +1,366 @@
+// ============================================================================
+// ref_model.cpp : decode, packets, memory image and delivery scoreboard
+// ============================================================================
+
+#include "ref_model.h"
+
+#include <algorithm>
+#include <set>
+
+namespace tb {
+
+RefModel model;
+
+static const uint32_t kErrDecode = 1u << 0;
+static const uint32_t kErrResp   = 1u << 2;
+
+void RefModel::init() {
+  error_ranges.assign(env.cfg.tiles(), {});
+  err_status.assign(env.cfg.tiles(), 0);
+  expected_.assign(env.cfg.tiles(), {});
+}
+
+int RefModel::beat_status(int tile, uint64_t addr) const {
+  for (const ErrorRange& range : error_ranges[tile])
+    if (addr >= range.low && addr < range.high) return range.resp;
+  return kOkay;
+}
+
+RefModel::MemByte& RefModel::mem_byte(int tile, uint64_t addr) {
+  auto found = memory_.find(byte_key(tile, addr));
+  if (found != memory_.end()) return found->second;
+  return memory_[byte_key(tile, addr)] = MemByte{mem_init_byte(tile, addr), kKnown};
+}
+
+// ----------------------------------------------------------------------------
+// Decode and packetization
+// ----------------------------------------------------------------------------
+
+void RefModel::prepare(Txn& txn) {
+  const Config& cfg   = env.cfg;
+  int           low   = cfg.local_addr_width;
+  uint64_t      upper = cfg.addr_mask() & ((low + 8 >= 64) ? 0 : ~((1ull << (low + 8)) - 1));
+  int           x     = int((txn.addr >> low) & 15);
+  int           y     = int((txn.addr >> (low + 4)) & 15);
+
+  txn.decerr = ((txn.addr ^ cfg.net_base) & upper) != 0 || x >= cfg.num_x || y >= cfg.num_y;
+  txn.local  = txn.addr & ((1ull << low) - 1);
+  txn.dests.clear();
+  if (!txn.decerr) txn.dests.push_back(cfg.tile_at(x, y));
+
+  txn.beat_addr = beat_addresses(txn.local, txn.len, txn.size, txn.burst);
+  txn.beat_resp.assign(txn.len + 1, kOkay);
+  txn.packet_end.assign(txn.len + 1, false);
+  txn.packets.clear();
+
+  if (txn.decerr) {
+    txn.beat_resp.assign(txn.len + 1, kDecerr);
+    txn.packet_end.assign(txn.len + 1, true);
+    txn.bresp = kDecerr;
+    return;
+  }
+
+  packetize(txn);
+  txn.bresp = kOkay;
+  for (Packet& packet : txn.packets) {
+    packet.status = kOkay;
+    for (int beat = packet.first_beat; beat < packet.first_beat + packet.beats; ++beat)
+      packet.status = resp_worst(packet.status, beat_status(packet.tile, txn.beat_addr[beat]));
+    for (int beat = packet.first_beat; beat < packet.first_beat + packet.beats; ++beat)
+      txn.beat_resp[beat] = packet.status;
+    txn.packet_end[packet.first_beat + packet.beats - 1] = true;
+    txn.bresp = resp_worst(txn.bresp, packet.status);
+  }
+}
+
+void RefModel::packetize(Txn& txn) {
+  int      beats  = txn.len + 1;
+  uint64_t bytes  = 1ull << txn.size;
+  uint64_t window = bytes * uint64_t(beats);
+
+  for (int tile : txn.dests) {
+    if (txn.burst == kFixed) {
+      int per = int(std::max<uint64_t>(1, 256 / bytes));
+      for (int first = 0; first < beats; first += per) {
+        Packet packet;
+        packet.tile       = tile;
+        packet.addr       = txn.beat_addr[first];
+        packet.first_beat = first;
+        packet.beats      = std::min(per, beats - first);
+        packet.burst      = kFixed;
+        txn.packets.push_back(packet);
+      }
+    } else if (txn.burst == kWrap && window <= 256) {
+      Packet packet;
+      packet.tile  = tile;
+      packet.addr  = txn.beat_addr[0];
+      packet.beats = beats;
+      packet.burst = kWrap;
+      txn.packets.push_back(packet);
+    } else {
+      for (int beat = 0; beat < beats; ++beat) {
+        bool fresh = beat == 0 || (txn.beat_addr[beat] >> 8) != (txn.beat_addr[beat - 1] >> 8) ||
+                     txn.beat_addr[beat] < txn.beat_addr[beat - 1];
+        if (fresh) {
+          Packet packet;
+          packet.tile       = tile;
+          packet.addr       = txn.beat_addr[beat];
+          packet.first_beat = beat;
+          packet.burst      = kIncr;
+          txn.packets.push_back(packet);
+        }
+        txn.packets.back().beats++;
+      }
+    }
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Block locks keep concurrent accesses apart, so every read has one answer
+// ----------------------------------------------------------------------------
+
+std::vector<uint64_t> RefModel::lock_keys(const Txn& txn) const {
+  std::set<uint64_t> keys;
+  for (int tile : txn.dests)
+    for (uint64_t addr : txn.beat_addr) keys.insert(byte_key(tile, addr >> 8));
+  return std::vector<uint64_t>(keys.begin(), keys.end());
+}
+
+bool RefModel::can_issue(const Txn& txn) const {
+  if (txn.decerr) return true;
+  for (uint64_t key : lock_keys(txn)) {
+    auto found = locks_.find(key);
+    if (found == locks_.end()) continue;
+    const Lock& lock = found->second;
+    if (!txn.write && lock.writers) return false;
+    if (txn.write && lock.readers) return false;
+    if (txn.write && lock.writers && (lock.writer_src != txn.src || lock.writer_id != txn.id))
+      return false;
+  }
+  return true;
+}
+
+// ----------------------------------------------------------------------------
+// Issue and completion
+// ----------------------------------------------------------------------------
+
+void RefModel::issue(const TxnPtr& txn) {
+  const int data_bytes = env.cfg.data_bytes();
+  txn->issued          = true;
+  by_id_[std::make_tuple(txn->src, txn->write, txn->id)].push_back(txn);
+  in_flight_.push_back(txn);
+
+  if (txn->decerr) {
+    err_status[txn->src] |= kErrDecode;
+    env.cover(txn->write ? "decerr_write" : "decerr_read");
+    txn->check.assign(txn->len + 1, Bytes(data_bytes, 1));
+    if (!txn->write) txn->data.assign(txn->len + 1, Bytes(data_bytes, 0));
+    return;
+  }
+
+  for (uint64_t key : lock_keys(*txn)) {
+    Lock& lock = locks_[key];
+    if (txn->write) {
+      lock.writers++;
+      lock.writer_src = txn->src;
+      lock.writer_id  = txn->id;
+    } else {
+      lock.readers++;
+    }
+  }
+
+  int tile = txn->dests[0];
+  if (txn->write) {
+    for (int beat = 0; beat <= txn->len; ++beat) {
+      if (beat_status(tile, txn->beat_addr[beat]) != kOkay) continue;
+      uint64_t bus = txn->beat_addr[beat] & ~uint64_t(data_bytes - 1);
+      for (int lane = 0; lane < data_bytes; ++lane) {
+        if (!txn->strb[beat][lane]) continue;
+        MemByte& byte = mem_byte(tile, bus + lane);
+        byte.value    = txn->data[beat][lane];
+        byte.state    = kKnown;
+      }
+    }
+  } else {
+    txn->data.assign(txn->len + 1, Bytes(data_bytes, 0));
+    txn->check.assign(txn->len + 1, Bytes(data_bytes, 0));
+    for (int beat = 0; beat <= txn->len; ++beat) {
+      if (txn->beat_resp[beat] != kOkay) {
+        std::fill(txn->check[beat].begin(), txn->check[beat].end(), 1);
+        continue;
+      }
+      int low, high;
+      beat_lanes(txn->beat_addr[beat], txn->size, data_bytes, low, high);
+      uint64_t bus = txn->beat_addr[beat] & ~uint64_t(data_bytes - 1);
+      for (int lane = low; lane <= high; ++lane) {
+        MemByte& byte           = mem_byte(tile, bus + lane);
+        txn->data[beat][lane]   = byte.value;
+        txn->check[beat][lane]  = byte.state == kKnown;
+      }
+    }
+  }
+
+  for (size_t index = 0; index < txn->packets.size(); ++index)
+    expected_[txn->packets[index].tile].push_back(Expected{txn, int(index)});
+}
+
+void RefModel::complete(const TxnPtr& txn) {
+  if (txn->delivered != int(txn->packets.size()))
+    env.error("tile %d %s id %u addr 0x%llx: response returned with %d of %zu packets performed at "
+              "the target",
+              txn->src, txn->write ? "write" : "read", txn->id, (unsigned long long)txn->addr,
+              txn->delivered, txn->packets.size());
+
+  if (!txn->decerr) {
+    for (uint64_t key : lock_keys(*txn)) {
+      auto found = locks_.find(key);
+      if (found == locks_.end()) continue;
+      Lock& lock = found->second;
+      if (txn->write) {
+        lock.writers--;
+      } else {
+        lock.readers--;
+      }
+      if (!lock.readers && !lock.writers) locks_.erase(found);
+    }
+    bool failed = txn->write ? txn->bresp != kOkay : false;
+    for (int resp : txn->beat_resp) failed |= !txn->write && resp != kOkay;
+    if (failed) err_status[txn->src] |= kErrResp;
+  }
+
+  auto& queue = by_id_[std::make_tuple(txn->src, txn->write, txn->id)];
+  queue.erase(std::remove(queue.begin(), queue.end(), txn), queue.end());
+  in_flight_.erase(std::remove(in_flight_.begin(), in_flight_.end(), txn), in_flight_.end());
+}
+
+void RefModel::order_cover(const TxnPtr& txn) {
+  auto& queue = by_id_[std::make_tuple(txn->src, txn->write, txn->id)];
+  if (std::find(queue.begin(), queue.end(), txn) == queue.end()) return;
+  for (const TxnPtr& older : queue) {
+    if (older == txn) break;
+    if (older->delivered < int(older->packets.size())) {
+      env.cover(txn->write ? "same_id_write_overtakes" : "same_id_read_overtakes");
+      if (!txn->dests.empty() && !older->dests.empty() && txn->dests[0] != older->dests[0])
+        env.cover("same_id_other_tile_overtakes");
+      break;
+    }
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Delivery scoreboard
+// ----------------------------------------------------------------------------
+
+bool RefModel::match(const Txn& txn, const Packet& packet, const TargBurst& burst) const {
+  if (burst.write != txn.write || burst.addr != packet.addr || burst.len != packet.beats - 1 ||
+      burst.size != txn.size || burst.burst != packet.burst || burst.prot != txn.prot)
+    return false;
+  if (!txn.write) return true;
+  for (int beat = 0; beat < packet.beats; ++beat) {
+    const Bytes& strb = txn.strb[packet.first_beat + beat];
+    const Bytes& data = txn.data[packet.first_beat + beat];
+    for (size_t lane = 0; lane < strb.size(); ++lane) {
+      if (burst.strb[beat][lane] != strb[lane]) return false;
+      if (strb[lane] && burst.data[beat][lane] != data[lane]) return false;
+    }
+  }
+  return true;
+}
+
+TxnPtr RefModel::target_burst(int tile, const TargBurst& burst) {
+  auto& list = expected_[tile];
+  for (auto entry = list.begin(); entry != list.end(); ++entry) {
+    TxnPtr  txn    = entry->txn;
+    Packet& packet = txn->packets[entry->index];
+    if (!match(*txn, packet, burst)) continue;
+
+      packet.delivered = true;
+    txn->delivered++;
+    if (!txn->target_seen) {
+      txn->target_seen = true;
+      txn->target_ps   = burst.valid_ps;
+    }
+    list.erase(entry);
+    if (txn->delivered == int(txn->packets.size())) order_cover(txn);
+    return txn;
+  }
+
+  env.error("tile %d target port: unexpected %s burst addr 0x%llx len %d size %d %s prot %d "
+            "(no packet of that shape was sent to this tile, or it arrived twice)",
+            tile, burst.write ? "write" : "read", (unsigned long long)burst.addr, burst.len,
+            burst.size, burst_name(burst.burst), burst.prot);
+  int shown = 0;
+  for (const Expected& entry : list) {
+    if (++shown > 4) break;
+    const Packet& packet = entry.txn->packets[entry.index];
+    env.note("       expected here: %s from tile %d addr 0x%llx len %d size %d %s prot %d",
+             entry.txn->write ? "write" : "read", entry.txn->src, (unsigned long long)packet.addr,
+             packet.beats - 1, entry.txn->size, burst_name(packet.burst), entry.txn->prot);
+  }
+  return nullptr;
+}
+
+// Responses leaving the targets against issue order, which the reorder buffer must undo
+void RefModel::target_response(const TxnPtr& txn) {
+  if (++txn->responded != int(txn->packets.size())) return;
+  auto& queue = by_id_[std::make_tuple(txn->src, txn->write, txn->id)];
+  if (std::find(queue.begin(), queue.end(), txn) == queue.end()) return;
+  for (const TxnPtr& older : queue) {
+    if (older == txn) break;
+    if (older->responded < int(older->packets.size())) {
+      env.cover(txn->write ? "same_id_write_returns_reversed" : "same_id_read_returns_reversed");
+      break;
+    }
+  }
+}
+
+size_t RefModel::expected_packets() const {
+  size_t count = 0;
+  for (const auto& list : expected_) count += list.size();
+  return count;
+}
+
+void RefModel::dump_expected(int limit) const {
+  int shown = 0;
+  for (size_t tile = 0; tile < expected_.size(); ++tile) {
+    for (const Expected& entry : expected_[tile]) {
+      if (++shown > limit) return;
+      const Packet& packet = entry.txn->packets[entry.index];
+      env.note("       undelivered: %s from tile %d to tile %zu addr 0x%llx beats %d %s",
+               entry.txn->write ? "write" : "read", entry.txn->src, tile,
+               (unsigned long long)packet.addr, packet.beats, burst_name(packet.burst));
+    }
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Reset of both domains
+// ----------------------------------------------------------------------------
+
+void RefModel::reset() {
+  const int data_bytes = env.cfg.data_bytes();
+  for (const TxnPtr& txn : in_flight_) {
+    if (!txn->write || txn->decerr) continue;
+    int tile = txn->dests[0];
+    for (int beat = 0; beat <= txn->len; ++beat) {
+      uint64_t bus = txn->beat_addr[beat] & ~uint64_t(data_bytes - 1);
+      for (int lane = 0; lane < data_bytes; ++lane)
+        if (txn->strb[beat][lane]) mem_byte(tile, bus + lane).state = kUnknown;
+    }
+  }
+  in_flight_.clear();
+  locks_.clear();
+  by_id_.clear();
+  for (auto& list : expected_) list.clear();
+  std::fill(err_status.begin(), err_status.end(), 0);
+}
+
+void RefModel::final_check() {
+  if (expected_packets()) {
+    env.error("%zu request packets were never performed at their target", expected_packets());
+    dump_expected(8);
+  }
+  if (!in_flight_.empty()) env.error("%zu transactions never completed", in_flight_.size());
+}
+
+}  // namespace tb

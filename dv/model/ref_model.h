@@ -1,0 +1,157 @@
+// ============================================================================
+// ref_model.h : transaction-level reference model of the network
+// ============================================================================
+
+#pragma once
+
+#include <deque>
+#include <list>
+#include <map>
+#include <tuple>
+#include <memory>
+#include <unordered_map>
+#include <vector>
+
+#include "tb_env.h"
+
+namespace tb {
+
+// ----------------------------------------------------------------------------
+// Transactions and packets
+// ----------------------------------------------------------------------------
+
+struct Packet {
+  int      tile       = 0;
+  uint64_t addr       = 0;
+  int      first_beat = 0;
+  int      beats      = 0;
+  int      burst      = kIncr;
+  int      status     = kOkay;
+  bool     delivered  = false;
+};
+
+using Bytes = std::vector<uint8_t>;
+
+struct Txn {
+  uint64_t serial = 0;
+  int      src    = 0;
+  bool     write  = false;
+  uint32_t id     = 0;
+  uint64_t addr   = 0;
+  int      len    = 0;
+  int      size   = 0;
+  int      burst  = kIncr;
+  int      lock   = 0;
+  int      cache  = 0;
+  int      prot   = 0;
+  int      qos    = 0;
+  bool     measure = false;
+
+  // Decode
+  bool             decerr = false;
+  std::vector<int> dests;
+  uint64_t         local = 0;
+
+  // Beats: write payload, or expected read data with the lanes to compare
+  std::vector<uint64_t> beat_addr;
+  std::vector<Bytes>    data;
+  std::vector<Bytes>    strb;
+  std::vector<Bytes>    check;
+  std::vector<int>      beat_resp;
+  std::vector<bool>     packet_end;
+  int                   bresp = kOkay;
+
+  std::vector<Packet> packets;
+  int                 delivered = 0;
+  int                 responded = 0;
+
+  // Progress at the initiator port
+  bool     issued      = false;
+  bool     addr_done   = false;
+  int      beats_done  = 0;
+  uint64_t accept_ps   = 0;
+  uint64_t target_ps   = 0;
+  bool     target_seen = false;
+};
+
+using TxnPtr = std::shared_ptr<Txn>;
+
+// A burst as the target port issued it
+struct TargBurst {
+  bool               write = false;
+  uint64_t           addr  = 0;
+  int                id    = 0;
+  int                len   = 0;
+  int                size  = 0;
+  int                burst = 0;
+  int                lock  = 0;
+  int                cache = 0;
+  int                prot  = 0;
+  int                qos   = 0;
+  std::vector<Bytes> data;
+  std::vector<Bytes> strb;
+  uint64_t           valid_ps = 0;
+};
+
+// ----------------------------------------------------------------------------
+// Reference model
+// ----------------------------------------------------------------------------
+
+class RefModel {
+ public:
+  struct ErrorRange {
+    uint64_t low;
+    uint64_t high;
+    int      resp;
+  };
+
+  void   init();
+  void   prepare(Txn& txn);
+  bool   can_issue(const Txn& txn) const;
+  void   issue(const TxnPtr& txn);
+  void   complete(const TxnPtr& txn);
+  TxnPtr target_burst(int tile, const TargBurst& burst);
+  void   target_response(const TxnPtr& txn);
+  void   reset();
+  void   final_check();
+  int    beat_status(int tile, uint64_t addr) const;
+  size_t expected_packets() const;
+  void   dump_expected(int limit) const;
+
+  std::vector<std::vector<ErrorRange>> error_ranges;
+  std::vector<uint32_t>                err_status;
+
+ private:
+  enum ByteState : uint8_t { kKnown = 0, kUnknown = 1 };
+  struct MemByte {
+    uint8_t value;
+    uint8_t state;
+  };
+  struct Lock {
+    int      readers   = 0;
+    int      writers   = 0;
+    int      writer_src = -1;
+    uint32_t writer_id = 0;
+  };
+  struct Expected {
+    TxnPtr txn;
+    int    index;
+  };
+
+  uint64_t              byte_key(int tile, uint64_t addr) const { return (uint64_t(tile) << 40) | addr; }
+  MemByte&              mem_byte(int tile, uint64_t addr);
+  std::vector<uint64_t> lock_keys(const Txn& txn) const;
+  void                  packetize(Txn& txn);
+  bool                  match(const Txn& txn, const Packet& packet, const TargBurst& burst) const;
+  void                  order_cover(const TxnPtr& txn);
+
+  std::unordered_map<uint64_t, MemByte>          memory_;
+  std::unordered_map<uint64_t, Lock>             locks_;
+  std::vector<std::list<Expected>>               expected_;
+  std::map<std::tuple<int, bool, uint32_t>, std::deque<TxnPtr>> by_id_;
+  std::vector<TxnPtr>                            in_flight_;
+};
+
+extern RefModel model;
+
+}  // namespace tb

@@ -1,0 +1,517 @@
+// ============================================================================
+// tb_main.cpp : clocks, resets, DPI calls and test sequencing
+// ============================================================================
+
+#include <algorithm>
+#include <cmath>
+#include <cstring>
+#include <memory>
+
+#include "Vtb_noc.h"
+#include "Vtb_noc__Dpi.h"
+#include "test_case.h"
+#include "verilated.h"
+
+using namespace tb;
+
+namespace {
+
+TestCase test;
+
+// ----------------------------------------------------------------------------
+// Packing of wide DPI vectors
+// ----------------------------------------------------------------------------
+
+const int kBusWords = 16;
+
+Bytes bytes_of(const svBitVecVal* words, int count) {
+  Bytes out(count);
+  for (int lane = 0; lane < count; ++lane) out[lane] = uint8_t(words[lane / 4] >> (8 * (lane % 4)));
+  return out;
+}
+
+Bytes bits_of(const svBitVecVal* words, int count) {
+  Bytes out(count);
+  for (int lane = 0; lane < count; ++lane) out[lane] = (words[lane / 32] >> (lane % 32)) & 1;
+  return out;
+}
+
+void put_bytes(const Bytes& bytes, svBitVecVal* words) {
+  for (int word = 0; word < kBusWords; ++word) words[word] = 0;
+  for (size_t lane = 0; lane < bytes.size(); ++lane)
+    words[lane / 4] |= svBitVecVal(bytes[lane]) << (8 * (lane % 4));
+}
+
+void put_bits(const Bytes& bits, svBitVecVal* words) {
+  words[0] = 0;
+  words[1] = 0;
+  for (size_t lane = 0; lane < bits.size(); ++lane)
+    if (bits[lane]) words[lane / 32] |= 1u << (lane % 32);
+}
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// DPI entry points
+// ----------------------------------------------------------------------------
+
+void tb_init(int num_x, int num_y, int flit_width, int vc_adaptive, int vc_escape, int vc_mcast,
+             int buf_packets, int link_stages, int axi_data_width, int axi_id_width,
+             int axi_addr_width, int local_addr_width, int targ_outstanding, long long net_base,
+             int tile_sync) {
+  Config& cfg          = env.cfg;
+  cfg.num_x            = num_x;
+  cfg.num_y            = num_y;
+  cfg.flit_width       = flit_width;
+  cfg.vc_adaptive      = vc_adaptive;
+  cfg.vc_escape        = vc_escape;
+  cfg.vc_mcast         = vc_mcast;
+  cfg.buf_packets      = buf_packets;
+  cfg.link_stages      = link_stages;
+  cfg.axi_data_width   = axi_data_width;
+  cfg.axi_id_width     = axi_id_width;
+  cfg.axi_addr_width   = axi_addr_width;
+  cfg.local_addr_width = local_addr_width;
+  cfg.targ_outstanding = targ_outstanding;
+  cfg.net_base         = uint64_t(net_base);
+  cfg.tile_sync        = tile_sync != 0;
+  env.configured       = true;
+}
+
+void tb_check_fail(const char* message) { env.error("%s", message); }
+
+void tb_ini_step(int tile, svBit rst_n, svBit aw_ready, svBit w_ready, svBit ar_ready,
+                 svBit b_valid, int b_id, int b_resp, svBit r_valid, int r_id, int r_resp,
+                 svBit r_last, const svBitVecVal* r_data, svBit* aw_valid, int* aw_id,
+                 long long* aw_addr, int* aw_ctl, svBit* w_valid, svBitVecVal* w_data,
+                 svBitVecVal* w_strb, svBit* w_last, svBit* b_ready, svBit* ar_valid, int* ar_id,
+                 long long* ar_addr, int* ar_ctl, svBit* r_ready) {
+  IniIn in;
+  in.aw_ready = aw_ready;
+  in.w_ready  = w_ready;
+  in.ar_ready = ar_ready;
+  in.b_valid  = b_valid;
+  in.b_id     = uint32_t(b_id);
+  in.b_resp   = b_resp;
+  in.r_valid  = r_valid;
+  in.r_id     = uint32_t(r_id);
+  in.r_resp   = r_resp;
+  in.r_last   = r_last;
+  if (r_valid) in.r_data = bytes_of(r_data, env.cfg.data_bytes());
+
+  AxiManager& manager = *bench.managers[tile];
+  manager.step(rst_n, in);
+  const IniOut& out = manager.out;
+
+  *aw_valid = out.aw.valid;
+  *aw_id    = int(out.aw.id);
+  *aw_addr  = (long long)out.aw.addr;
+  *aw_ctl   = int(out.aw.ctl);
+  *ar_valid = out.ar.valid;
+  *ar_id    = int(out.ar.id);
+  *ar_addr  = (long long)out.ar.addr;
+  *ar_ctl   = int(out.ar.ctl);
+  *w_valid  = out.w_valid;
+  *w_last   = out.w_last;
+  put_bytes(out.w_data, w_data);
+  put_bits(out.w_strb, w_strb);
+  *b_ready = out.b_ready;
+  *r_ready = out.r_ready;
+}
+
+void tb_targ_step(int tile, svBit rst_n, svBit aw_valid, int aw_id, long long aw_addr, int aw_ctl,
+                  svBit w_valid, const svBitVecVal* w_data, const svBitVecVal* w_strb,
+                  svBit w_last, svBit b_ready, svBit ar_valid, int ar_id, long long ar_addr,
+                  int ar_ctl, svBit r_ready, svBit* aw_ready, svBit* w_ready, svBit* ar_ready,
+                  svBit* b_valid, int* b_id, int* b_resp, svBit* r_valid, int* r_id, int* r_resp,
+                  svBit* r_last, svBitVecVal* r_data) {
+  TargIn in;
+  in.aw_valid = aw_valid;
+  in.aw_id    = uint32_t(aw_id);
+  in.aw_addr  = uint64_t(aw_addr);
+  in.aw_ctl   = uint32_t(aw_ctl);
+  in.w_valid  = w_valid;
+  in.w_last   = w_last;
+  if (w_valid) {
+    in.w_data = bytes_of(w_data, env.cfg.data_bytes());
+    in.w_strb = bits_of(w_strb, env.cfg.data_bytes());
+  }
+  in.b_ready  = b_ready;
+  in.ar_valid = ar_valid;
+  in.ar_id    = uint32_t(ar_id);
+  in.ar_addr  = uint64_t(ar_addr);
+  in.ar_ctl   = uint32_t(ar_ctl);
+  in.r_ready  = r_ready;
+
+  AxiSram& sram = *bench.srams[tile];
+  sram.step(rst_n, in);
+  const TargOut& out = sram.out;
+
+  *aw_ready = out.aw_ready;
+  *w_ready  = out.w_ready;
+  *ar_ready = out.ar_ready;
+  *b_valid  = out.b_valid;
+  *b_id     = int(out.b_id);
+  *b_resp   = out.b_resp;
+  *r_valid  = out.r_valid;
+  *r_id     = int(out.r_id);
+  *r_resp   = out.r_resp;
+  *r_last   = out.r_last;
+  put_bytes(out.r_data, r_data);
+}
+
+void tb_apb_step(int tile, svBit rst_n, svBit pready, int prdata, svBit pslverr, svBit irq,
+                 svBit* psel, svBit* penable, svBit* pwrite, int* paddr, int* pwdata) {
+  ApbDriver& apb = *bench.apbs[tile];
+  apb.step(rst_n, pready, uint32_t(prdata), pslverr, irq);
+  *psel    = apb.psel;
+  *penable = apb.penable;
+  *pwrite  = apb.pwrite;
+  *paddr   = int(apb.paddr);
+  *pwdata  = int(apb.pwdata);
+}
+
+// ----------------------------------------------------------------------------
+// Register checks at the start of a phase and at the end of the test
+// ----------------------------------------------------------------------------
+
+namespace {
+
+void queue_register_checks(int tile) {
+  const Config& cfg  = env.cfg;
+  auto&         ops  = bench.apbs[tile]->ops;
+  int           flit = cfg.flit_width == 128 ? 0 : cfg.flit_width == 256 ? 1 : 2;
+  uint32_t      config = uint32_t(flit) | uint32_t(cfg.vc_adaptive) << 2 |
+                    uint32_t(cfg.vc_escape) << 4 | uint32_t(cfg.vc_mcast) << 6 |
+                    uint32_t(cfg.buf_packets) << 8 | uint32_t(cfg.link_stages) << 12 |
+                    uint32_t(cfg.tile_sync) << 14;
+  uint32_t dateline = uint32_t(cfg.num_x - 1) | uint32_t(cfg.num_y - 1) << 8;
+
+  auto read = [&](uint32_t addr, uint32_t value, const char* name) {
+    ApbOp op;
+    op.addr = addr;
+    op.data = value;
+    op.name = name;
+    ops.push_back(op);
+  };
+  read(0x000, 0x574E0100u, "ID");
+  read(0x004, uint32_t(cfg.tile_x(tile)) | uint32_t(cfg.tile_y(tile)) << 8, "COORD");
+  read(0x008, uint32_t(cfg.num_x) | uint32_t(cfg.num_y) << 8, "SIZE");
+  read(0x00C, dateline, "DATELINE");
+  read(0x010, config, "CONFIG");
+  read(0x040, 0x800, "QOS_CTRL");
+  read(0x044, 0x00200100u, "QOS_REQ");
+  read(0x048, 0x00200100u, "QOS_RSP");
+  read(0x410, 0, "MC_CTRL[0]");
+
+  ApbOp unmapped;
+  unmapped.addr       = 0xFFC;
+  unmapped.expect_err = true;
+  unmapped.name       = "unmapped";
+  ops.push_back(unmapped);
+
+  ApbOp enable;
+  enable.kind = ApbOp::kWrite;
+  enable.addr = 0x030;
+  enable.data = 0xF;
+  enable.name = "IRQ_EN";
+  ops.push_back(enable);
+  read(0x030, 0xF, "IRQ_EN");
+}
+
+void queue_error_checks(int tile) {
+  auto&    ops    = bench.apbs[tile]->ops;
+  uint32_t status = model.err_status[tile];
+  ApbOp    read;
+  read.addr = 0x020;
+  read.data = status;
+  read.mask = 0xF;
+  read.name = "ERR_STATUS";
+  ops.push_back(read);
+  ApbOp irq;
+  irq.kind = ApbOp::kIrq;
+  irq.data = status != 0;
+  irq.name = "irq";
+  ops.push_back(irq);
+}
+
+bool apb_idle() {
+  for (const auto& apb : bench.apbs)
+    if (!apb->idle()) return false;
+  return true;
+}
+
+// ----------------------------------------------------------------------------
+// Results
+// ----------------------------------------------------------------------------
+
+void report_latency() {
+  const Config& cfg = env.cfg;
+  struct Row {
+    int    reads = 0, writes = 0;
+    double read_max = 0, write_max = 0;
+  };
+  std::map<int, Row> rows;
+  for (const auto& manager : bench.managers) {
+    for (const TxnPtr& txn : manager->measured) {
+      if (!txn->target_seen) continue;
+      double cycles = double(txn->target_ps - txn->accept_ps) / double(env.noc_period_ps);
+      Row&   row    = rows[cfg.hops(txn->src, txn->dests[0])];
+      if (txn->write) {
+        row.writes++;
+        row.write_max = std::max(row.write_max, cycles);
+      } else {
+        row.reads++;
+        row.read_max = std::max(row.read_max, cycles);
+      }
+    }
+  }
+  bool judged = cfg.tile_sync && cfg.link_stages == 0;
+  env.note("");
+  env.note("make perf : zero-load latency, %dx%d, tile_sync %d, link_stages %d (network cycles)",
+           cfg.num_x, cfg.num_y, int(cfg.tile_sync), cfg.link_stages);
+  env.note("  %-5s %-6s %-10s %-7s %-10s %-7s %s", "hops", "reads", "AR max", "writes",
+           "W->AW max", "3H+6", judged ? "result" : "figure only");
+  for (const auto& entry : rows) {
+    int         hops   = entry.first;
+    const Row&  row    = entry.second;
+    double      worst  = std::max(row.read_max, row.write_max);
+    int         target = 3 * hops + 6;
+    const char* result = !judged ? "-" : worst <= target ? "met" : "MISSED";
+    env.note("  %-5d %-6d %-10.1f %-7d %-10.1f %-7d %s", hops, row.reads, row.read_max,
+             row.writes, row.write_max, target, result);
+    if (judged && worst > target)
+      env.error("zero-load latency at %d hops is %.1f cycles, above the target %d", hops, worst,
+                target);
+  }
+}
+
+void report_throughput() {
+  const Config& cfg = env.cfg;
+  for (const Throughput& run : test.throughput) {
+    if (!run.ended) {
+      env.error("throughput window of pattern %s did not complete", run.pattern.c_str());
+      continue;
+    }
+    uint64_t packets = run.count_at_end - run.count_at_start;
+    uint64_t window  = run.window_end - run.warm_end;
+    double   rate    = double(packets) * cfg.max_pkt() / double(cfg.tiles()) / double(window);
+    double   target  = run.pattern == "transpose" ? 0.45 : 0.6;
+    env.note("");
+    env.note("make perf : accepted throughput, %dx%d, 256-byte writes, pattern %s", cfg.num_x,
+             cfg.num_y, run.pattern.c_str());
+    env.note("  %-10s %-8s %-9s %-12s %-8s %s", "senders", "window", "packets",
+             "flits/tile/c", "target", "result");
+    env.note("  %-10d %-8llu %-9llu %-12.3f %-8.2f %s", run.senders, (unsigned long long)window,
+             (unsigned long long)packets, rate, target, rate >= target ? "met" : "MISSED");
+    if (rate < target)
+      env.error("throughput for %s is %.3f flits per tile per cycle, below the target %.2f",
+                run.pattern.c_str(), rate, target);
+  }
+}
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// Main loop
+// ----------------------------------------------------------------------------
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+
+  std::string test_path;
+  bool        keep_going = false;
+  for (int index = 1; index < argc; ++index) {
+    if (!strncmp(argv[index], "+test=", 6)) test_path = argv[index] + 6;
+    if (!strcmp(argv[index], "+keep_going")) keep_going = true;
+    if (keep_going) env.error_limit = 1000;
+  }
+  if (test_path.empty()) {
+    printf("ERROR  no test given (+test=FILE)\n");
+    return 1;
+  }
+
+  // Design assertions start once reset is asserted, because the random
+  // initial state means nothing before it.
+  context->assertOn(false);
+  auto top        = std::make_unique<Vtb_noc>(context.get());
+  top->clk_noc_i  = 0;
+  top->clk_tile_i = 0;
+  top->rst_noc_ni = 1;
+  top->rst_tile_ni = 1;
+  top->strict_reset_i = 0;
+  top->eval();
+  if (!env.configured) {
+    printf("ERROR  testbench did not report its configuration\n");
+    return 1;
+  }
+
+  const Config& cfg = env.cfg;
+  for (int tile = 0; tile < cfg.tiles(); ++tile) {
+    bench.managers.push_back(std::make_unique<AxiManager>(tile));
+    bench.srams.push_back(std::make_unique<AxiSram>(tile));
+    bench.apbs.push_back(std::make_unique<ApbDriver>(tile));
+    bench.managers.back()->reset();
+    bench.srams.back()->reset();
+  }
+  model.init();
+  env.test_name = test_path;
+  if (!test.load(test_path)) return 1;
+  env.test_name = test.name;
+  env.seed      = test.seed;
+  if (const char* seed = context->commandArgsPlusMatch("seed=")) {
+    if (*seed) env.seed = std::stoull(std::string(seed).substr(6), nullptr, 0);
+  }
+  env.rng.seed(env.seed);
+  test.apply_knobs();
+
+  const uint64_t noc_half  = env.noc_period_ps / 2;
+  const uint64_t tile_half = cfg.tile_sync ? noc_half : 1667;
+  env.note("TEST   %s on %dx%d flit %d axi %d vc %d/%d/%d buf %d links %d tile_sync %d seed %llu",
+           test.name.c_str(), cfg.num_x, cfg.num_y, cfg.flit_width, cfg.axi_data_width,
+           cfg.vc_adaptive, cfg.vc_escape, cfg.vc_mcast, cfg.buf_packets, cfg.link_stages,
+           int(cfg.tile_sync), (unsigned long long)env.seed);
+
+  top->strict_reset_i = test.strict_reset;
+
+  // Resets are asserted after time zero so asynchronous resets see an edge
+  top->rst_noc_ni  = 0;
+  top->rst_tile_ni = 0;
+  top->eval();
+  context->assertOn(true);
+
+  enum Stage { kStartup, kRun, kInReset, kFinal, kDrain, kDone } stage = kStartup;
+  size_t   phase = 0, group = 0;
+  uint64_t phase_start = 0, reset_end = 0, drain_end = 0, first_error_cycle = 0;
+  uint64_t next_noc = noc_half, next_tile = tile_half;
+
+  auto start_phase = [&]() {
+    phase_start = env.noc_cycle;
+    group       = 0;
+    for (int tile = 0; tile < cfg.tiles(); ++tile) queue_register_checks(tile);
+    test.run_group(test.phases[phase].groups[0]);
+    env.progress();
+  };
+
+  while (stage != kDone) {
+    // Advance to the next clock edge
+    uint64_t now    = std::min(next_noc, cfg.tile_sync ? next_noc : next_tile);
+    bool     noc_up = false;
+    env.time_ps     = now;
+    if (now == next_noc) {
+      top->clk_noc_i = !top->clk_noc_i;
+      next_noc += noc_half;
+      if (top->clk_noc_i) {
+        noc_up = true;
+        env.noc_cycle++;
+        if (cfg.tile_sync) env.tile_cycle++;
+      }
+    }
+    if (!cfg.tile_sync && now == next_tile) {
+      top->clk_tile_i = !top->clk_tile_i;
+      next_tile += tile_half;
+      if (top->clk_tile_i) env.tile_cycle++;
+    }
+    top->eval();
+    if (!noc_up) continue;
+
+    // Sequencing, once per network cycle
+    if (stage == kStartup && env.noc_cycle >= 20) {
+      top->rst_noc_ni  = 1;
+      top->rst_tile_ni = 1;
+      top->eval();
+      stage = kRun;
+      start_phase();
+    } else if (stage == kRun) {
+      Phase& current = test.phases[phase];
+      for (Throughput& run : test.throughput) {
+        if (!run.started && env.noc_cycle >= run.warm_end) {
+          run.started        = true;
+          run.count_at_start = bench.target_packets();
+        }
+        if (!run.ended && env.noc_cycle >= run.window_end) {
+          run.ended        = true;
+          run.count_at_end = bench.target_packets();
+        }
+      }
+      if (current.reset && env.noc_cycle - phase_start >= current.reset_after) {
+        if (!bench.traffic_idle()) env.cover("reset_in_traffic");
+        top->rst_noc_ni  = 0;
+        top->rst_tile_ni = 0;
+        top->eval();
+        model.reset();
+        for (auto& manager : bench.managers) manager->reset();
+        for (auto& sram : bench.srams) sram->reset();
+        reset_end = env.noc_cycle + current.reset_len;
+        stage     = kInReset;
+      } else if (bench.traffic_idle() && apb_idle()) {
+        if (group + 1 < current.groups.size()) {
+          test.run_group(current.groups[++group]);
+        } else if (!current.reset) {
+          for (int tile = 0; tile < cfg.tiles(); ++tile) queue_error_checks(tile);
+          stage = kFinal;
+        }
+      }
+    } else if (stage == kInReset) {
+      env.progress();
+      if (env.noc_cycle >= reset_end) {
+        top->rst_noc_ni  = 1;
+        top->rst_tile_ni = 1;
+        top->eval();
+        phase++;
+        stage = kRun;
+        start_phase();
+      }
+    } else if (stage == kFinal && apb_idle()) {
+      drain_end = env.noc_cycle + 200;
+      stage     = kDrain;
+    } else if (stage == kDrain && env.noc_cycle >= drain_end) {
+      stage = kDone;
+    }
+
+    // Watchdog and limits
+    if (stage != kDone && stage != kStartup && stage != kDrain &&
+        env.noc_cycle - env.last_progress > test.timeout) {
+      env.error("watchdog: no handshake on any port for %llu network cycles",
+                (unsigned long long)test.timeout);
+      for (const auto& manager : bench.managers)
+        if (!manager->idle()) manager->dump();
+      model.dump_expected(8);
+      stage = kDone;
+    }
+    if (env.noc_cycle >= test.limit) {
+      env.error("cycle limit %llu reached", (unsigned long long)test.limit);
+      stage = kDone;
+    }
+    if (env.errors && !first_error_cycle) first_error_cycle = env.noc_cycle;
+    if (first_error_cycle && !keep_going && env.noc_cycle > first_error_cycle + 100) stage = kDone;
+    if (context->gotFinish()) {
+      env.error("the simulation was stopped by $stop, $finish or a failed assertion");
+      stage = kDone;
+    }
+  }
+
+  // Final checks
+  if (!env.errors) model.final_check();
+  if (test.latency_run) report_latency();
+  if (!test.throughput.empty()) report_throughput();
+  for (const auto& required : test.cover_min) {
+    uint64_t seen = env.covers.count(required.first) ? env.covers[required.first] : 0;
+    if (seen < required.second)
+      env.error("cover point %s hit %llu times, the test needs %llu", required.first.c_str(),
+                (unsigned long long)seen, (unsigned long long)required.second);
+  }
+  uint64_t completed = 0;
+  for (const auto& manager : bench.managers) completed += manager->completed;
+
+  env.note("COVER  %s", test.name.c_str());
+  for (const auto& entry : env.covers)
+    env.note("  %-32s %llu", entry.first.c_str(), (unsigned long long)entry.second);
+  top->final();
+  env.note("%s %s: %d errors, %llu transactions, %llu network cycles",
+           env.errors ? "FAIL  " : "PASS  ", test.name.c_str(), env.errors,
+           (unsigned long long)completed, (unsigned long long)env.noc_cycle);
+  return env.errors ? 1 : 0;
+}

@@ -1,0 +1,95 @@
+// ============================================================================
+// test_case.h : test file reader and traffic generators
+// ============================================================================
+
+#pragma once
+
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "apb_driver.h"
+#include "axi_sram.h"
+
+namespace tb {
+
+// ----------------------------------------------------------------------------
+// Models at every tile
+// ----------------------------------------------------------------------------
+
+struct Bench {
+  std::vector<std::unique_ptr<AxiManager>> managers;
+  std::vector<std::unique_ptr<AxiSram>>    srams;
+  std::vector<std::unique_ptr<ApbDriver>>  apbs;
+
+  bool     traffic_idle() const;
+  uint64_t target_packets() const;
+};
+
+extern Bench bench;
+
+// ----------------------------------------------------------------------------
+// Test file
+// ----------------------------------------------------------------------------
+
+struct Command {
+  std::vector<std::string> words;
+  int                      line = 0;
+};
+
+struct Phase {
+  std::vector<std::vector<Command>> groups;
+  bool                              reset       = false;
+  uint64_t                          reset_after = 0;
+  uint64_t                          reset_len   = 0;
+};
+
+struct Throughput {
+  bool        active     = false;
+  std::string pattern;
+  uint64_t    warm_start = 0;
+  uint64_t    warm_end   = 0;
+  uint64_t    window_end = 0;
+  uint64_t    count_at_start = 0;
+  uint64_t    count_at_end   = 0;
+  bool        started    = false;
+  bool        ended      = false;
+  int         senders    = 0;
+};
+
+class TestCase {
+ public:
+  bool load(const std::string& path);
+  void apply_knobs();
+  void run_group(const std::vector<Command>& group);
+
+  std::string        name;
+  uint64_t           seed          = 1;
+  uint64_t           timeout       = 20000;
+  uint64_t           limit         = 3000000;
+  int                ids           = 8;
+  std::vector<Phase> phases;
+  std::vector<std::pair<std::string, uint64_t>> cover_min;
+  std::vector<Throughput>                       throughput;
+  bool                                          latency_run  = false;
+  bool                                          strict_reset = false;
+
+ private:
+  bool     parse_line(const std::vector<std::string>& words, int line);
+  int      source_tile(const std::string& token) const;
+  int      dest_tile(const std::string& token, int src) const;
+  uint64_t dest_addr(const std::string& token, int src, uint64_t local) const;
+  int      pattern_dest(const std::string& pattern, int src);
+  TxnPtr   make_txn(int src, bool write, uint64_t addr, int len, int size, int burst, uint32_t id,
+                    const std::string& strobes, int prot, int qos, int lock, int cache);
+  TxnPtr   random_txn(int src, int dst, const std::string& kind);
+  void     push(int src, const TxnPtr& txn);
+  void     push_wait(int src);
+  void     directed(const Command& command, bool write);
+  void     sweep(int src, const std::string& dst);
+
+  std::vector<Command> knobs_;
+  uint64_t             serial_ = 0;
+};
+
+}  // namespace tb

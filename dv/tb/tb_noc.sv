@@ -1,0 +1,528 @@
+// ============================================================================
+// tb_noc.sv : top-level testbench around wn_noc
+// ============================================================================
+
+`include "wn_typedef.svh"
+
+// Configuration, chosen when the testbench is built
+`ifndef TB_NUM_X
+`define TB_NUM_X 8
+`endif
+`ifndef TB_NUM_Y
+`define TB_NUM_Y 8
+`endif
+`ifndef TB_FLIT_WIDTH
+`define TB_FLIT_WIDTH 256
+`endif
+`ifndef TB_VC_ADAPTIVE
+`define TB_VC_ADAPTIVE 1
+`endif
+`ifndef TB_VC_ESCAPE
+`define TB_VC_ESCAPE 1
+`endif
+`ifndef TB_VC_MCAST
+`define TB_VC_MCAST 1
+`endif
+`ifndef TB_BUF_PACKETS
+`define TB_BUF_PACKETS 2
+`endif
+`ifndef TB_LINK_STAGES
+`define TB_LINK_STAGES 0
+`endif
+`ifndef TB_AXI_DATA_WIDTH
+`define TB_AXI_DATA_WIDTH 512
+`endif
+`ifndef TB_AXI_ID_WIDTH
+`define TB_AXI_ID_WIDTH 6
+`endif
+`ifndef TB_AXI_ADDR_WIDTH
+`define TB_AXI_ADDR_WIDTH 40
+`endif
+`ifndef TB_LOCAL_ADDR_WIDTH
+`define TB_LOCAL_ADDR_WIDTH 24
+`endif
+`ifndef TB_TARG_OUTSTANDING
+`define TB_TARG_OUTSTANDING 16
+`endif
+`ifndef TB_NET_BASE_BIT
+`define TB_NET_BASE_BIT -1
+`endif
+`ifndef TB_TILE_SYNC
+`define TB_TILE_SYNC 0
+`endif
+
+module tb_noc (
+    input logic clk_noc_i,
+    input logic clk_tile_i,
+    input logic rst_noc_ni,
+    input logic rst_tile_ni,
+    input logic strict_reset_i
+);
+
+  import wn_pkg::*;
+  import tb_dpi_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Configuration and types
+  // --------------------------------------------------------------------------
+
+  localparam wn_cfg_t Cfg = '{
+      num_x: `TB_NUM_X,
+      num_y: `TB_NUM_Y,
+      flit_width: `TB_FLIT_WIDTH,
+      vc_adaptive: `TB_VC_ADAPTIVE,
+      vc_escape: `TB_VC_ESCAPE,
+      vc_mcast: `TB_VC_MCAST,
+      buf_packets: `TB_BUF_PACKETS,
+      link_stages: `TB_LINK_STAGES,
+      axi_data_width: `TB_AXI_DATA_WIDTH,
+      axi_id_width: `TB_AXI_ID_WIDTH,
+      axi_addr_width: `TB_AXI_ADDR_WIDTH,
+      local_addr_width: `TB_LOCAL_ADDR_WIDTH,
+      rob_read_slots: 32,
+      rob_write_slots: 32,
+      targ_outstanding: `TB_TARG_OUTSTANDING,
+      age_threshold: 12,
+      net_base: (`TB_NET_BASE_BIT >= 0) ? 64'd1 << `TB_NET_BASE_BIT : 64'd0,
+      tile_sync: `TB_TILE_SYNC
+  };
+
+  localparam int unsigned NumTiles = Cfg.num_x * Cfg.num_y;
+  localparam int unsigned DataBits = Cfg.axi_data_width;
+  localparam int unsigned StrbBits = Cfg.axi_data_width / 8;
+  localparam int unsigned ReqDepth = buf_depth(Cfg);
+  localparam int unsigned RspDepth = buf_depth(rsp_cfg(Cfg));
+  localparam int unsigned EjDepth = eject_depth(Cfg);
+
+  `WN_TYPEDEF_ALL(Cfg)
+
+  // --------------------------------------------------------------------------
+  // Clocks, resets and the design
+  // --------------------------------------------------------------------------
+
+  logic       [NumTiles-1:0] clk_tile;
+  logic       [NumTiles-1:0] rst_tile_n;
+  ini_req_t   [NumTiles-1:0] ini_req;
+  ini_resp_t  [NumTiles-1:0] ini_resp;
+  targ_req_t  [NumTiles-1:0] targ_req;
+  targ_resp_t [NumTiles-1:0] targ_resp;
+  apb_req_t   [NumTiles-1:0] apb_req;
+  apb_resp_t  [NumTiles-1:0] apb_resp;
+  logic       [NumTiles-1:0] irq;
+
+  if (Cfg.tile_sync) begin : g_clk_sync
+    assign clk_tile = {NumTiles{clk_noc_i}};
+  end else begin : g_clk_async
+    assign clk_tile = {NumTiles{clk_tile_i}};
+  end
+  assign rst_tile_n = {NumTiles{rst_tile_ni}};
+
+  wn_noc #(
+      .Cfg        (Cfg),
+      .ini_req_t  (ini_req_t),
+      .ini_resp_t (ini_resp_t),
+      .targ_req_t (targ_req_t),
+      .targ_resp_t(targ_resp_t),
+      .apb_req_t  (apb_req_t),
+      .apb_resp_t (apb_resp_t)
+  ) u_dut (
+      .clk_noc_i  (clk_noc_i),
+      .rst_noc_ni (rst_noc_ni),
+      .clk_tile_i (clk_tile),
+      .rst_tile_ni(rst_tile_n),
+      .ini_req_i  (ini_req),
+      .ini_resp_o (ini_resp),
+      .targ_req_o (targ_req),
+      .targ_resp_i(targ_resp),
+      .apb_req_i  (apb_req),
+      .apb_resp_o (apb_resp),
+      .irq_o      (irq)
+  );
+
+  initial begin
+    tb_init(Cfg.num_x, Cfg.num_y, Cfg.flit_width, Cfg.vc_adaptive, Cfg.vc_escape, Cfg.vc_mcast,
+            Cfg.buf_packets, Cfg.link_stages, Cfg.axi_data_width, Cfg.axi_id_width,
+            Cfg.axi_addr_width, Cfg.local_addr_width, Cfg.targ_outstanding, Cfg.net_base,
+            32'(Cfg.tile_sync));
+  end
+
+  // --------------------------------------------------------------------------
+  // Tile models, called once per tile clock edge
+  // --------------------------------------------------------------------------
+
+  for (genvar i = 0; i < NumTiles; i++) begin : g_tile
+    ini_req_t   ini_q;
+    targ_resp_t targ_q;
+    apb_req_t   apb_q;
+
+    // Valid and select go low at once when reset is asserted
+    always_comb begin
+      ini_req[i]   = ini_q;
+      targ_resp[i] = targ_q;
+      apb_req[i]   = apb_q;
+      if (!rst_tile_ni) begin
+        ini_req[i].aw_valid  = 1'b0;
+        ini_req[i].w_valid   = 1'b0;
+        ini_req[i].ar_valid  = 1'b0;
+        targ_resp[i].b_valid = 1'b0;
+        targ_resp[i].r_valid = 1'b0;
+        apb_req[i].psel      = 1'b0;
+        apb_req[i].penable   = 1'b0;
+      end
+    end
+
+    // Initiator port
+    always @(posedge clk_tile[i]) begin : p_ini
+      bit             aw_valid;
+      int             aw_id;
+      longint         aw_addr;
+      int             aw_ctl;
+      bit             w_valid;
+      bit     [511:0] w_data;
+      bit     [ 63:0] w_strb;
+      bit             w_last;
+      bit             b_ready;
+      bit             ar_valid;
+      int             ar_id;
+      longint         ar_addr;
+      int             ar_ctl;
+      bit             r_ready;
+
+      tb_ini_step(i, rst_tile_ni, ini_resp[i].aw_ready, ini_resp[i].w_ready, ini_resp[i].ar_ready,
+                  ini_resp[i].b_valid, 32'(ini_resp[i].b.id), 32'(ini_resp[i].b.resp),
+                  ini_resp[i].r_valid, 32'(ini_resp[i].r.id), 32'(ini_resp[i].r.resp),
+                  ini_resp[i].r.last, 512'(ini_resp[i].r.data), aw_valid, aw_id, aw_addr, aw_ctl,
+                  w_valid, w_data, w_strb, w_last, b_ready, ar_valid, ar_id, ar_addr, ar_ctl,
+                  r_ready);
+
+      ini_q.aw_valid <= aw_valid;
+      ini_q.aw.id    <= aw_id[Cfg.axi_id_width-1:0];
+      ini_q.aw.addr  <= aw_addr[Cfg.axi_addr_width-1:0];
+      ini_q.aw.len   <= aw_ctl[7:0];
+      ini_q.aw.size  <= aw_ctl[10:8];
+      ini_q.aw.burst <= aw_ctl[13:12];
+      ini_q.aw.lock  <= aw_ctl[14];
+      ini_q.aw.cache <= aw_ctl[19:16];
+      ini_q.aw.prot  <= aw_ctl[22:20];
+      ini_q.aw.qos   <= aw_ctl[27:24];
+      ini_q.w_valid  <= w_valid;
+      ini_q.w.data   <= w_data[DataBits-1:0];
+      ini_q.w.strb   <= w_strb[StrbBits-1:0];
+      ini_q.w.last   <= w_last;
+      ini_q.b_ready  <= b_ready;
+      ini_q.ar_valid <= ar_valid;
+      ini_q.ar.id    <= ar_id[Cfg.axi_id_width-1:0];
+      ini_q.ar.addr  <= ar_addr[Cfg.axi_addr_width-1:0];
+      ini_q.ar.len   <= ar_ctl[7:0];
+      ini_q.ar.size  <= ar_ctl[10:8];
+      ini_q.ar.burst <= ar_ctl[13:12];
+      ini_q.ar.lock  <= ar_ctl[14];
+      ini_q.ar.cache <= ar_ctl[19:16];
+      ini_q.ar.prot  <= ar_ctl[22:20];
+      ini_q.ar.qos   <= ar_ctl[27:24];
+      ini_q.r_ready  <= r_ready;
+    end
+
+    // Target port
+    always @(posedge clk_tile[i]) begin : p_targ
+      bit         aw_ready;
+      bit         w_ready;
+      bit         ar_ready;
+      bit         b_valid;
+      int         b_id;
+      int         b_resp;
+      bit         r_valid;
+      int         r_id;
+      int         r_resp;
+      bit         r_last;
+      bit [511:0] r_data;
+
+      tb_targ_step(i, rst_tile_ni, targ_req[i].aw_valid, 32'(targ_req[i].aw.id),
+                   64'(targ_req[i].aw.addr), ax_ctl(
+                   targ_req[i].aw.len,
+                   targ_req[i].aw.size,
+                   targ_req[i].aw.burst,
+                   targ_req[i].aw.lock,
+                   targ_req[i].aw.cache,
+                   targ_req[i].aw.prot,
+                   targ_req[i].aw.qos
+                   ), targ_req[i].w_valid, 512'(targ_req[i].w.data), 64'(targ_req[i].w.strb),
+                   targ_req[i].w.last, targ_req[i].b_ready, targ_req[i].ar_valid,
+                   32'(targ_req[i].ar.id), 64'(targ_req[i].ar.addr), ax_ctl(
+                   targ_req[i].ar.len,
+                   targ_req[i].ar.size,
+                   targ_req[i].ar.burst,
+                   targ_req[i].ar.lock,
+                   targ_req[i].ar.cache,
+                   targ_req[i].ar.prot,
+                   targ_req[i].ar.qos
+                   ), targ_req[i].r_ready, aw_ready, w_ready, ar_ready, b_valid, b_id, b_resp,
+                   r_valid, r_id, r_resp, r_last, r_data);
+
+      targ_q.aw_ready <= aw_ready;
+      targ_q.w_ready  <= w_ready;
+      targ_q.ar_ready <= ar_ready;
+      targ_q.b_valid  <= b_valid;
+      targ_q.b.id     <= b_id[WnTargIdBits-1:0];
+      targ_q.b.resp   <= b_resp[1:0];
+      targ_q.r_valid  <= r_valid;
+      targ_q.r.id     <= r_id[WnTargIdBits-1:0];
+      targ_q.r.resp   <= r_resp[1:0];
+      targ_q.r.last   <= r_last;
+      targ_q.r.data   <= r_data[DataBits-1:0];
+    end
+
+    // Register port
+    always @(posedge clk_tile[i]) begin : p_apb
+      bit psel;
+      bit penable;
+      bit pwrite;
+      int paddr;
+      int pwdata;
+
+      tb_apb_step(i, rst_tile_ni, apb_resp[i].pready, apb_resp[i].prdata, apb_resp[i].pslverr,
+                  irq[i], psel, penable, pwrite, paddr, pwdata);
+
+      apb_q.psel    <= psel;
+      apb_q.penable <= penable;
+      apb_q.pwrite  <= pwrite;
+      apb_q.paddr   <= paddr[WnApbAddrBits-1:0];
+      apb_q.pwdata  <= pwdata;
+      apb_q.pstrb   <= 4'hF;
+      apb_q.pprot   <= 3'd0;
+    end
+
+    // ------------------------------------------------------------------------
+    // Handshake checkers on both ports
+    // ------------------------------------------------------------------------
+
+    tb_hs_check #(
+        .Width($bits(ini_req[i].aw)),
+        .Tile (i),
+        .Where("initiator AW")
+    ) u_ini_aw (
+        .clk_i    (clk_tile[i]),
+        .rst_ni   (rst_tile_ni),
+        .valid_i  (ini_req[i].aw_valid),
+        .ready_i  (ini_resp[i].aw_ready),
+        .payload_i(ini_req[i].aw),
+        .strict_i (strict_reset_i),
+        .closed_i (ini_resp[i].aw_ready)
+    );
+
+    tb_hs_check #(
+        .Width($bits(ini_req[i].w)),
+        .Tile (i),
+        .Where("initiator W")
+    ) u_ini_w (
+        .clk_i    (clk_tile[i]),
+        .rst_ni   (rst_tile_ni),
+        .valid_i  (ini_req[i].w_valid),
+        .ready_i  (ini_resp[i].w_ready),
+        .payload_i(ini_req[i].w),
+        .strict_i (strict_reset_i),
+        .closed_i (ini_resp[i].w_ready)
+    );
+
+    tb_hs_check #(
+        .Width($bits(ini_req[i].ar)),
+        .Tile (i),
+        .Where("initiator AR")
+    ) u_ini_ar (
+        .clk_i    (clk_tile[i]),
+        .rst_ni   (rst_tile_ni),
+        .valid_i  (ini_req[i].ar_valid),
+        .ready_i  (ini_resp[i].ar_ready),
+        .payload_i(ini_req[i].ar),
+        .strict_i (strict_reset_i),
+        .closed_i (ini_resp[i].ar_ready)
+    );
+
+    tb_hs_check #(
+        .Width($bits(ini_resp[i].b)),
+        .Tile (i),
+        .Where("initiator B")
+    ) u_ini_b (
+        .clk_i    (clk_tile[i]),
+        .rst_ni   (rst_tile_ni),
+        .valid_i  (ini_resp[i].b_valid),
+        .ready_i  (ini_req[i].b_ready),
+        .payload_i(ini_resp[i].b),
+        .strict_i (strict_reset_i),
+        .closed_i (ini_resp[i].b_valid)
+    );
+
+    tb_hs_check #(
+        .Width($bits(ini_resp[i].r)),
+        .Tile (i),
+        .Where("initiator R")
+    ) u_ini_r (
+        .clk_i    (clk_tile[i]),
+        .rst_ni   (rst_tile_ni),
+        .valid_i  (ini_resp[i].r_valid),
+        .ready_i  (ini_req[i].r_ready),
+        .payload_i(ini_resp[i].r),
+        .strict_i (strict_reset_i),
+        .closed_i (ini_resp[i].r_valid)
+    );
+
+    tb_hs_check #(
+        .Width($bits(targ_req[i].aw)),
+        .Tile (i),
+        .Where("target AW")
+    ) u_targ_aw (
+        .clk_i    (clk_tile[i]),
+        .rst_ni   (rst_tile_ni),
+        .valid_i  (targ_req[i].aw_valid),
+        .ready_i  (targ_resp[i].aw_ready),
+        .payload_i(targ_req[i].aw),
+        .strict_i (strict_reset_i),
+        .closed_i (targ_req[i].aw_valid)
+    );
+
+    tb_hs_check #(
+        .Width($bits(targ_req[i].w)),
+        .Tile (i),
+        .Where("target W")
+    ) u_targ_w (
+        .clk_i    (clk_tile[i]),
+        .rst_ni   (rst_tile_ni),
+        .valid_i  (targ_req[i].w_valid),
+        .ready_i  (targ_resp[i].w_ready),
+        .payload_i(targ_req[i].w),
+        .strict_i (strict_reset_i),
+        .closed_i (targ_req[i].w_valid)
+    );
+
+    tb_hs_check #(
+        .Width($bits(targ_req[i].ar)),
+        .Tile (i),
+        .Where("target AR")
+    ) u_targ_ar (
+        .clk_i    (clk_tile[i]),
+        .rst_ni   (rst_tile_ni),
+        .valid_i  (targ_req[i].ar_valid),
+        .ready_i  (targ_resp[i].ar_ready),
+        .payload_i(targ_req[i].ar),
+        .strict_i (strict_reset_i),
+        .closed_i (targ_req[i].ar_valid)
+    );
+
+    tb_hs_check #(
+        .Width($bits(targ_resp[i].b)),
+        .Tile (i),
+        .Where("target B")
+    ) u_targ_b (
+        .clk_i    (clk_tile[i]),
+        .rst_ni   (rst_tile_ni),
+        .valid_i  (targ_resp[i].b_valid),
+        .ready_i  (targ_req[i].b_ready),
+        .payload_i(targ_resp[i].b),
+        .strict_i (strict_reset_i),
+        .closed_i (targ_req[i].b_ready)
+    );
+
+    tb_hs_check #(
+        .Width($bits(targ_resp[i].r)),
+        .Tile (i),
+        .Where("target R")
+    ) u_targ_r (
+        .clk_i    (clk_tile[i]),
+        .rst_ni   (rst_tile_ni),
+        .valid_i  (targ_resp[i].r_valid),
+        .ready_i  (targ_req[i].r_ready),
+        .payload_i(targ_resp[i].r),
+        .strict_i (strict_reset_i),
+        .closed_i (targ_req[i].r_ready)
+    );
+
+    tb_hs_check #(
+        .Width(1),
+        .Tile (i),
+        .Where("register port")
+    ) u_apb (
+        .clk_i    (clk_tile[i]),
+        .rst_ni   (rst_tile_ni),
+        .valid_i  (1'b0),
+        .ready_i  (1'b0),
+        .payload_i(1'b0),
+        .strict_i (strict_reset_i),
+        .closed_i (apb_resp[i].pready)
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Credit invariant on every link, injection and ejection port
+  // --------------------------------------------------------------------------
+
+  // Link d of tile i against input port opposite(d) of its neighbour
+  `define TB_LINK_CHECK(NET, DIR, PEER, OPP, DEPTH) \
+  tb_credit_check #( \
+      .Expected(DEPTH), \
+      .Tile    (i), \
+      .Where   (`"NET link DIR`") \
+  ) u_``NET``_link_``DIR ( \
+      .clk_i   (clk_noc_i), \
+      .rst_ni  (rst_noc_ni), \
+      .term_a_i(u_dut.g_tile[i].u_tile.u_``NET``_router.out_credits_o[DIR]), \
+      .term_b_i(u_dut.g_tile[i].u_tile.g_``NET``_link[DIR].u_link.flits_in_flight_o), \
+      .term_c_i(u_dut.g_tile[i].u_tile.g_``NET``_link[DIR].u_link.credits_in_flight_o), \
+      .term_d_i(u_dut.g_tile[PEER].u_tile.u_``NET``_router.in_occupancy_o[OPP]) \
+  );
+
+  `define TB_PORT_CHECK(NET, DEPTH) \
+  tb_credit_check #( \
+      .Expected(DEPTH), \
+      .Tile    (i), \
+      .Where   (`"NET injection`") \
+  ) u_``NET``_inj ( \
+      .clk_i   (clk_noc_i), \
+      .rst_ni  (rst_noc_ni), \
+      .term_a_i(u_dut.g_tile[i].u_tile.u_cdc.NET``_inj_credits_o), \
+      .term_b_i(u_dut.g_tile[i].u_tile.u_``NET``_router.in_occupancy_o[0]), \
+      .term_c_i(WnCntBits'(u_dut.g_tile[i].u_tile.u_``NET``_router.in_credit_o[0].valid)), \
+      .term_d_i('0) \
+  ); \
+  tb_credit_check #( \
+      .Expected(EjDepth), \
+      .Tile    (i), \
+      .Where   (`"NET ejection`") \
+  ) u_``NET``_ej ( \
+      .clk_i   (clk_noc_i), \
+      .rst_ni  (rst_noc_ni), \
+      .term_a_i(u_dut.g_tile[i].u_tile.u_``NET``_router.out_credits_o[0]), \
+      .term_b_i(WnCntBits'(u_dut.g_tile[i].u_tile.u_``NET``_router.out_flit_o[0].valid)), \
+      .term_c_i(u_dut.g_tile[i].u_tile.u_cdc.NET``_ej_occupancy_o), \
+      .term_d_i('0) \
+  );
+
+  for (genvar i = 0; i < NumTiles; i++) begin : g_credit
+    localparam int unsigned X = i % Cfg.num_x;
+    localparam int unsigned Y = i / Cfg.num_x;
+    localparam int unsigned East = Y * Cfg.num_x + (X + 1) % Cfg.num_x;
+    localparam int unsigned West = Y * Cfg.num_x + (X + Cfg.num_x - 1) % Cfg.num_x;
+    localparam int unsigned North = ((Y + 1) % Cfg.num_y) * Cfg.num_x + X;
+    localparam int unsigned South = ((Y + Cfg.num_y - 1) % Cfg.num_y) * Cfg.num_x + X;
+
+    `TB_PORT_CHECK(req, ReqDepth)
+    `TB_PORT_CHECK(rsp, RspDepth)
+
+    if (Cfg.num_x > 1) begin : g_x
+      `TB_LINK_CHECK(req, 1, East, 2, ReqDepth)
+      `TB_LINK_CHECK(req, 2, West, 1, ReqDepth)
+      `TB_LINK_CHECK(rsp, 1, East, 2, RspDepth)
+      `TB_LINK_CHECK(rsp, 2, West, 1, RspDepth)
+    end
+
+    if (Cfg.num_y > 1) begin : g_y
+      `TB_LINK_CHECK(req, 3, North, 4, ReqDepth)
+      `TB_LINK_CHECK(req, 4, South, 3, ReqDepth)
+      `TB_LINK_CHECK(rsp, 3, North, 4, RspDepth)
+      `TB_LINK_CHECK(rsp, 4, South, 3, RspDepth)
+    end
+  end
+
+  `undef TB_LINK_CHECK
+  `undef TB_PORT_CHECK
+
+endmodule

@@ -1,0 +1,78 @@
+# ============================================================================
+# top.mk : top-level testbench builds, CI tests and performance runs
+# ============================================================================
+
+TOP_DIR     := $(BUILD)/top
+TOP_SEED    ?= 1
+TOP_CONFIGS := 8x8 4x4 1x7 3x5 16x16 2x2 1x1
+PERF_CONFIG := perf8x8
+
+TOP_CPP := $(wildcard $(ROOT)/dv/model/*.cpp)
+TOP_HDR := $(wildcard $(ROOT)/dv/model/*.h)
+TOP_SV  := $(ROOT)/dv/tb/tb_dpi_pkg.sv \
+           $(ROOT)/dv/tb/tb_credit_check.sv \
+           $(ROOT)/dv/tb/tb_hs_check.sv \
+           $(ROOT)/dv/tb/tb_noc.sv
+TOP_RTL ?= -f $(ROOT)/rtl/sim_models.f -f $(ROOT)/rtl/wn_noc.f
+TOP_DEPS = $(TOP_CPP) $(TOP_HDR) $(TOP_SV) $(wildcard $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*.f)
+
+# The harness must also build with plain Verilator, so only shared options go here
+TOP_VFLAGS := $(VFLAGS) --cc --exe --build -j 4 --top-module tb_noc \
+              -CFLAGS -std=c++17 -CFLAGS -I$(ROOT)/dv/model
+
+include $(wildcard $(ROOT)/dv/configs/*.mk)
+
+# ----------------------------------------------------------------------------
+# One build per configuration, one result file per test
+# ----------------------------------------------------------------------------
+
+define TOP_CONFIG_RULES
+$(TOP_DIR)/$(1)/Vtb_noc: $(TOP_DEPS) $(ROOT)/dv/configs/$(1).mk
+	@mkdir -p $$(@D)
+	@echo "build  top $(1)"
+	@cd $(ROOT) && $(SIM_VERILATE) $(TOP_VFLAGS) $(TOP_DEFINES_$(1)) --Mdir $$(@D) -o Vtb_noc \
+	  $(TOP_RTL) $(TOP_SV) $(TOP_CPP) > $$(@D)/build.txt 2>&1 || \
+	  { tail -n 40 $$(@D)/build.txt; exit 1; }
+
+$(TOP_DIR)/$(1)/%.result: $(TOP_DIR)/$(1)/Vtb_noc $(ROOT)/dv/tests/cases/%.test
+	@$$< +test=$(ROOT)/dv/tests/cases/$$*.test +verilator+rand+reset+2 \
+	  +verilator+seed+$(TOP_SEED) > $$(@D)/$$*.txt 2>&1; \
+	  echo "$$$$? $(1) $$*" > $$@
+
+.PHONY: top-build-$(1)
+top-build-$(1): $(TOP_DIR)/$(1)/Vtb_noc
+endef
+
+$(foreach config,$(TOP_CONFIGS) $(PERF_CONFIG),$(eval $(call TOP_CONFIG_RULES,$(config))))
+
+# ----------------------------------------------------------------------------
+# CI set and performance runs
+# ----------------------------------------------------------------------------
+
+TOP_RESULTS  := $(foreach config,$(TOP_CONFIGS), \
+                  $(foreach test,$(TOP_TESTS_$(config)),$(TOP_DIR)/$(config)/$(test).result))
+PERF_RESULTS := $(TOP_DIR)/$(PERF_CONFIG)/perf_latency.result \
+                $(TOP_DIR)/$(PERF_CONFIG)/perf_uniform.result \
+                $(TOP_DIR)/$(PERF_CONFIG)/perf_transpose.result \
+                $(TOP_DIR)/8x8/perf_latency.result
+
+TOP_SUMMARY = awk '{ ok = $$1 == 0; if (!ok) bad++; \
+                     printf "  %-8s %-22s %s\n", $$2, $$3, ok ? "PASS" : "FAIL" } \
+                   END { exit bad ? 1 : 0 }'
+
+.PHONY: test-top perf
+test-top: $(TOP_RESULTS)
+	@echo "make test-top : results (logs in $(TOP_DIR)/<config>/<test>.txt)"
+	@for result in $^; do \
+	  log=$${result%.result}.txt; \
+	  if [ "$$(cut -d' ' -f1 $$result)" != 0 ]; then grep -m 3 '^ERROR' $$log; fi; \
+	done; true
+	@cat $^ | $(TOP_SUMMARY)
+
+perf: $(PERF_RESULTS)
+	@for result in $^; do \
+	  log=$${result%.result}.txt; \
+	  sed -n '/^make perf/,/^COVER/p' $$log | grep -v '^COVER'; \
+	  grep -m 3 '^ERROR' $$log; \
+	done; true
+	@cat $^ | $(TOP_SUMMARY)
