@@ -1,0 +1,16 @@
+# ============================================================================
+# mutants.mk : mutant table draw and run
+# ============================================================================
+
+MUTANT_DIR   := dv/mutants
+MUTANT_BUILD := $(BUILD)/mutants
+MUTANT_JOBS  ?= 2
+
+.PHONY: mutants mutants-draw
+mutants:
+	python3 $(MUTANT_DIR)/run.py --root $(ROOT) --work $(MUTANT_BUILD) \
+	  --jobs $(MUTANT_JOBS)
+
+mutants-draw:
+	@test -n "$(UNITS)" -a -n "$(N)" || { echo "usage: make mutants-draw UNITS='wn_rob ...' N=count"; exit 1; }
+	python3 $(MUTANT_DIR)/draw.py --root $(ROOT) --units "$(UNITS)" --count $(N)

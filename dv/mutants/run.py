@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : apply each mutant to a copy and run its test
+# ============================================================================
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import shutil
+import signal
+import subprocess
+import sys
+
+HERE = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+import draw  # noqa: E402
+
+# A failing recipe line that builds rather than runs makes the result a build
+# error, which is not a kill.
+BUILD_COMMAND = re.compile(r"--binary|--build|--cc\b|--exe\b|\bmkdir\b|\b(cc|c\+\+|g\+\+)\s")
+MAKE_FAILURE = re.compile(r"^make(\[\d+\])?: \*\*\* \[", re.MULTILINE)
+
+# ----------------------------------------------------------------------------
+# Copy and apply
+# ----------------------------------------------------------------------------
+
+
+def copy_tree(root, work):
+    """Copy the files of root that git does not ignore to work."""
+    if work.exists():
+        shutil.rmtree(work)
+    top = subprocess.run(["git", "rev-parse", "--show-toplevel"], cwd=root,
+                         capture_output=True, text=True, check=False)
+    if top.returncode == 0 and pathlib.Path(top.stdout.strip()).resolve() == root:
+        listing = subprocess.run(
+            ["git", "ls-files", "-z", "--cached", "--others", "--exclude-standard"],
+            cwd=root, capture_output=True, check=True,
+        )
+        for name in filter(None, listing.stdout.decode().split("\0")):
+            source = root / name
+            if source.is_file():
+                target = work / name
+                target.parent.mkdir(parents=True, exist_ok=True)
+                shutil.copy2(source, target)
+    else:
+        shutil.copytree(root, work, ignore=shutil.ignore_patterns("build", ".git"))
+
+
+def apply(row, work):
+    """Replace the row's line in the copy; False when the line is gone."""
+    path = work / row["file"]
+    if not path.exists():
+        return False
+    lines = path.read_text().split("\n")
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return False
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"]
+    path.write_text("\n".join(lines))
+    return True
+
+
+# ----------------------------------------------------------------------------
+# Run one mutant
+# ----------------------------------------------------------------------------
+
+
+def classify(returncode, log, work):
+    """Killed, unless the recipe line that failed is a build command."""
+    if returncode == 0:
+        return "survived"
+    failure = MAKE_FAILURE.search(log)
+    if not failure:
+        return "killed"
+    place = re.search(r"\[([^:\]]+):(\d+):", log[failure.start():])
+    if not place:
+        return "killed"
+    makefile = work / place.group(1)
+    lines = makefile.read_text().splitlines() if makefile.exists() else []
+    number = int(place.group(2)) - 1
+    command = ""
+    while 0 <= number < len(lines):
+        command += lines[number]
+        if not lines[number].rstrip().endswith("\\"):
+            break
+        number += 1
+    return "build-error" if BUILD_COMMAND.search(command) else "killed"
+
+
+def run_one(row, root, work_root, timeout):
+    work = work_root / row["id"]
+    copy_tree(root, work)
+    if not apply(row, work):
+        return row["id"], "line-gone", ""
+    # Own process group, so a time-out also ends the simulation under make
+    process = subprocess.Popen(
+        ["make", row["test"]], cwd=work, stdout=subprocess.PIPE,
+        stderr=subprocess.STDOUT, text=True, start_new_session=True,
+    )
+    try:
+        log, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return row["id"], "timeout", ""
+    (work_root / (row["id"] + ".log")).write_text(log)
+    status = classify(process.returncode, log, work)
+    if status == "killed":
+        shutil.rmtree(work, ignore_errors=True)
+    return row["id"], status, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--root", default=".", help="repository root")
+    parser.add_argument("--table", default=str(draw.TABLE))
+    parser.add_argument("--work", default="build/mutants", help="scratch folder for copies")
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per mutant")
+    parser.add_argument("--allowed", type=int, default=2, help="survivors allowed")
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+
+    root = pathlib.Path(args.root).resolve()
+    work_root = pathlib.Path(args.work).resolve()
+    work_root.mkdir(parents=True, exist_ok=True)
+    if work_root == root:
+        sys.exit("run.py: the work folder must not be the product tree")
+
+    table = pathlib.Path(args.table)
+    rows = draw.read_rows(table)
+    if not rows:
+        sys.exit("run.py: the mutant table has no rows")
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda r: run_one(r, root, work_root, args.timeout), rows))
+
+    status = {mutant: result for mutant, result, _ in results}
+    for row in rows:
+        row["status"] = status[row["id"]]
+        print(f"{row['id']}\t{row['status']}\t{row['file']}:{row['line']}\t{row['operator']}")
+    draw.write_rows(table, rows)
+
+    survivors = [r for r in rows if r["status"] in ("survived", "timeout")]
+    killed = sum(r["status"] == "killed" for r in rows)
+    print(f"{killed} killed, {len(survivors)} survived or timed out, "
+          f"{len(rows) - killed - len(survivors)} not run (build error or line gone)")
+    if len(survivors) > args.allowed:
+        sys.exit(f"run.py: {len(survivors)} survivors, {args.allowed} allowed")
+
+
+if __name__ == "__main__":
+    main()
