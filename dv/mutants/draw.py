@@ -39,8 +39,13 @@ ASSIGN = re.compile(r"^\s*assign\b")
 SKIP = re.compile(
     r"^\s*(//|/\*|\*|`|import\b|package\b|endpackage\b|module\b|endmodule\b|"
     r"parameter\b|localparam\b|typedef\b|input\b|output\b|inout\b|"
-    r"assert\b|assume\b|cover\b|property\b|endproperty\b|\$)"
+    r"assert\b|assume\b|cover\b|property\b|endproperty\b|\$|"
+    r"logic\b|wire\b|reg\b|bit\b|int\b|integer\b|genvar\b|"
+    r"for\s*\(\s*genvar\b|\w+_t\s+(\[|\w))"
 )
+# Assertions and other simulation-only text are never drawn
+SIM_ONLY_START = re.compile(r"^\s*`ifndef\s+SYNTHESIS\b")
+SIM_ONLY_END = re.compile(r"^\s*`endif\b")
 
 # ----------------------------------------------------------------------------
 # Fault operators, tried in this order
@@ -111,7 +116,7 @@ def drop_term(text):
 def stick_enable(value):
     def operator(text):
         match = re.match(
-            r"^(\s*(?:assign\s+)?\w*(?:en|enable|valid|ready|we|re)\w*\s*(?:<=|=)\s*)"
+            r"^(\s*(?:assign\s+)?(?:\w+_)?(?:en|enable|valid|ready|we|re)(?:_\w+)?\s*(?:<=|=)\s*)"
             r"([^;]+);",
             text,
             re.IGNORECASE,
@@ -145,8 +150,15 @@ def classify(path):
     depth = 0
     in_block = False
     in_assign = False
+    sim_only = False
     for number, text in enumerate(path.read_text().splitlines(), 1):
         code = text.split("//")[0]
+        if SIM_ONLY_START.match(code):
+            sim_only = True
+        if sim_only:
+            if SIM_ONLY_END.match(code):
+                sim_only = False
+            continue
         if BLOCK_START.match(code):
             in_block = True
             depth = 0
