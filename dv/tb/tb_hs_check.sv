@@ -43,14 +43,17 @@ module tb_hs_check #(
 
   // The port's side of the handshake stays low in reset. From the random
   // power-on state the check starts at the third clock edge unless strict_i
-  // is set, so that one test can hold the first edges to the rule on its own.
+  // is set, so that one test can hold the early edges to the rule on its own.
+  // Even then the first edge is skipped: a flop whose reset net starts low in
+  // simulation sees no reset event and takes its reset value only at that
+  // edge, where silicon would hold it from the start.
   logic [1:0] edges_q;
 
   initial edges_q = 2'd0;
 
   always @(posedge clk_i) begin
     if (edges_q != 2'd3) edges_q <= edges_q + 2'd1;
-    if (!rst_ni && closed_i && (strict_i || edges_q >= 2'd2)) begin
+    if (!rst_ni && closed_i && ((strict_i && edges_q >= 2'd1) || edges_q >= 2'd2)) begin
       tb_dpi_pkg::tb_check_fail($sformatf("tile %0d %s: port open during reset", Tile, Where));
     end
   end
