@@ -735,8 +735,9 @@ network.
    * - Measure
      - Target
    * - zero-load unicast latency, port to port, no link stages, ``tile_sync``
-     - at most 3 cycles per link plus 6 (AR or last W beat accepted to AR or
-       AW valid at the target)
+     - at most 3 cycles per link plus 6, counted from the network clock edge
+       that completes the AR handshake (or the last W handshake) at the
+       source to the edge that raises AR or AW valid at the target
    * - accepted throughput, uniform random 256-byte writes
      - at least 0.6 flits per tile per cycle over 20,000 cycles after warm-up
    * - accepted throughput, transpose

@@ -255,7 +255,9 @@ void report_latency() {
   for (const auto& manager : bench.managers) {
     for (const TxnPtr& txn : manager->measured) {
       if (!txn->target_seen) continue;
-      double cycles = double(txn->target_ps - txn->accept_ps) / double(env.noc_period_ps);
+      // Valid is first sampled one edge after the edge that raised it, and the
+      // latency is counted to the raising edge
+      double cycles = double(txn->target_ps - txn->accept_ps) / double(env.noc_period_ps) - 1.0;
       Row&   row    = rows[cfg.hops(txn->src, txn->dests[0])];
       if (txn->write) {
         row.writes++;
