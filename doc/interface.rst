@@ -514,6 +514,10 @@ header flit. Its fields are listed below.
      - 11
      - multicast copy kind, band start and band rows
 
+Fields that a packet type does not use, and the reserved bits, are zero. A
+read request and a write request carry ``resp`` OKAY, ``resp_count`` 1 and a
+zero ``mc`` field.
+
 The payload of an INCR or WRAP packet is the image of its 256-byte block:
 data flit *i* holds block bytes ``i * F`` to ``(i + 1) * F - 1`` with
 *F* = ``flit_width / 8``, and a packet carries only the flits that hold its
