@@ -31,9 +31,11 @@ VFLAGS := --assert --timing -Wno-fatal -Wno-lint -Wno-style \
 TEST_TARGETS :=
 
 include $(wildcard dv/unit/*/unit.mk)
--include dv/top.mk
--include dv/murphi/model.mk
--include dv/mutants/mutants.mk
+include dv/top.mk
+include dv/murphi/model.mk
+include dv/mutants/mutants.mk
+
+TEST_TARGETS += test-top
 
 .PHONY: all test lint elab
 all: lint test elab
