@@ -1,0 +1,172 @@
+========================
+Waratah-NoC Verification
+========================
+
+1. Environment
+==============
+
+The top-level testbench ``tb_noc`` instantiates ``wn_noc`` in a configuration
+chosen at build time. A C++ harness runs the network clock at 450 MHz and the
+tile clock at 300 MHz (the network clock when ``tile_sync`` is set) and calls
+each tile's models through DPI-C at every tile clock edge: an AXI4 manager and
+traffic generator, an SRAM model with latency, random ready, error ranges and
+responses out of order across IDs, and an APB requester. A transaction-level
+reference model, written from the interface specification without reference to
+the RTL, decodes every burst, cuts it into packets, keeps an image of each tile
+memory and predicts every response. Requests that meet on one 256-byte block
+are issued together only where the specification fixes their order, so every
+read has one expected value. Every test starts from a random initial state of
+the design, with the design's assertions switched on once reset is asserted.
+
+2. Checkers
+===========
+
+A failed check, a watchdog without handshakes, a design assertion or a cover
+point below the minimum its test names fails the test. The checkers are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Checker
+     - Rule
+   * - delivery
+     - each target burst matches one packet sent to that tile, field for field
+       and strobe for strobe, and none is left over
+   * - response order
+     - B and R in AW and AR order per ID, one B per burst, RLAST on the last
+       beat only, no interleaving inside a packet
+   * - data and status
+     - read data against the memory image, the packet status rule, zero data
+       on error beats, B status the worst of its packets
+   * - credit invariant
+     - every link, injection and ejection port at every network clock edge,
+       from the observation points of the interface specification
+   * - ports
+     - stable valid and payload until ready, ports closed in reset, target IDs,
+       AW before W, unbroken W bursts, ``targ_outstanding``, register reset
+       values, unmapped access, ``ERR_STATUS`` and ``irq_o``
+
+The cover points are each burst type, narrow, unaligned and multi-packet
+bursts, DECERR by decode, SRAM errors, zero data on error beats, same-ID
+responses returned in reverse order and a reset in traffic.
+
+3. Top-level tests
+==================
+
+Every test is a text file in ``dv/tests/cases`` with a fixed seed. The CI set
+(``make test-top``) is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus
+   * - smoke, random_short
+     - a write and read-back from every tile to itself and each neighbour; one
+       burst from every tile
+   * - bursts, strobes, narrow, fixed_long, multi_packet
+     - every burst type, size and length, sparse strobes, narrow, unaligned
+       and multi-packet bursts, FIXED bursts over 256 bytes
+   * - decerr, slverr
+     - addresses outside the map or beyond the size, SRAM error ranges
+   * - reorder, same_id
+     - same-ID reads to a slow and a fast tile, returned in reverse order;
+       same-ID chains and exclusive accesses
+   * - backpressure, reset, power_on
+     - random ready and gaps; both resets in mid-traffic with an access in the
+       first cycle after; closed ports from the second edge after power-on
+   * - random_*
+     - uniform, transpose, hotspot, nearest neighbour and mixed sizes
+
+The builds follow the shipped configurations of ``rtl/configs.mk`` and add ID
+widths of 3 to 16 bits, address widths of 32 to 64 bits, local widths of 16 to
+32 bits and a non-zero ``net_base``. In simulation from a random state, a flop
+whose reset net starts low sees no reset event and takes its reset value at the
+first clock edge, so the strict port check of ``power_on`` starts at the second
+edge.
+
+4. Router tests
+===============
+
+The router is tested alone, with a model on each of its five ports, and in
+small tori of routers and links with a model on every local port
+(``make test-router``, written from the microarchitecture without reference to
+the RTL bodies). The upstream models admit whole packets under the reservation
+and shared-space rules, and the downstream models return one credit per freed
+flit. The checks are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Check
+     - Rule
+   * - delivery
+     - every packet leaves exactly once, at its destination, after the minimal
+       number of links
+   * - contents
+     - header fields other than the route, payload, byte enables, head and
+       tail, flit by flit
+   * - route
+     - every hop productive, escape VCs only on the dimension-order port with
+       the dateline VC, lookahead equal to the reference
+   * - admission
+     - per link and VC, flits sent minus credits within the reservation plus
+       shared space, multicast VCs within the reservation
+   * - credit invariant
+     - every link, injection and ejection port, every cycle, full credits when
+       idle
+   * - latency
+     - 3 (H + 1) + ``link_stages`` H cycles at zero load, tail L - 1 cycles
+       after the header
+
+The directed tests are a race of two inputs for one output whose shared space
+fits one packet (``single:race``), a low-priority packet against saturating
+high-priority headers (``single:priority_body``, ``single:priority_head``,
+bound 79 cycles), back-to-back streaming (``single:stream``), one-flit packets
+against a waiting full-size packet (``single:starve``), and escape saturation
+on rings in both directions (``ring8x1`` and ``ring1x8``), with random traffic
+on rings and tori of every configuration from 128-bit to 512-bit flits, two
+VCs per class, eight shared packets and two link stages.
+
+5. Unit tests
+=============
+
+The units below have testbenches of their own, each checked against a model
+written from the unit's contract.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Target
+     - Scope
+   * - ``test-inbuf``
+     - random traffic on every VC under whole-packet admission, bypass and
+       buffered reads, full and empty lists, six configurations, random
+       initial state
+   * - ``test-rob``
+     - the initiator port in loopback against a specification model: every
+       burst type, size and alignment, random strobes, errors, random response
+       order, both resets in mid-traffic; multi-ack write slots
+   * - ``test-cdc``, ``test-targ``
+     - the crossings with changing clock ratios and both clock modes; the
+       target port against an SRAM model with out-of-order responses
+   * - ``test-route``, ``test-xbar``, ``test-link``
+     - every source and destination pair for sizes 1 to 16, escape paths hop
+       by hop, header rewrite, 0 to 2 link stages
+   * - ``test-csr``, ``test-qos``, ``test-ram``
+     - every register, error capture and interrupt; the token bucket against a
+       model; every RAM shape
+
+6. Mutants
+==========
+
+``dv/mutants/mutants.tsv`` holds deliberate test bugs, each applied by
+``make mutants`` to a copy of the repository and run against the test named in
+its row. The rows were drawn by ``dv/mutants/draw.py`` with ``shuf`` from the
+units' RTL, half in control logic, with the fault picked from a fixed list of
+operators, and the table was committed before the first run.
