@@ -27,8 +27,8 @@ A row whose covering test does not exist yet says so.
      - critical
      - Admission is charged with the whole packet at grant, and an output
        admits at most one packet per cycle.
-     - ``make test-router`` (race test); admission assertions in
-       ``wn_outport``
+     - ``make test-router`` (``single:race`` and the per-link admission check
+       of every random run); admission assertions in ``wn_outport``
    * - 2
      - A 64-bit INCR write with strobes FF, 00, FF, FF writes the masked
        bytes. A FIXED burst of 16 beats of 64 bytes never crosses a 256-byte
@@ -36,7 +36,8 @@ A row whose covering test does not exist yet says so.
      - critical
      - Every flit carries byte enables. FIXED bursts are cut every 256 bytes
        of beat data.
-     - ``make test-top`` (sparse strobes, narrow, unaligned, FIXED cases)
+     - ``make test-top`` (``strobes``, ``narrow``, ``fixed_long``);
+       ``make test-rob``
    * - 3
      - A 1 KB write (four packets) returns four B responses for one AW.
      - critical
@@ -51,26 +52,31 @@ A row whose covering test does not exist yet says so.
      - One dateline per direction; the VC1 rule applies in the direction of
        travel.
      - ``make test-route`` (dateline rule per direction); ``make test-router``
-       (minus-direction escape ring); ``make model`` (reservation model)
+       (``ring8x1`` and ``ring1x8`` escape saturation); ``make model``
+       (``vct_ring``); the column broadcast is not written yet (multicast is
+       not built)
    * - 5
      - A low-priority packet holding a VC never gets its body flits through
        while high-priority headers win the switch.
      - major
      - Non-speculative requests rank above speculative ones; priority orders
        headers only, with an age threshold above it.
-     - ``make test-router`` (priority bound test)
+     - ``make test-router`` (``single:priority_body``,
+       ``single:priority_head``)
    * - 6
      - In stage 2 the input register already holds the next flit, and a 1R1W
        read on the write edge returns the old word.
      - major
      - A stage-2 register per input loaded by bypass on a same-cycle grant;
        the array is read only on an edge after the write.
-     - ``make test-inbuf``; ``make test-router`` (streaming and hop latency)
+     - ``make test-inbuf``; ``make test-router`` (``single:stream`` and the
+       ``latency`` runs)
    * - 7
      - A one-packet ejection buffer caps ejection at about 0.7 flits per cycle.
      - major
      - The ejection buffer holds two maximum-size packets.
-     - ``make perf`` (throughput); a hotspot test is not written yet
+     - ``make perf`` (throughput); ``make test-router`` (``hotspot`` on 4x4);
+       ``make test-top`` (``random_hotspot``)
    * - 8
      - With asynchronous tile clocks two crossings add at least five cycles, so
        a hop costs 14 cycles against 9.
@@ -147,8 +153,8 @@ its outcome.
      - major
      - A header past the age threshold that finds no space claims its chosen
        VC; no other packet is admitted to it until the claimant is.
-     - ``make test-router`` (starvation test); ``make model`` (admission
-       model)
+     - ``make test-router`` (``single:starve``); ``make model``
+       (``vct_claim``)
    * - 17
      - A tile held in reset with 32 reads outstanding cannot discard their
        current-epoch responses, which back up into the response network.
