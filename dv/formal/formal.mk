@@ -1,0 +1,55 @@
+# ============================================================================
+# formal.mk : SymbiYosys proofs of the input buffer and router
+# ============================================================================
+
+FORMAL_DIR     := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 3600
+
+# Jobs as file:task of the .sby files in dv/formal. The inbuf prove tasks are
+# the unbounded proofs that close. The other jobs are bounded and check every
+# property of their harness.
+FORMAL_JOBS := inbuf:bmc \
+               inbuf:prove_s2_valid \
+               inbuf:prove_credit_vc \
+               inbuf:prove_credit_prompt \
+               inbuf:prove_head \
+               router:safety \
+               router:drain
+
+FORMAL_DEPS := $(wildcard $(ROOT)/dv/formal/*.sv $(ROOT)/dv/formal/*.sby $(ROOT)/rtl/*/*.sv \
+                 $(ROOT)/rtl/include/*.svh)
+
+formal_name   = $(subst :,_,$(1))
+formal_result = $(FORMAL_DIR)/$(call formal_name,$(1)).result
+
+# ----------------------------------------------------------------------------
+# One SymbiYosys run per job
+# ----------------------------------------------------------------------------
+
+# Only a full pass counts. A failed, undecided or timed-out run leaves its
+# status word, and a run that never started leaves ERROR.
+define FORMAL_RULE
+$(call formal_result,$(1)): $(FORMAL_DEPS)
+	@mkdir -p $(FORMAL_DIR)
+	@echo "formal $(1)"
+	@cd $(ROOT)/dv/formal && timeout $(FORMAL_TIMEOUT) sby -f \
+	  -d $(FORMAL_DIR)/$(call formal_name,$(1)) $(word 1,$(subst :, ,$(1))).sby \
+	  $(word 2,$(subst :, ,$(1))) > $(FORMAL_DIR)/$(call formal_name,$(1)).log 2>&1; \
+	  dir=$(FORMAL_DIR)/$(call formal_name,$(1)); \
+	  status=$$$$(cat $$$$dir/status 2>/dev/null | cut -d' ' -f1); \
+	  mode=$$$$(awk '$$$$1 == "mode" { print $$$$2 }' $$$$dir/config.sby 2>/dev/null); \
+	  depth=$$$$(awk '$$$$1 == "depth" { print $$$$2 }' $$$$dir/config.sby 2>/dev/null); \
+	  if [ "$$$$mode" = bmc ]; then scope="bounded to depth $$$${depth:-20}"; \
+	  else scope="unbounded proof"; fi; \
+	  echo "$$$${status:-ERROR} $(1) $$$$scope" > $$@
+	@cat $$@
+endef
+
+$(foreach job,$(FORMAL_JOBS),$(eval $(call FORMAL_RULE,$(job))))
+
+.PHONY: formal
+formal: $(foreach job,$(FORMAL_JOBS),$(call formal_result,$(job)))
+	@cat $^
+	@pass=$$(cat $^ | grep -c '^PASS '); \
+	  echo "formal: $$pass of $(words $(FORMAL_JOBS)) passed"; \
+	  test $$pass -eq $(words $(FORMAL_JOBS))
