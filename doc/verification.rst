@@ -170,3 +170,59 @@ written from the unit's contract.
 its row. The rows were drawn by ``dv/mutants/draw.py`` with ``shuf`` from the
 units' RTL, half in control logic, with the fault picked from a fixed list of
 operators, and the table was committed before the first run.
+
+7. Formal proofs
+================
+
+``make formal`` runs every SymbiYosys job of ``dv/formal/formal.mk``. A
+failed, undecided or timed-out job fails the target. Each harness drives its
+unit from an environment that obeys the credit protocol and whole-packet
+admission, and follows one marked flit or packet at a time. The jobs are
+listed below, with the results of their last runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 58 26
+
+   * - Job
+     - Properties
+     - Result
+   * - inbuf prove
+     - stage-2 flit valid one cycle after each read, its head flag, credits
+       only for freed flits, every credit returned on the next cycle
+     - proved (abc pdr)
+   * - inbuf bmc
+     - the above, and the marked flit read exactly once, whole and in VC
+       order, occupancy, ready flags and header summary
+     - bounded, depth 12
+   * - router safety
+     - credit invariant on every port, framing per VC, minimal output for
+       every header, marked packet once and in order on one output and VC
+     - bounded, depth 8
+   * - router drain
+     - a packet through an idle router leaves within 4 cycles of its header
+     - bounded, depth 7
+
+The input buffer harness has 3 VCs, 8 slots, 128-bit flits and packets of 1 to
+3 flits. The router harness is one router of a 2x2 torus with 512-bit flits,
+which give the smallest buffers, one VC per class, 2 shared packets, packets of
+1 to 2 flits and traffic on the local, east and north inputs. The bounded
+depths let one or two packets through, and the 2x2 network is not yet proved.
+Every property also has a concurrent form for simulation: adding
+``dv/formal/fv_bind.sv`` and the two checkers to a testbench build binds them
+into every ``wn_inbuf`` and ``wn_router``, where the environment rules become
+assertions on the neighbours. This was run with the input buffer test and the
+single-router tests with no failure.
+
+8. Coverage
+===========
+
+``make coverage`` rebuilds the unit and router testbenches with Verilator line
+and branch counters, runs each with the arguments of its unit test, merges the
+data and writes coverage per file of ``rtl/`` to ``build/coverage/report.txt``.
+Testbench files carry no counters. The target fails when a build or run fails
+or no report can be made, and fails below the 90 % threshold only with
+``COVERAGE_STRICT=1``. Exclusions are listed with their reasons in
+``dv/coverage/exclusions.txt``. The top-level harness does not yet write
+coverage data, so the crossings, the target port and the top levels have no
+figure.
