@@ -109,30 +109,33 @@ module wn_ni_targ
   // Request headers
   // --------------------------------------------------------------------------
 
-  wn_hdr_t  req_hdr;
-  logic     req_write;
-  logic     req_fire;
-  logic     aw_valid_q;
-  logic     ar_valid_q;
-  ax_t      aw_q;
-  ax_t      ar_q;
-  logic     aw_fire;
-  logic     ar_fire;
-  logic     slot_free;
-  logic     aw_room;
-  logic     ar_room;
-  ax_t      ax_new;
-  context_t ctx_q      [NumIds];
+  wn_hdr_t        req_hdr;
+  logic           req_write;
+  logic           req_fire;
+  logic           aw_valid;
+  logic           ar_valid;
+  ax_t            aw;
+  ax_t            ar;
+  logic           aw_fire;
+  logic           slot_free;
+  logic           aw_room;
+  logic           ar_room;
+  ax_t            ax_new;
+  context_t       ctx_q     [NumIds];
+  // Two entries bound each queue and the fill levels go unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [1:0] aw_count;
+  logic     [1:0] ar_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign req_hdr         = req_hdr_i.hdr;
   assign req_write       = (req_hdr.ptype == WnPktWriteReq) || (req_hdr.ptype == WnPktMcastWrite);
-  assign aw_fire         = aw_valid_q && axi_resp_i.aw_ready;
-  assign ar_fire         = ar_valid_q && axi_resp_i.ar_ready;
-  assign aw_room         = !aw_valid_q || aw_fire;
-  assign ar_room         = !ar_valid_q || ar_fire;
+  assign aw_fire         = aw_valid && axi_resp_i.aw_ready;
 
-  // AW and AR registers load from the header, which arrives ahead of its
-  // payload. A write's AW therefore never waits for W data.
+  // AW and AR queues load from the header, which arrives ahead of its
+  // payload, so a write's AW never waits for W data. Each queue holds two
+  // requests so that its room comes from a register and not from AWREADY
+  // or ARREADY, which arrive late at the tile port.
   assign req_hdr_ready_o = running_q && id_free && (req_write ? (aw_room && slot_free) : ar_room);
   assign req_fire        = req_hdr_valid_i && req_hdr_ready_o;
 
@@ -143,16 +146,42 @@ module wn_ni_targ
   assign ax_new.burst    = req_hdr.burst;
   assign ax_new.prot     = req_hdr.prot;
 
+  wn_fifo #(
+      .Depth (2),
+      .data_t(ax_t)
+  ) u_aw (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (req_fire && req_write),
+      .in_ready_o (aw_room),
+      .in_data_i  (ax_new),
+      .out_valid_o(aw_valid),
+      .out_ready_i(axi_resp_i.aw_ready),
+      .out_data_o (aw),
+      .count_o    (aw_count)
+  );
+
+  wn_fifo #(
+      .Depth (2),
+      .data_t(ax_t)
+  ) u_ar (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (req_fire && !req_write),
+      .in_ready_o (ar_room),
+      .in_data_i  (ax_new),
+      .out_valid_o(ar_valid),
+      .out_ready_i(axi_resp_i.ar_ready),
+      .out_data_o (ar),
+      .count_o    (ar_count)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-      ar_valid_q <= 1'b0;
-      busy_q     <= '0;
+      busy_q <= '0;
     end else begin
-      if (req_fire && req_write) aw_valid_q <= 1'b1;
-      else if (aw_fire) aw_valid_q <= 1'b0;
-      if (req_fire && !req_write) ar_valid_q <= 1'b1;
-      else if (ar_fire) ar_valid_q <= 1'b0;
       for (int id = 0; id < NumIds; id++) begin
         if (req_fire && free_id == IdBits'(id)) busy_q[id] <= 1'b1;
         else if (release_id && release_index == IdBits'(id)) busy_q[id] <= 1'b0;
@@ -161,8 +190,6 @@ module wn_ni_targ
   end
 
   always_ff @(posedge clk_i) begin
-    if (req_fire && req_write) aw_q <= ax_new;
-    if (req_fire && !req_write) ar_q <= ax_new;
     if (req_fire) begin
       ctx_q[free_id] <= '{
           write: req_write,
@@ -425,25 +452,25 @@ module wn_ni_targ
 
   always_comb begin
     axi_req_o          = '0;
-    axi_req_o.aw_valid = aw_valid_q;
-    axi_req_o.aw.id    = aw_q.id;
-    axi_req_o.aw.addr  = aw_q.addr;
-    axi_req_o.aw.len   = aw_q.len;
-    axi_req_o.aw.size  = aw_q.size;
-    axi_req_o.aw.burst = aw_q.burst;
-    axi_req_o.aw.prot  = aw_q.prot;
+    axi_req_o.aw_valid = aw_valid;
+    axi_req_o.aw.id    = aw.id;
+    axi_req_o.aw.addr  = aw.addr;
+    axi_req_o.aw.len   = aw.len;
+    axi_req_o.aw.size  = aw.size;
+    axi_req_o.aw.burst = aw.burst;
+    axi_req_o.aw.prot  = aw.prot;
     axi_req_o.w_valid  = w_valid;
     axi_req_o.w.data   = w_data;
     axi_req_o.w.strb   = w_strb;
     axi_req_o.w.last   = w_last;
     axi_req_o.b_ready  = running_q;
-    axi_req_o.ar_valid = ar_valid_q;
-    axi_req_o.ar.id    = ar_q.id;
-    axi_req_o.ar.addr  = ar_q.addr;
-    axi_req_o.ar.len   = ar_q.len;
-    axi_req_o.ar.size  = ar_q.size;
-    axi_req_o.ar.burst = ar_q.burst;
-    axi_req_o.ar.prot  = ar_q.prot;
+    axi_req_o.ar_valid = ar_valid;
+    axi_req_o.ar.id    = ar.id;
+    axi_req_o.ar.addr  = ar.addr;
+    axi_req_o.ar.len   = ar.len;
+    axi_req_o.ar.size  = ar.size;
+    axi_req_o.ar.burst = ar.burst;
+    axi_req_o.ar.prot  = ar.prot;
     axi_req_o.r_ready  = r_ready && running_q;
   end
 
@@ -459,13 +486,13 @@ module wn_ni_targ
 
   a_aw_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   aw_valid_q && !axi_resp_i.aw_ready |=> aw_valid_q && $stable(
-      aw_q
+                   aw_valid && !axi_resp_i.aw_ready |=> aw_valid && $stable(
+      aw
   ));
   a_ar_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ar_valid_q && !axi_resp_i.ar_ready |=> ar_valid_q && $stable(
-      ar_q
+                   ar_valid && !axi_resp_i.ar_ready |=> ar_valid && $stable(
+      ar
   ));
   a_b_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_resp_i.b_valid |-> b_in_ready);

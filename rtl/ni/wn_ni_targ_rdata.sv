@@ -94,71 +94,128 @@ module wn_ni_targ_rdata
     return (resp == WnRespExokay) ? WnRespOkay : resp;
   endfunction
 
+  // Lanes, rotation and store chunk of the next beat of a burst
+  typedef struct packed {
+    beat_pos_t            beat;
+    logic [LaneBits-1:0]  low;
+    logic [LaneBits-1:0]  high;
+    logic [LaneBits-1:0]  rot;
+    logic [ChunkBits-1:0] chunk;
+  } beat_plan_t;
+
+  // The plan reads only the start, size and type of a burst
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic beat_plan_t plan_of(input burst_geom_t geom, input beat_pos_t beat);
+    beat_plan_t                plan;
+    logic       [LaneBits-1:0] base;
+    logic       [ OffBits-1:0] offset;
+    logic                      fixed;
+    fixed      = (geom.burst == WnBurstFixed);
+    plan.beat  = beat;
+    plan.low   = LaneBits'(fixed ? geom.start : beat.addr);
+    base       = plan.low & ~LaneBits'((9'd1 << geom.size) - 9'd1);
+    plan.high  = base + LaneBits'((9'd1 << geom.size) - 9'd1);
+
+    // FIXED beats are packed one after another in the payload
+    plan.rot   = fixed ? (LaneBits'(beat.pos) - base) : '0;
+    offset     = fixed ? beat.pos : OffBits'(beat.addr);
+    plan.chunk = ChunkBits'(offset >> WordShift);
+    return plan;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // --------------------------------------------------------------------------
+  // R input register
+  // --------------------------------------------------------------------------
+
+  // Every beat is taken, so the register needs no skid entry and R is never
+  // stalled. The plan of the beat is looked up here and registered with it,
+  // so that the lane rotation takes its amount straight from a register.
+  burst_geom_t [  NumIds-1:0]             geom_q;
+  beat_plan_t  [  NumIds-1:0]             plan_q;
+  wn_resp_e    [  NumIds-1:0]             resp_q;
+  logic        [  NumIds-1:0][Chunks-1:0] touched_q;
+
+  logic                                   in_valid_q;
+  logic        [  IdBits-1:0]             in_id_q;
+  logic        [WordBits-1:0]             in_data_q;
+  wn_resp_e                               in_resp_q;
+  logic                                   in_last_q;
+  beat_plan_t                             in_plan_q;
+  logic        [  IdBits-1:0]             in_id;
+  logic                                   in_follows;
+
+  logic        [  IdBits-1:0]             r_id;
+  burst_geom_t                            r_geom;
+  beat_plan_t                             r_plan;
+  beat_plan_t                             r_plan_next;
+  burst_geom_t                            setup_geom;
+  logic                                   r_fire;
+  logic        [ RowBits-1:0]             r_row;
+  logic                                   r_first;
+  wn_resp_e                               r_resp_sum;
+  chunk_t                                 r_store;
+
+  assign r_ready_o  = 1'b1;
+  assign in_id      = IdBits'(r_id_i);
+
+  // A beat that follows one of its own burst takes the plan being written
+  assign in_follows = in_valid_q && (in_id_q == in_id);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) in_valid_q <= 1'b0;
+    else in_valid_q <= r_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_i) begin
+      in_id_q   <= in_id;
+      in_data_q <= r_data_i;
+      in_resp_q <= r_resp_i;
+      in_last_q <= r_last_i;
+      in_plan_q <= in_follows ? r_plan_next : plan_q[in_id];
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Per-ID burst state
   // --------------------------------------------------------------------------
 
-  burst_geom_t [   NumIds-1:0]             geom_q;
-  beat_pos_t   [   NumIds-1:0]             beat_q;
-  wn_resp_e    [   NumIds-1:0]             resp_q;
-  logic        [   NumIds-1:0][Chunks-1:0] touched_q;
+  assign r_fire = in_valid_q;
+  assign r_id = in_id_q;
+  assign r_geom = geom_q[r_id];
+  assign r_plan = in_plan_q;
+  assign r_plan_next = plan_of(r_geom, next_beat(r_geom, r_plan.beat));
+  assign setup_geom = geom_of(setup_hdr_i);
 
-  logic        [   IdBits-1:0]             r_id;
-  burst_geom_t                             r_geom;
-  beat_pos_t                               r_beat;
-  logic                                    r_fire;
-  logic                                    r_fixed;
-  logic        [ LaneBits-1:0]             lane_low;
-  logic        [ LaneBits-1:0]             lane_base;
-  logic        [ LaneBits-1:0]             lane_high;
-  logic        [  OffBits-1:0]             store_offset;
-  logic        [ChunkBits-1:0]             r_chunk;
-  logic        [ LaneBits-1:0]             r_rot;
-  logic        [  RowBits-1:0]             r_row;
-  logic                                    r_first;
-  wn_resp_e                                r_resp_sum;
-  chunk_t                                  r_store;
-
-  assign r_ready_o    = 1'b1;
-  assign r_fire       = r_valid_i && r_ready_o;
-  assign r_id         = IdBits'(r_id_i);
-  assign r_geom       = geom_q[r_id];
-  assign r_beat       = beat_q[r_id];
-  assign r_fixed      = (r_geom.burst == WnBurstFixed);
-  assign lane_low     = LaneBits'(r_fixed ? r_geom.start : r_beat.addr);
-  assign lane_base    = lane_low & ~LaneBits'((9'd1 << r_geom.size) - 9'd1);
-  assign lane_high    = lane_base + LaneBits'((9'd1 << r_geom.size) - 9'd1);
-  assign store_offset = r_fixed ? r_beat.pos : OffBits'(r_beat.addr);
-  assign r_chunk      = ChunkBits'(store_offset >> WordShift);
-
-  // FIXED beats are packed one after another in the payload
-  assign r_rot        = r_fixed ? (LaneBits'(r_beat.pos) - lane_base) : '0;
-  assign r_row        = {r_id, r_chunk};
-  assign r_first      = !touched_q[r_id][r_chunk];
-  assign r_store      = rotate_up('{be: lane_range(lane_low, lane_high), data: r_data_i}, r_rot);
-  assign r_resp_sum   = resp_worse(plain(r_resp_i), resp_q[r_id]) ? plain(r_resp_i) : resp_q[r_id];
+  assign r_row = {r_id, r_plan.chunk};
+  assign r_first = !touched_q[r_id][r_plan.chunk];
+  assign r_store = rotate_up(
+      '{be: lane_range(r_plan.low, r_plan.high), data: in_data_q}, r_plan.rot
+  );
+  assign r_resp_sum = resp_worse(plain(in_resp_q), resp_q[r_id]) ? plain(in_resp_q) : resp_q[r_id];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       touched_q <= '0;
       resp_q    <= '0;
-      beat_q    <= '0;
+      plan_q    <= '0;
     end else begin
       if (setup_i) begin
         touched_q[IdBits'(setup_id_i)] <= '0;
         resp_q[IdBits'(setup_id_i)]    <= WnRespOkay;
-        beat_q[IdBits'(setup_id_i)]    <= first_beat(geom_of(setup_hdr_i));
+        plan_q[IdBits'(setup_id_i)]    <= plan_of(setup_geom, first_beat(setup_geom));
       end
       if (r_fire) begin
-        touched_q[r_id][r_chunk] <= 1'b1;
-        resp_q[r_id]             <= r_resp_sum;
-        beat_q[r_id]             <= next_beat(r_geom, r_beat);
+        touched_q[r_id][r_plan.chunk] <= 1'b1;
+        resp_q[r_id]                  <= r_resp_sum;
+        plan_q[r_id]                  <= r_plan_next;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (setup_i) geom_q[IdBits'(setup_id_i)] <= geom_of(setup_hdr_i);
+    if (setup_i) geom_q[IdBits'(setup_id_i)] <= setup_geom;
   end
 
   // --------------------------------------------------------------------------
@@ -199,7 +256,7 @@ module wn_ni_targ_rdata
       r2_last_q  <= 1'b0;
     end else begin
       r2_valid_q <= r_fire;
-      r2_last_q  <= r_fire && r_last_i;
+      r2_last_q  <= r_fire && in_last_q;
     end
   end
 

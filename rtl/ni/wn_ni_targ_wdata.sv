@@ -117,12 +117,14 @@ module wn_ni_targ_wdata
     end
   end
 
+  slot_geom_t alloc_slot;
+
+  assign alloc_slot.geom  = geom_of(alloc_hdr_i);
+  assign alloc_slot.base  = payload_base(alloc_slot.geom, FlitBytes);
+  assign alloc_slot.words = payload_words(alloc_hdr_i.len - 1'b1, FlitShift, WordShift);
+
   always_ff @(posedge clk_i) begin
-    if (alloc_i) begin
-      slot_q[alloc_ptr_q].geom  <= geom_of(alloc_hdr_i);
-      slot_q[alloc_ptr_q].base  <= payload_base(geom_of(alloc_hdr_i), FlitBytes);
-      slot_q[alloc_ptr_q].words <= payload_words(alloc_hdr_i.len - 1'b1, FlitShift, WordShift);
-    end
+    if (alloc_i) slot_q[alloc_ptr_q] <= alloc_slot;
   end
 
   // --------------------------------------------------------------------------
@@ -136,8 +138,9 @@ module wn_ni_targ_wdata
 
   // The filling side needs only the payload layout of its slot
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_geom_t                fill;
+  slot_geom_t                fill_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                      fill_ptr_next;
   logic       [LaneBits-1:0] fill_rot;
   logic       [ ChunkBits:0] fill_first;
   logic       [         5:0] word_q;
@@ -151,9 +154,8 @@ module wn_ni_targ_wdata
   logic                      ram_we;
   logic       [ RowBits-1:0] ram_waddr;
 
-  assign fill         = slot_q[fill_ptr_q];
-  assign fill_rot     = LaneBits'(fill.base);
-  assign fill_first   = (ChunkBits + 1)'(fill.base >> WordShift);
+  assign fill_rot     = LaneBits'(fill_q.base);
+  assign fill_first   = (ChunkBits + 1)'(fill_q.base >> WordShift);
   assign data_ready_o = (used_q != 2'(full_q[0]) + 2'(full_q[1])) && !extra_q;
   assign take         = data_valid_i && data_ready_o;
   assign rotated      = rotate_up('{be: be_i, data: data_i}, fill_rot);
@@ -193,6 +195,16 @@ module wn_ni_targ_wdata
     if (take) prev_q <= rotated;
   end
 
+  // The fill side keeps a copy of its slot, so that the lane rotation takes
+  // its amount from a register and not through the slot pointer. The copy
+  // loads when the slot is allocated or when the fill moves on to it.
+  assign fill_ptr_next = fill_done ? !fill_ptr_q : fill_ptr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i && alloc_ptr_q == fill_ptr_next) fill_q <= alloc_slot;
+    else if (fill_done) fill_q <= slot_q[!fill_ptr_q];
+  end
+
   // --------------------------------------------------------------------------
   // Chunk store
   // --------------------------------------------------------------------------
@@ -219,6 +231,16 @@ module wn_ni_targ_wdata
   // W beats
   // --------------------------------------------------------------------------
 
+  // A beat is read from the store, rotated onto its lanes and queued for W.
+  // The queue holds two beats and a read is issued only when it will have
+  // room, so W leaves from registers and the store read waits on WREADY
+  // alone.
+  typedef struct packed {
+    logic                 last;
+    logic [WordBytes-1:0] strb;
+    logic [WordBits-1:0]  data;
+  } w_beat_t;
+
   // The draining side needs only the burst of its slot
   /* verilator lint_off UNUSEDSIGNAL */
   slot_geom_t                 drain;
@@ -226,10 +248,11 @@ module wn_ni_targ_wdata
   beat_pos_t                  beat_q;
   logic       [          7:0] beats_left_q;
   logic                       active_q;
-  logic                       w_valid_q;
-  logic       [ LaneBits-1:0] w_rot_q;
-  logic       [WordBytes-1:0] w_mask_q;
-  logic                       w_last_q;
+  logic                       read_q;
+  logic                       last_pending_q;
+  logic       [ LaneBits-1:0] read_rot_q;
+  logic       [WordBytes-1:0] read_mask_q;
+  logic                       read_last_q;
   logic                       start;
   logic                       issue;
   logic                       w_fire;
@@ -239,15 +262,18 @@ module wn_ni_targ_wdata
   logic       [ LaneBits-1:0] lane_high;
   logic       [  OffBits-1:0] store_offset;
   logic                       fixed;
-  chunk_t                     w_word;
+  chunk_t                     read_word;
+  w_beat_t                    w_beat;
+  w_beat_t                    w_head;
+  logic                       w_room;
+  logic       [          1:0] w_count;
 
   assign drain = slot_q[drain_ptr_q];
   assign size = drain.geom.size;
   assign fixed = (drain.geom.burst == WnBurstFixed);
-  assign start        = !active_q && full_q[drain_ptr_q] && aw_sent_q[drain_ptr_q] &&
-      !(w_valid_q && w_last_q);
-  assign w_fire = w_valid_q && w_ready_i;
-  assign issue = active_q && (!w_valid_q || w_fire);
+  assign start = !active_q && full_q[drain_ptr_q] && aw_sent_q[drain_ptr_q] && !last_pending_q;
+  assign w_fire = w_valid_o && w_ready_i;
+  assign issue = active_q && ((w_count + 2'(read_q) != 2'd2) || w_fire);
 
   // Lanes of this beat, and where its bytes sit in the store
   assign lane_low = LaneBits'(fixed ? drain.geom.start : beat_q.addr);
@@ -256,15 +282,15 @@ module wn_ni_targ_wdata
   assign store_offset = fixed ? beat_q.pos : OffBits'(beat_q.addr);
   assign ram_re = issue;
   assign ram_raddr = {drain_ptr_q, ChunkBits'(store_offset >> WordShift)};
-  assign drain_done = w_fire && w_last_q;
+  assign drain_done = w_fire && w_head.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q     <= 1'b0;
-      beat_q       <= '0;
-      beats_left_q <= '0;
-      w_valid_q    <= 1'b0;
-      w_last_q     <= 1'b0;
+      active_q       <= 1'b0;
+      beat_q         <= '0;
+      beats_left_q   <= '0;
+      read_q         <= 1'b0;
+      last_pending_q <= 1'b0;
     end else begin
       if (start) begin
         active_q     <= 1'b1;
@@ -275,28 +301,42 @@ module wn_ni_targ_wdata
         beat_q       <= next_beat(drain.geom, beat_q);
         beats_left_q <= beats_left_q - 1'b1;
       end
-      if (issue) begin
-        w_valid_q <= 1'b1;
-        w_last_q  <= (beats_left_q == '0);
-      end else if (w_fire) begin
-        w_valid_q <= 1'b0;
-        w_last_q  <= 1'b0;
-      end
+      read_q <= issue;
+      if (drain_done) last_pending_q <= 1'b0;
+      if (issue && beats_left_q == '0) last_pending_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      w_rot_q  <= fixed ? (lane_base - LaneBits'(beat_q.pos)) : '0;
-      w_mask_q <= lane_range(lane_low, lane_high);
+      read_rot_q  <= fixed ? (lane_base - LaneBits'(beat_q.pos)) : '0;
+      read_mask_q <= lane_range(lane_low, lane_high);
+      read_last_q <= (beats_left_q == '0);
     end
   end
 
-  assign w_word    = rotate_up(ram_rdata, w_rot_q);
-  assign w_valid_o = w_valid_q;
-  assign w_data_o  = w_word.data;
-  assign w_strb_o  = w_word.be & w_mask_q;
-  assign w_last_o  = w_last_q;
+  assign read_word = rotate_up(ram_rdata, read_rot_q);
+  assign w_beat    = '{last: read_last_q, strb: read_word.be & read_mask_q, data: read_word.data};
+
+  wn_fifo #(
+      .Depth (2),
+      .data_t(w_beat_t)
+  ) u_w (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (read_q),
+      .in_ready_o (w_room),
+      .in_data_i  (w_beat),
+      .out_valid_o(w_valid_o),
+      .out_ready_i(w_ready_i),
+      .out_data_o (w_head),
+      .count_o    (w_count)
+  );
+
+  assign w_data_o = w_head.data;
+  assign w_strb_o = w_head.strb;
+  assign w_last_o = w_head.last;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -307,7 +347,7 @@ module wn_ni_targ_wdata
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> slot_free_o);
   a_last_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   take |-> last_i == (word_q + 1'b1 == fill.words));
+                   take |-> last_i == (word_q + 1'b1 == fill_q.words));
   a_w_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    w_valid_o && !w_ready_i |=> w_valid_o && $stable(
@@ -315,6 +355,11 @@ module wn_ni_targ_wdata
   ) && $stable(
       w_strb_o
   ));
+  a_fill_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (take || extra_q) |-> fill_q == slot_q[fill_ptr_q]);
+  a_w_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_q |-> w_room);
   a_aw_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    aw_done_i |-> used_q != '0 && !aw_sent_q[aw_ptr_q]);
