@@ -309,7 +309,10 @@ The sizes are given in the table below.
 
 Each request packet takes the lowest free target ID below
 ``targ_outstanding`` until its response has been handed over. AR and AW are
-loaded from the cut-through header. The W beats of a write start once its
+loaded from the cut-through header. Each is held in a queue of two requests. R beats are
+registered at the port before the per-ID lookup, and W beats leave from a
+queue of two beats, so reads and writes each take one more tile cycle at the
+port. The W beats of a write start once its
 whole payload is held and then leave without gaps unless ``w_ready`` is low.
 Read beats may interleave across IDs and are merged per ID into a store of
 256 bytes per ID. A write ack carries the B status, a read response the most
