@@ -19,6 +19,7 @@ import draw  # noqa: E402
 
 # A failing recipe line that builds rather than runs makes the result a build
 # error, which is not a kill.
+TEST_RAN = re.compile(r"\d+ passed, \d+ failed|%Fatal|Assertion failed|^FAIL|^ERROR|watchdog", re.M)
 BUILD_COMMAND = re.compile(r"--binary|--build|--cc\b|--exe\b|\bmkdir\b|\b(cc|c\+\+|g\+\+)\s")
 MAKE_FAILURE = re.compile(r"^make(\[\d+\])?: \*\*\* \[", re.MULTILINE)
 
@@ -72,6 +73,10 @@ def classify(returncode, log, work):
     """Killed, unless the recipe line that failed is a build command."""
     if returncode == 0:
         return "survived"
+    # A test that ran and reported is a kill, whatever line make names: make
+    # gives the first line of a recipe that spans several lines
+    if TEST_RAN.search(log):
+        return "killed"
     failure = MAKE_FAILURE.search(log)
     if not failure:
         return "killed"
