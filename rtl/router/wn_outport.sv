@@ -32,6 +32,7 @@ module wn_outport
   localparam logic [WnCntBits-1:0] Shared = WnCntBits'(SharedFlits);
   localparam logic [WnCntBits-1:0] Total = WnCntBits'(TotalFlits);
   localparam logic [WnCntBits-1:0] MaxFit = WnCntBits'(MaxLen);
+  localparam int unsigned Steps = MaxLen + 1;
 
   // --------------------------------------------------------------------------
   // Returned credit register
@@ -64,7 +65,7 @@ module wn_outport
   assign credits_o = count_q + WnCntBits'(credit_q.valid);
 
   // --------------------------------------------------------------------------
-  // Admission accounting
+  // Admission decode
   // --------------------------------------------------------------------------
 
   // charged_q counts flits admitted to a VC and not yet returned. The first
@@ -75,7 +76,9 @@ module wn_outport
   logic [   NumVcs-1:0]                busy_q;
   logic [WnCntBits-1:0]                shared_used_q;
 
+  logic [   NumVcs-1:0]                vc_hit;
   logic [   NumVcs-1:0]                admit_hit;
+  logic [    Steps-1:0]                len_hot;
   logic [   NumVcs-1:0]                credit_hit;
   logic [   NumVcs-1:0]                send_hit;
   logic [   NumVcs-1:0]                tail_hit;
@@ -84,29 +87,32 @@ module wn_outport
   always_comb begin
     credit_from_shared = 1'b0;
     for (int v = 0; v < NumVcs; v++) begin
-      admit_hit[v]  = admit_i && (admit_vc_i == WnVcBits'(v));
+      vc_hit[v]     = (admit_vc_i == WnVcBits'(v));
+      admit_hit[v]  = admit_i && vc_hit[v];
       credit_hit[v] = credit_q.valid && (credit_q.vc == WnVcBits'(v));
       send_hit[v]   = send_i && (send_vc_i == WnVcBits'(v));
       tail_hit[v]   = send_hit[v] && send_tail_i;
       if (credit_hit[v] && !McMask[v]) credit_from_shared = (charged_q[v] > Res);
     end
+    for (int k = 0; k < Steps; k++) len_hot[k] = (admit_len_i == WnLenBits'(k));
   end
 
   // --------------------------------------------------------------------------
   // State after the returned credit
   // --------------------------------------------------------------------------
 
-  // Everything here comes from registers, so the late admission only has to
-  // subtract from it and compare.
   logic [   NumVcs-1:0][WnCntBits-1:0] charged_base;
   logic [   NumVcs-1:0][WnCntBits-1:0] res_room;
   logic [   NumVcs-1:0][WnCntBits-1:0] room_base;
-  logic [   NumVcs-1:0][WnCntBits-1:0] spare_max;
-  logic [   NumVcs-1:0][WnCntBits-1:0] spare_one;
   logic [   NumVcs-1:0]                fits_max;
   logic [   NumVcs-1:0]                fits_one;
   logic [WnCntBits-1:0]                shared_base;
   logic [WnCntBits-1:0]                shared_free;
+
+  // Headroom left for a maximum-size or a one-flit packet after k flits go
+  // to shared space
+  logic [   NumVcs-1:0][    Steps-1:0] max_after;
+  logic [   NumVcs-1:0][    Steps-1:0] one_after;
 
   always_comb begin
     shared_base = shared_used_q - WnCntBits'(credit_from_shared);
@@ -124,14 +130,43 @@ module wn_outport
         room_base[v] = res_room[v];
         fits_max[v]  = (need_max == '0);
         fits_one[v]  = (need_one == '0);
-        spare_max[v] = '1;
-        spare_one[v] = '1;
+        max_after[v] = '1;
+        one_after[v] = '1;
       end else begin
         room_base[v] = res_room[v] + shared_free;
         fits_max[v]  = (shared_free >= need_max);
         fits_one[v]  = (shared_free >= need_one);
-        spare_max[v] = shared_free - need_max;
-        spare_one[v] = shared_free - need_one;
+        for (int k = 0; k < Steps; k++) begin
+          max_after[v][k] = (shared_free - need_max >= WnCntBits'(k));
+          one_after[v][k] = (shared_free - need_one >= WnCntBits'(k));
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Candidate next state
+  // --------------------------------------------------------------------------
+
+  // Every outcome is computed from registers for each VC and each possible
+  // charge, so that the late admission only selects among them.
+  logic [NumVcs-1:0][    Steps-1:0][    Steps-1:0] split_hot;
+  logic [NumVcs-1:0][    Steps-1:0][WnCntBits-1:0] charged_plus;
+  logic [NumVcs-1:0][    Steps-1:0][WnCntBits-1:0] room_minus;
+  logic [ Steps-1:0][WnCntBits-1:0]                shared_plus;
+
+  always_comb begin
+    for (int k = 0; k < Steps; k++) shared_plus[k] = shared_base + WnCntBits'(k);
+    for (int v = 0; v < NumVcs; v++) begin
+      for (int k = 0; k < Steps; k++) begin
+        logic [WnCntBits-1:0] over;
+
+        over = (WnCntBits'(k) > res_room[v]) ? WnCntBits'(k) - res_room[v] : '0;
+        for (int j = 0; j < Steps; j++) begin
+          split_hot[v][k][j] = McMask[v] ? (j == 0) : (over == WnCntBits'(j));
+        end
+        charged_plus[v][k] = charged_base[v] + WnCntBits'(k);
+        room_minus[v][k]   = room_base[v] - WnCntBits'(k);
       end
     end
   end
@@ -140,26 +175,20 @@ module wn_outport
   // Admission
   // --------------------------------------------------------------------------
 
-  logic [WnCntBits-1:0] admit_len;
-  logic [WnCntBits-1:0] admit_room;
-  logic [WnCntBits-1:0] admit_to_shared;
-  logic                 admit_unicast;
+  // The outcome of an admission is built from the VC and length alone, and
+  // admit_i, the latest input, picks between it and the idle outcome last.
+  // charge_hot is one-hot in the flits the packet takes from shared space.
+  logic [Steps-1:0] charge_hot;
 
   always_comb begin
-    admit_len     = WnCntBits'(admit_len_i);
-    admit_room    = '0;
-    admit_unicast = 1'b0;
+    charge_hot = '0;
     for (int v = 0; v < NumVcs; v++) begin
-      if (admit_hit[v]) begin
-        admit_room    = res_room[v];
-        admit_unicast = !McMask[v];
+      for (int k = 0; k < Steps; k++) begin
+        charge_hot = charge_hot | ({Steps{vc_hit[v] && len_hot[k]}} & split_hot[v][k]);
       end
     end
-    admit_to_shared = (admit_unicast && admit_len > admit_room) ? admit_len - admit_room : '0;
   end
 
-  // A multicast VC never draws on shared space, so only a unicast admission
-  // lowers the room of the other VCs.
   logic [   NumVcs-1:0][WnCntBits-1:0] charged_next;
   logic [   NumVcs-1:0][WnCntBits-1:0] room_next;
   logic [   NumVcs-1:0]                busy_next;
@@ -168,21 +197,46 @@ module wn_outport
   logic [WnCntBits-1:0]                shared_used_next;
 
   always_comb begin
-    shared_used_next = shared_base + admit_to_shared;
+    logic [WnCntBits-1:0] shared_admit;
+
+    shared_admit = '0;
+    for (int k = 0; k < Steps; k++) begin
+      shared_admit = shared_admit | ({WnCntBits{charge_hot[k]}} & shared_plus[k]);
+    end
+    shared_used_next = admit_i ? shared_admit : shared_base;
+
     for (int v = 0; v < NumVcs; v++) begin
-      charged_next[v] = charged_base[v] + (admit_hit[v] ? admit_len : '0);
-      busy_next[v]    = admit_hit[v] || (busy_q[v] && !tail_hit[v]);
-      if (admit_hit[v]) begin
-        room_next[v] = room_base[v] - admit_len;
+      logic [WnCntBits-1:0] charged_admit;
+      logic [WnCntBits-1:0] room_admit;
+      logic [    Steps-1:0] taken;
+      logic                 kept;
+      logic                 max_admit;
+      logic                 one_admit;
+
+      if (vc_hit[v]) begin
+        taken = len_hot;
       end else if (McMask[v]) begin
-        room_next[v] = room_base[v];
+        taken = Steps'(1);
       end else begin
-        room_next[v] = room_base[v] - admit_to_shared;
+        taken = charge_hot;
       end
-      can_max_next[v] = !busy_next[v] && fits_max[v] &&
-          (McMask[v] || spare_max[v] >= admit_to_shared);
-      can_one_next[v] = !busy_next[v] && fits_one[v] &&
-          (McMask[v] || spare_one[v] >= admit_to_shared);
+
+      charged_admit = '0;
+      room_admit    = '0;
+      for (int k = 0; k < Steps; k++) begin
+        charged_admit = charged_admit | ({WnCntBits{len_hot[k]}} & charged_plus[v][k]);
+        room_admit    = room_admit | ({WnCntBits{taken[k]}} & room_minus[v][k]);
+      end
+
+      kept            = busy_q[v] && !tail_hit[v];
+      max_admit       = !vc_hit[v] && (McMask[v] || |(charge_hot & max_after[v]));
+      one_admit       = !vc_hit[v] && (McMask[v] || |(charge_hot & one_after[v]));
+
+      charged_next[v] = admit_hit[v] ? charged_admit : charged_base[v];
+      room_next[v]    = admit_i ? room_admit : room_base[v];
+      busy_next[v]    = admit_hit[v] || kept;
+      can_max_next[v] = !kept && fits_max[v] && (!admit_i || max_admit);
+      can_one_next[v] = !kept && fits_one[v] && (!admit_i || one_admit);
     end
   end
 
@@ -236,7 +290,10 @@ module wn_outport
     else $fatal(1, "wn_outport: buffer too deep for the counters");
   end
 
-  logic [NumVcs-1:0] admit_fits;
+  logic [WnCntBits-1:0] admit_len;
+  logic [   NumVcs-1:0] admit_fits;
+
+  assign admit_len = WnCntBits'(admit_len_i);
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin

@@ -208,6 +208,7 @@ module wn_router
   logic [Ports-1:0]             spec_valid;
   logic [Ports-1:0][ Ports-1:0] spec_port;
   logic [Ports-1:0][ Ports-1:0] va_gnt;
+  logic [Ports-1:0][ Ports-1:0] va_top;
   logic [Ports-1:0][ Ports-1:0] va_order;
 
   wn_vcalloc #(
@@ -226,6 +227,7 @@ module wn_router
       .spec_valid_o(spec_valid),
       .spec_port_o (spec_port),
       .gnt_o       (va_gnt),
+      .top_o       (va_top),
       .admit_o     (admit),
       .admit_vc_o  (admit_vc),
       .admit_len_o (admit_len),
@@ -262,7 +264,7 @@ module wn_router
       .spec_high_i (spec_high),
       .rank_i      (rank_q),
       .order_i     (va_order),
-      .admit_gnt_i (va_gnt),
+      .va_top_i    (va_top),
       .rd_valid_o  (rd_valid),
       .rd_sel_o    (rd_sel),
       .rd_spec_o   (rd_spec),
@@ -427,6 +429,11 @@ module wn_router
   for (genvar i = 0; i < Ports; i++) begin : g_in_check
     a_one_read :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rd_sel[i]));
+    for (genvar o = 0; o < Ports; o++) begin : g_spec_check
+      a_spec_top_admits :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       spec_valid[i] |-> va_top[o][i] == va_gnt[o][i]);
+    end
     a_read_ready :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      rd_valid[i] |-> |(rd_sel[i] & vc_ready[i]));

@@ -20,7 +20,7 @@ module wn_swalloc
     input  logic [Ports-1:0]                          spec_high_i,
     input  logic [Ports-1:0][RankBits-1:0]            rank_i,
     input  logic [Ports-1:0][   Ports-1:0]            order_i,
-    input  logic [Ports-1:0][   Ports-1:0]            admit_gnt_i,
+    input  logic [Ports-1:0][   Ports-1:0]            va_top_i,
     output logic [Ports-1:0]                          rd_valid_o,
     output logic [Ports-1:0][  NumVcs-1:0]            rd_sel_o,
     output logic [Ports-1:0]                          rd_spec_o,
@@ -109,7 +109,10 @@ module wn_swalloc
   // --------------------------------------------------------------------------
 
   // A multicast flit leaves only when every branch output granted it, and a
-  // speculative header only when its VC was admitted in the same cycle.
+  // speculative header only when its VC was admitted in the same cycle. A
+  // speculative header is unicast and fits its one output, so leading that
+  // output in VC allocation already means admission there. The top request
+  // is used because it settles before the admission grant.
   logic [Ports-1:0][Ports-1:0] won;
   logic [Ports-1:0][Ports-1:0] admitted;
   logic [Ports-1:0]            success;
@@ -118,7 +121,7 @@ module wn_swalloc
     for (int i = 0; i < Ports; i++) begin
       for (int o = 0; o < Ports; o++) begin
         won[i][o]      = out_gnt[o][i];
-        admitted[i][o] = admit_gnt_i[o][i];
+        admitted[i][o] = va_top_i[o][i];
       end
       if (has_ns[i]) begin
         success[i] = (chosen_ports[i] != '0) && ((won[i] & chosen_ports[i]) == chosen_ports[i]);

@@ -23,6 +23,7 @@ module wn_vcalloc
     output logic         [Ports-1:0]                               spec_valid_o,
     output logic         [Ports-1:0][    Ports-1:0]                spec_port_o,
     output logic         [Ports-1:0][    Ports-1:0]                gnt_o,
+    output logic         [Ports-1:0][    Ports-1:0]                top_o,
     output logic         [Ports-1:0]                               admit_o,
     output logic         [Ports-1:0][ WnVcBits-1:0]                admit_vc_o,
     output logic         [Ports-1:0][WnLenBits-1:0]                admit_len_o,
@@ -359,6 +360,8 @@ module wn_vcalloc
   logic [Ports-1:0][VcIdxBits-1:0] claim_set_owner;
   logic [Ports-1:0]                admitted_in;
 
+  assign top_o = out_gnt;
+
   always_comb begin
     admitted_in = '0;
     for (int o = 0; o < Ports; o++) begin
@@ -371,12 +374,17 @@ module wn_vcalloc
       claim_set_in[o]    = '0;
       claim_set_owner[o] = '0;
       for (int i = 0; i < Ports; i++) begin
+        // The VC and length follow the top request whether or not it is
+        // admitted. They are read only with admit_o, and leaving the
+        // completion and fit terms off them shortens the path to the outputs.
+        if (out_gnt[o][i]) begin
+          admit_vc_o[o]  = admit_vc_o[o] | cand_vc[i][o];
+          admit_len_o[o] = admit_len_o[o] | cand_len[i];
+        end
         if (out_gnt[o][i] && complete[i]) begin
           if (cand_fit[i][o]) begin
             gnt_o[o][i]    = 1'b1;
             admit_o[o]     = 1'b1;
-            admit_vc_o[o]  = cand_vc[i][o];
-            admit_len_o[o] = cand_len[i];
             admitted_in[i] = 1'b1;
           end else begin
             claim_set[o]    = 1'b1;
@@ -458,6 +466,8 @@ module wn_vcalloc
   for (genvar o = 0; o < Ports; o++) begin : g_check
     a_one_admit :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt_o[o]));
+    a_one_top :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(top_o[o]));
     a_admit_matches :
     assert property (@(posedge clk_i) disable iff (!rst_ni) admit_o[o] == (|gnt_o[o]));
     a_claim_free :
