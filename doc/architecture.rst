@@ -238,8 +238,10 @@ arbiter and ``wn_rob``. Each address channel has a two-entry queue, bypassed
 when empty, an address decoder and a burst register. ``wn_ni_init_geom`` cuts
 the burst into packets, one per cycle. A read packet's header is offered in
 the cycle after its AR handshake. W beats are placed by byte address into one
-of two 256-byte packet buffers, and a write packet's header and words are
-offered from the cycle after its last W beat. A packet takes its reorder slot
+of two 256-byte packet buffers. A write packet's header is offered in the
+cycle of its last W beat and its words from the next cycle, because the
+injection crossing takes a header ahead of its words and lets it into the
+network with the last word. A packet takes its reorder slot
 when its header is sent, after the hazard check against the slots of that
 cycle. The figures at the default configuration are listed below.
 
@@ -249,8 +251,10 @@ cycle. The figures at the default configuration are listed below.
 
    * - Property
      - Value
-   * - AR or last W handshake to request header handshake
+   * - AR handshake to request header handshake
      - 1 cycle
+   * - last W handshake to request header handshake
+     - same cycle
    * - W and R beats
      - one per cycle each, both at once
    * - packet buffers

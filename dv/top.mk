@@ -17,7 +17,7 @@ TOP_RTL ?= -f $(ROOT)/rtl/sim_models.f -f $(ROOT)/rtl/wn_noc.f
 TOP_DEPS = $(TOP_CPP) $(TOP_HDR) $(TOP_SV) $(wildcard $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*.f)
 
 # The harness must also build with plain Verilator, so only shared options go here
-TOP_VFLAGS := $(VFLAGS) --cc --exe --build -j 4 --top-module tb_noc \
+TOP_VFLAGS := $(VFLAGS) $(TOP_VFLAGS_EXTRA) --cc --exe --build -j 4 --top-module tb_noc \
               -CFLAGS -std=c++17 -CFLAGS -I$(ROOT)/dv/model
 
 include $(wildcard $(ROOT)/dv/configs/*.mk)

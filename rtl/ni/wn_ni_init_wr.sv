@@ -409,18 +409,27 @@ module wn_ni_init_wr
 
   // Buffers are filled, sent and drained in turn. Header and words of a
   // packet go out independently, and the buffer is freed once both are gone.
+  logic send_early;
+  logic send_held;
   logic send_pending;
   logic send_fire;
 
-  assign send_pending = full_q[send_buf_q] && !sent_q[send_buf_q];
-  assign pkt_valid_o   = send_pending && !meta_q[send_buf_q].alloc.local_resp && !hazard_i &&
-      alloc_ready_i;
-  assign send_fire     = (pkt_valid_o && pkt_ready_i) ||
-      (send_pending && meta_q[send_buf_q].alloc.local_resp && alloc_ready_i);
-  assign hdr_o = meta_q[send_buf_q].hdr;
+  // The crossing takes a header ahead of its words and lets it into the
+  // network with the last word, so the header of the buffer being filled is
+  // offered with its last W beat. It is not offered earlier, because a manager
+  // that held back W would then stall the crossing and every read behind it.
+  assign send_early = w_fire && beat_last && (send_buf_q == fill_buf_q);
+  assign send_held = full_q[send_buf_q];
+  assign send_pending = (send_held && !sent_q[send_buf_q]) || send_early;
+
+  assign hdr_o = send_held ? meta_q[send_buf_q].hdr : meta_next.hdr;
+  assign alloc_id_o = send_held ? meta_q[send_buf_q].id : meta_next.id;
+  assign alloc_o = send_held ? meta_q[send_buf_q].alloc : meta_next.alloc;
+
+  assign pkt_valid_o = send_pending && !alloc_o.local_resp && !hazard_i && alloc_ready_i;
+  assign send_fire = (pkt_valid_o && pkt_ready_i) ||
+      (send_pending && alloc_o.local_resp && alloc_ready_i);
   assign alloc_valid_o = send_fire;
-  assign alloc_id_o = meta_q[send_buf_q].id;
-  assign alloc_o = meta_q[send_buf_q].alloc;
 
   // --------------------------------------------------------------------------
   // Data words
@@ -553,6 +562,13 @@ module wn_ni_init_wr
   a_send_behind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    full_q[send_buf_q] || (send_buf_q == fill_buf_q));
+  // A header leaves only once every beat of its packet is in
+  a_send_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   send_fire |-> full_q[send_buf_q] || (w_fire && beat_last));
+  a_send_early_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   send_early |-> !full_q[send_buf_q] && !sent_q[send_buf_q]);
   a_drain_behind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    full_q[drain_buf_q] || (drain_buf_q == fill_buf_q));

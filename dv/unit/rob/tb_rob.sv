@@ -700,6 +700,22 @@ module tb_rob;
           ));
   endfunction
 
+  // Fields that a request does not use
+  function automatic void check_unused(input wn_hdr_t hdr);
+    bit ok;
+    ok = hdr.ptype inside {WnPktReadReq, WnPktWriteReq};
+    ok &= hdr.resp == WnRespOkay && hdr.resp_count == 1;
+    ok &= hdr.mc == '0 && hdr.reserved == '0;
+    check(ok, $sformatf(
+          "request ptype %0d resp %0d resp_count %0d mc %h reserved %h",
+          hdr.ptype,
+          hdr.resp,
+          hdr.resp_count,
+          hdr.mc,
+          hdr.reserved
+          ));
+  endfunction
+
   function automatic void accept_packet(input packet_t item);
     string key;
     key = hazard_key(item.hdr, item.id);
@@ -803,6 +819,7 @@ module tb_rob;
         item.words = 0;
         item.id    = slot_id(req_hdr.hdr);
         compare_packet(req_hdr.hdr);
+        check_unused(req_hdr.hdr);
         if (req_hdr.hdr.tag.is_write) write_hdrs.push_back(item);
         else accept_packet(item);
       end
@@ -1099,7 +1116,7 @@ module tb_rob;
         $display("tb_rob: W %0.3f beats per cycle, last W to header %0d cycles", w_rate,
                  write_latency_min);
         check(w_rate >= 0.95, "W streams one beat per cycle");
-        check(write_latency_min == 1, "one cycle from last W to header");
+        check(write_latency_min == 0, "header in the cycle of the last W");
       end
     end
     $display("tb_rob: %0d bursts, %0d R beats, %0d B, %0d cycles, %0d error responses", num_bursts,

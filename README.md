@@ -41,10 +41,14 @@ registers) at the default configuration.
 | `make elab` | elaboration check for latches, loops and undriven or multiply driven nets |
 | `make perf` | latency and throughput measurements |
 | `make model` | Murphi models of the ordering and admission rules (not part of CI) |
+| `make mutants` | deliberate one-line faults, each run against its catching test |
+| `make formal` | SymbiYosys proofs of the input buffer and router (not part of CI) |
+| `make coverage` | line and branch coverage of the unit and router tests (not part of CI) |
 | `make synth` | synthesis of one tile at 450 MHz and 300 MHz |
+| `make pnr`, `make eq` | layout and equivalence, unit by unit (release only) |
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
-`make elab` and `make test`. The team's tool commands are kept in `tools/`
+`make elab`, `make test` and `make mutants`. The team's tool commands are kept in `tools/`
 (see `tools/README.rst`).
 
 The specification is in `doc/interface.rst`, the microarchitecture in
