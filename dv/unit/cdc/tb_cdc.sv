@@ -279,26 +279,33 @@ module tb_cdc;
             be[b]        = pkt.be[m*W+b];
           end
         end
-        while ($urandom_range(0, 3) == 0) @(posedge clk_tile);
+        while ($urandom_range(
+            0, 3
+        ) == 0) begin
+          if (response) targ_rsp_data_valid <= 1'b0;
+          else ini_req_data_valid <= 1'b0;
+          @(posedge clk_tile);
+        end
         if (response) begin
           targ_rsp_data_valid <= 1'b1;
           targ_rsp_data       <= word;
           targ_rsp_be         <= be;
           targ_rsp_last       <= (m == num_words(pkt) - 1);
           do @(posedge clk_tile); while (!targ_rsp_data_ready);
-          targ_rsp_data_valid <= 1'b0;
         end else begin
           ini_req_data_valid <= 1'b1;
           ini_req_data       <= word;
           ini_req_be         <= be;
           ini_req_last       <= (m == num_words(pkt) - 1);
           do @(posedge clk_tile); while (!ini_req_data_ready);
-          ini_req_data_valid <= 1'b0;
         end
         if (m == num_words(pkt) - 1) pkt.last_word_time = $time;
       end
     endtask
 
+    // Each valid is lowered only in a cycle that sends nothing. This avoids two
+    // nonblocking writes to one signal in one time step, because Verilator
+    // 5.052 keeps the first of them in a process that waits on a clock.
     task automatic produce(input bit response);
       wait (rst_tile_n && net_ready);
       @(posedge clk_tile);
@@ -316,34 +323,42 @@ module tb_cdc;
               else req_inj_sent.push_back(pkt);
               req_inj_words.push_back(pkt);
             end
-            while ($urandom_range(0, 2) == 0) @(posedge clk_tile);
+            while ($urandom_range(
+                0, 2
+            ) == 0) begin
+              if (response) targ_rsp_hdr_valid <= 1'b0;
+              else ini_req_hdr_valid <= 1'b0;
+              @(posedge clk_tile);
+            end
             if (response) begin
               targ_rsp_hdr_valid <= 1'b1;
               targ_rsp_hdr       <= pkt.hdr;
               do @(posedge clk_tile); while (!targ_rsp_hdr_ready);
-              targ_rsp_hdr_valid <= 1'b0;
               pkt.mark = noc_cycle;
             end else begin
               ini_req_hdr_valid <= 1'b1;
               ini_req_hdr       <= pkt.hdr;
               do @(posedge clk_tile); while (!ini_req_hdr_ready);
-              ini_req_hdr_valid <= 1'b0;
               pkt.mark = noc_cycle;
             end
           end
+          if (response) targ_rsp_hdr_valid <= 1'b0;
+          else ini_req_hdr_valid <= 1'b0;
         end
         begin : payloads
           for (int i = 0; i < NumPackets; i++) begin
             packet_c pkt;
-            if (response) begin
-              wait (rsp_inj_words.size() != 0);
-              pkt = rsp_inj_words.pop_front();
-            end else begin
-              wait (req_inj_words.size() != 0);
-              pkt = req_inj_words.pop_front();
+            while ((response ? rsp_inj_words.size() : req_inj_words.size()) == 0) begin
+              if (response) targ_rsp_data_valid <= 1'b0;
+              else ini_req_data_valid <= 1'b0;
+              @(posedge clk_tile);
             end
+            if (response) pkt = rsp_inj_words.pop_front();
+            else pkt = req_inj_words.pop_front();
             drive_words(response, pkt);
           end
+          if (response) targ_rsp_data_valid <= 1'b0;
+          else ini_req_data_valid <= 1'b0;
         end
       join
     endtask

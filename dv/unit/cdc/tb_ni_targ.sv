@@ -227,7 +227,7 @@ module tb_ni_targ;
       end
       req.payload = new[req.flits * F];
       req.be      = new[req.flits * F];
-      foreach (req.payload[i]) begin
+      for (int i = 0; i < req.payload.size(); i++) begin
         req.payload[i] = 0;
         req.be[i]      = 0;
       end
@@ -264,6 +264,10 @@ module tb_ni_targ;
     int sent = 0;
     int answered = 0;
 
+    // Each valid is lowered only in a cycle that sends nothing, and a word is
+    // built before it is driven. This avoids two nonblocking writes to one
+    // signal in one time step, because Verilator 5.052 keeps the first of them
+    // in a process that waits on a clock.
     initial begin
       void'($urandom(rng));
       repeat (4) @(posedge clk);
@@ -272,35 +276,56 @@ module tb_ni_targ;
         begin : headers
           for (int seq = 0; seq < NumPackets; seq++) begin
             request_c req;
-            while (by_tag.exists(seq % 256)) @(posedge clk);
+            while (by_tag.exists(
+                seq % 256
+            )) begin
+              req_hdr_valid <= 1'b0;
+              @(posedge clk);
+            end
             req             = make_request(seq % 256);
             by_tag[seq%256] = req;
             if (req.write) words_queue.push_back(req);
-            while ($urandom_range(0, 3) == 0) @(posedge clk);
+            while ($urandom_range(
+                0, 3
+            ) == 0) begin
+              req_hdr_valid <= 1'b0;
+              @(posedge clk);
+            end
             req_hdr_valid <= 1'b1;
             req_hdr       <= '{mc_map: '0, hdr: req.hdr};
             do @(posedge clk); while (!req_hdr_ready);
-            req_hdr_valid <= 1'b0;
             sent++;
           end
+          req_hdr_valid <= 1'b0;
         end
         begin : payloads
           forever begin
             request_c req;
             int       words;
-            wait (words_queue.size() != 0);
+            while (words_queue.size() == 0) begin
+              req_data_valid <= 1'b0;
+              @(posedge clk);
+            end
             req   = words_queue.pop_front();
             words = (req.flits * F + W - 1) / W;
             for (int m = 0; m < words; m++) begin
-              while ($urandom_range(0, 4) == 0) @(posedge clk);
-              req_data_valid <= 1'b1;
+              logic [Cfg.axi_data_width-1:0] word;
+              logic [                 W-1:0] be;
               for (int b = 0; b < W; b++) begin
-                req_data[8*b+:8] <= (m * W + b < req.payload.size()) ? req.payload[m*W+b] : 8'h00;
-                req_be[b]        <= (m * W + b < req.payload.size()) ? req.be[m*W+b] : 1'b0;
+                word[8*b+:8] = (m * W + b < req.payload.size()) ? req.payload[m*W+b] : 8'h00;
+                be[b]        = (m * W + b < req.payload.size()) ? req.be[m*W+b] : 1'b0;
               end
-              req_last <= (m == words - 1);
+              while ($urandom_range(
+                  0, 4
+              ) == 0) begin
+                req_data_valid <= 1'b0;
+                @(posedge clk);
+              end
+              req_data_valid <= 1'b1;
+              req_data       <= word;
+              req_be         <= be;
+              req_last       <= (m == words - 1);
               do @(posedge clk); while (!req_data_ready);
-              req_data_valid <= 1'b0;
             end
           end
         end
@@ -501,11 +526,18 @@ module tb_ni_targ;
     request_c current = null;
     int       word_index = 0;
 
+    // Walked with first and next, because a foreach in a function of a
+    // generate loop does not elaborate in every simulator
     function automatic void retire(input request_c req);
-      foreach (by_id[id])
-      if (by_id[id] == req) begin
-        by_id.delete(id);
-        break;
+      int id;
+      bit more;
+      more = by_id.first(id);
+      while (more) begin
+        if (by_id[id] == req) begin
+          by_id.delete(id);
+          break;
+        end
+        more = by_id.next(id);
       end
       by_tag.delete(int'(req.hdr.tag));
       answered++;
