@@ -52,3 +52,44 @@ open; a release has all its features and no known data corruption or hang.
        all-or-nothing multicast admission needs the same order at every
        output. A header past the age threshold ranks high, so the service
        bound of the microarchitecture, section 4.3, holds.
+   * - 7
+     - Accepted throughput for uniform random 256-byte writes on the default
+       8x8 network is 0.433 flits per tile per cycle against the target of
+       0.6 (``make perf``, ``perf_uniform``). Transpose traffic meets its
+       target at 0.464.
+     - One adaptive VC and one usable escape VC per input leave the input
+       buffers open to head-of-line blocking. The figure was 0.418 before the
+       write header was moved to the last W beat and 0.433 after it.
+   * - 8
+     - A write packet of more than one data word reaches the network one
+       cycle later per further word than a one-word write, so full 256-byte
+       writes miss the zero-load latency target by up to 3 cycles. Reads and
+       one-word writes meet 3H + 6 at every distance (``make perf``).
+     - Injection is packet-mode, so a header is let into the network only
+       with its packet's last word. A cut-through injection path would undo
+       the reset scheme of the microarchitecture, section 7.
+   * - 9
+     - The 256-byte broadcast target (63 links, 48 cycles) is not measured.
+     - Multicast is not built (items 1 and 2).
+   * - 10
+     - Line and branch coverage, the formal proofs and the Murphi models are
+       make targets, but not part of CI.
+     - The coverage build of the top-level harness with plain Verilator takes
+       tens of minutes per configuration, the top-level harness does not yet
+       write coverage data, and the bounded router proofs run for many
+       minutes. The mutant run is part of CI.
+   * - 11
+     - The router proofs are bounded at depths 7 and 8, and the 2x2 network
+       is not proved.
+     - Deeper runs did not finish in the time available.
+   * - 12
+     - The whole tile is synthesized but not laid out or proved equivalent,
+       and the gate-level test from an unknown start state was not run.
+     - The tile is about 400,000 cells. Units were laid out and proved one by
+       one (``make pnr``, ``make eq``) before the last timing changes.
+   * - 13
+     - Synthesis of the tile meets both clocks on its own layout estimate, but
+       its per-path report still lists paths up to 434 ps short at the slow
+       corner, the worst in the reorder buffer's read streamer.
+     - The estimate includes repair that the per-path report does not. The
+       layout of the whole tile would settle it.
