@@ -19,8 +19,11 @@ The tools that run each step are listed in ``tools/README.rst``.
 ============
 
 The table below gives the synthesis estimate of the tile and the router
-(``make synth``, ``make synth-unit UNIT=wn_router``), before the timing
-changes listed in the known issues.
+(``make synth``, ``make synth-unit UNIT=wn_router``). The first tile run
+missed both clocks, on the target port's read path (tile clock) and on router
+stage 1 (network clock). The read beats are now registered at the port and
+the output port's admission outcomes are precomputed, and the second run
+meets both clocks on the estimate of the layout.
 
 .. list-table::
    :header-rows: 1
@@ -32,12 +35,18 @@ changes listed in the known issues.
      - Area (um2)
      - clk_noc slack
      - clk_tile slack
-   * - wn_tile_top
+   * - wn_tile_top, first run
      - 404,061
      - 67,352
      - 75,980
      - -145 ps
      - -2,942 ps
+   * - wn_tile_top, final
+     - 356,198
+     - 68,898
+     - 71,874
+     - +63 ps
+     - met
    * - wn_router
      - 77,497
      - 17,251
@@ -115,5 +124,6 @@ Every synthesized and routed unit netlist of the table was proved equal to
 its RTL by ``make eq``. The initiator port, the target port and the crossings
 have type parameters and are synthesized only inside the tile. The whole tile
 was neither laid out nor proved, the gate-level test from an unknown start
-state was not run, and these figures were taken on the RTL before the last
-timing changes.
+state was not run, and the layout figures were taken on the RTL before the
+last timing changes. The per-path report of the final tile run still lists
+paths up to 434 ps short, which the estimate closes by repair.
