@@ -59,7 +59,11 @@ open; a release has all its features and no known data corruption or hang.
        target at 0.464.
      - One adaptive VC and one usable escape VC per input leave the input
        buffers open to head-of-line blocking. The figure was 0.418 before the
-       write header was moved to the last W beat and 0.433 after it.
+       write header was moved to the last W beat and 0.433 after it. Two
+       further builds of the same network were measured with the same test:
+       two adaptive VCs gave 0.480, and two adaptive VCs with four shared
+       packets gave 0.530, the best figure. Closing the gap needs a change to
+       the allocation, not only more buffering.
    * - 8
      - A write packet of more than one data word reaches the network one
        cycle later per further word than a one-word write, so full 256-byte
