@@ -34,6 +34,7 @@ include $(wildcard dv/unit/*/unit.mk)
 include dv/top.mk
 include dv/murphi/model.mk
 include dv/mutants/mutants.mk
+include dv/mutants/equiv/equiv.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 

@@ -139,10 +139,14 @@ def main():
     if not rows:
         sys.exit("run.py: the mutant table has no rows")
 
+    # A row proved equivalent keeps its status; its test column names the
+    # make target of the proof, which is not a test of the mutant
+    pending = [r for r in rows if r["status"] != "equivalent"]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda r: run_one(r, root, work_root, args.timeout), rows))
+        results = list(pool.map(lambda r: run_one(r, root, work_root, args.timeout), pending))
 
-    status = {mutant: result for mutant, result, _ in results}
+    status = {r["id"]: r["status"] for r in rows}
+    status.update({mutant: result for mutant, result, _ in results})
     for row in rows:
         row["status"] = status[row["id"]]
         print(f"{row['id']}\t{row['status']}\t{row['file']}:{row['line']}\t{row['operator']}")
@@ -150,8 +154,9 @@ def main():
 
     survivors = [r for r in rows if r["status"] in ("survived", "timeout")]
     killed = sum(r["status"] == "killed" for r in rows)
-    print(f"{killed} killed, {len(survivors)} survived or timed out, "
-          f"{len(rows) - killed - len(survivors)} not run (build error or line gone)")
+    equivalent = sum(r["status"] == "equivalent" for r in rows)
+    print(f"{killed} killed, {equivalent} equivalent, {len(survivors)} survived or timed out, "
+          f"{len(rows) - killed - equivalent - len(survivors)} not run (build error or line gone)")
     if len(survivors) > args.allowed:
         sys.exit(f"run.py: {len(survivors)} survivors, {args.allowed} allowed")
 
