@@ -169,7 +169,31 @@ written from the unit's contract.
 ``make mutants`` to a copy of the repository and run against the test named in
 its row. The rows were drawn by ``dv/mutants/draw.py`` with ``shuf`` from the
 units' RTL, half in control logic, with the fault picked from a fixed list of
-operators, and the table was committed before the first run.
+operators, and the table was committed before the first run. The outcome of
+the last run is given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Outcome
+     - Rows
+   * - killed by the catching test
+     - 24
+   * - proved equivalent (``make mutants-equiv``)
+     - M009 and M030 (eqy), M021 and M022 (SymbiYosys miter, abc pdr)
+   * - killed by a new check
+     - M018, by the check of unused request header fields in ``test-rob``
+   * - waived
+     - M004 and M028
+
+Two survivors are waived. M004 sets the input register's tail flag to one in
+reset. The flag is read only together with the valid flag, except on a read
+of an empty VC, which the router never issues; a miter proof with that
+assumption did not finish within eight minutes. M028 turns a header high one
+cycle after its age reaches ``age_threshold`` instead of at that cycle. No test
+observes the cycle at which a header turns high, and the service bound of the
+microarchitecture, section 4.3, holds either way.
 
 7. Formal proofs
 ================

@@ -8,7 +8,7 @@ EQUIV_JOBS  ?= $(JOBS)
 
 # Rows proved by induction on a miter, and rows proved by eqy
 EQUIV_SBY := M021 M022
-EQUIV_EQY := M009
+EQUIV_EQY := M009 M030
 
 EQUIV_TARGETS := $(addprefix mutants-equiv-,$(EQUIV_SBY) $(EQUIV_EQY))
 
