@@ -53,3 +53,24 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
 
 The specification is in `doc/interface.rst`, the microarchitecture in
 `doc/architecture.rst`, and the register header in `sw/wn_regs.h`.
+
+## Measured results
+
+The figures below are on the default 8x8 request network with `tile_sync` set
+and no link stages, measured by `make perf` on fixed seeds, and by
+`make synth` for timing. The targets are those of the requirements.
+
+| Measure | Target | Measured | Make target |
+|---|---|---|---|
+| zero-load latency, reads, every distance H = 0 to 8 | 3H + 6 | 3H + 6 | `make perf` (`perf_latency`) |
+| zero-load latency, one-word writes, H = 0 to 8 | 3H + 6 | 3H + 6 | `make perf` (`perf_latency`) |
+| accepted throughput, uniform random 256-byte writes | 0.6 | 0.433 (missed) | `make perf` (`perf_uniform`) |
+| accepted throughput, transpose | 0.45 | 0.464 | `make perf` (`perf_transpose`) |
+| 256-byte broadcast, links and last tile | 63 links, 48 cycles | not measured (multicast not built) | |
+| tile synthesis, 450 MHz and 300 MHz, slow corner | met | met on the layout estimate, +63 ps | `make synth` |
+
+## Known issues
+
+Features not yet built, missed targets and known weaknesses are listed in
+`doc/known_issues.rst`. In short, multicast, the reset of one clock domain
+alone and the uniform throughput target are open.
