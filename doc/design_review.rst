@@ -166,5 +166,7 @@ its outcome.
      - Packet-mode ejection holds a write's header until its tail has arrived,
        so every full-size write misses the 3H + 6 target by eight cycles.
      - major
-     - Ejection crossings are cut-through; only injection is packet-mode.
-     - ``make perf`` (write latency)
+     - Ejection crossings are cut-through; only injection is packet-mode, and
+       a write header is offered with its last W beat.
+     - ``make perf`` (``perf_latency``, one-word writes); full 256-byte
+       writes still miss by up to 3 cycles (known issues, item 8)
