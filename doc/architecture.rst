@@ -138,9 +138,12 @@ flops and the input register through at most a 2:1 multiplexer.
 
 A read frees the front slot, loads the credit register and registers the array
 address on the edge at the end of stage 1. A freed slot can be allocated from
-the next cycle on, so no slot is read on the edge that writes it. Multicast
-replication will add a cursor per branch that walks the same list, and a
-per-slot branch count that frees the slot when it reaches zero.
+the next cycle on, so no slot is read on the edge that writes it.
+
+Multicast VCs do not use the lists. Each multicast VC owns a fixed region of
+``max_pkt`` slots at the top of the array, outside the free list, and holds
+one packet at a time, flit *k* in slot *k* of its region. Section 8.3 gives
+the branch cursors and the release rule.
 
 3.3 wn_route
 ------------
@@ -344,8 +347,8 @@ adaptive VC on any candidate can take it, it targets the escape VC of parity
 ``route.esc_vc`` on ``route.esc_port``, in either escape pair. A VC can take a
 packet when its ``can_one_o`` (one flit) or ``can_max_o`` (longer) flag is set
 and no other header has claimed it, so a packet longer than one flit waits for
-room for a maximum-size packet. A multicast header needs a multicast VC on
-every branch (VC0 on the local output) and is admitted on all of them or none.
+room for a maximum-size packet. A multicast header requests a VC for each of
+its branches on its own (section 8.3).
 
 An output admits one packet per cycle and charges its whole length. A VC is
 busy from admission until its tail leaves stage 2 and can be admitted again in
@@ -506,3 +509,154 @@ settle the cases that a plain reset would get wrong.
   completes its outstanding transactions with SLVERR in ID order, and each
   target port finishes the bursts it has started and accepts no new packet
   until they are complete.
+
+8. Multicast
+============
+
+A multicast write is a write to an enabled window of the multicast table.
+The window's entry gives a destination set, and every destination writes the
+same payload at the same tile-local address. The scheme follows the
+tree-based multicast of the first reference document (*Tree-based multicast
+on a 2D torus*, the source split and the trunk and branch replication): the
+set is split into two halves along Y, one copy climbs a Y trunk in each half,
+and each trunk router branches east and west along its row. Replication is
+asynchronous, so every branch advances on its own.
+
+8.1 Destination set and copies
+------------------------------
+
+``wn_ni_init`` expands the entry to a set of tiles (bit ``y * num_x + x``).
+A bitmap entry gives the set directly. A rectangle entry holds columns X0 to
+X1 and rows Y0 to Y1 inclusive, and wraps past the torus edge when X0 > X1 or
+Y0 > Y1. An enabled window whose set is empty is answered with SLVERR and
+sends no packet.
+
+Rows are numbered relative to the source row ``ys``, ``r = (y - ys) mod Y``.
+Half A holds rows 0 to ``ceil(Y/2) - 1`` and travels north (+Y) from the
+source router itself. Half B holds rows ``ceil(Y/2)`` to ``Y - 1`` and travels
+south (-Y), its nearest row ``r = Y - 1`` one hop from the source. With Y = 3
+the halves hold two rows and one, and with Y = 1 half B is empty.
+
+A copy carries a band of consecutive rows of one half. Rows are listed in
+travel order, nearest first. A band starts at the first row of its half that
+holds a destination, covers at most ``F = wn_pkg::mc_rows_fit`` rows, and
+ends at its last row that holds a destination. The next band of the half
+starts at the first row with a destination after that window. With 256-bit
+and 512-bit flits F is at least the rows of a half, so each half is one copy.
+The copies of half B are sent before those of half A, because a B trunk is
+never shorter than an A trunk from the same source. A copy is sent only when
+its band holds a destination.
+
+Each copy is a separate packet with the same tag, address, length and
+payload. ``wn_ni_init`` replays the payload from its packet buffer for each
+copy and frees the buffer after the last one. The reorder slot of the packet
+is taken once, with the popcount of the whole set as its expected ack count,
+and each copy's ``resp_count`` is the popcount of its own band.
+
+8.2 Copy header
+---------------
+
+A copy's header has ``ptype`` multicast write and the fields below. The row
+map of a band sits in the header flit above the header, at ``{be, data}`` bits
+``WnHdrBits`` and up, with row *j* of the band at bits ``j * X`` to
+``j * X + X - 1`` and bit *x* of a row for absolute column *x*.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Trunk copy, as injected
+   * - ``mc.kind``
+     - ``WnMcTrunkPlus`` (half A) or ``WnMcTrunkMinus`` (half B)
+   * - ``mc.band``
+     - hops from the router that receives the header to the band's first row
+   * - ``mc.rows``
+     - rows in the map, 1 to 8
+   * - ``dst_x``, ``dst_y``
+     - the source column and the last row of the half (dateline end)
+   * - ``resp_count``
+     - destinations in the map
+
+A branch header has ``mc.kind`` ``WnMcBranchEast`` or ``WnMcBranchWest``,
+``mc.band`` 0, ``mc.rows`` 1, a map of one row holding the columns still to
+be reached, and ``dst_x`` the last column of its half-row.
+
+8.3 Router
+----------
+
+The lookahead route of a multicast header (``wn_mc_route``) names the outputs
+of the router that receives it. For a trunk with ``band`` above 0 it is the
+trunk direction alone. For a trunk with ``band`` 0 the router's row is row 0
+of the map, and the router ejects when its own column is set, branches east
+when any column with ``cx = (x - xs) mod X`` from 1 to ``floor(X/2)`` is set,
+branches west for the other set columns with ``cx`` above 0, and forwards the
+trunk when ``rows`` is above 1. A branch ejects when its own column is set and
+forwards in its direction while any other column is set.
+
+Stage 2 rewrites the header per output (``wn_mc_next``). The trunk output
+decrements ``band``, or at ``band`` 0 drops row 0 and decrements ``rows``. A
+branch output from a trunk router takes row 0 masked to its half-row. A branch
+output from a branch router clears the router's own column. The local output
+passes the header unchanged. The lookahead route for the next router is then
+computed from the rewritten header.
+
+The dateline VC of each multicast hop follows the escape rule of section 5.2
+in the direction of travel, with the end of the half or half-row as the
+destination. The ends are row ``(ys + ceil(Y/2) - 1) mod Y`` for a north trunk,
+row ``(ys + ceil(Y/2)) mod Y`` for a south trunk, column
+``(xs + floor(X/2)) mod X`` for an east branch and column
+``(xs + floor(X/2) + 1) mod X`` for a west branch. The route carries the VC of
+each output in ``route.mc_vc``, so stage 1 reads it from the header summary.
+
+A multicast VC holds one packet at a time in its fixed region. An upstream
+port admits a multicast packet to a multicast VC only when the VC's whole
+reservation is free (``can_max_o``), whatever the packet's length. The
+injection port admits multicast copies to multicast VC 0 of pair 0 of the
+local input.
+
+When the header arrives, its candidate outputs become the packet's branches.
+Each branch keeps its own downstream VC, a held flag and a cursor (the index of
+the next flit it sends). VC allocation takes every branch that holds no VC as
+a separate request for a multicast VC of parity ``route.mc_vc[o]`` in any
+multicast pair, or for VC 0 of the local output, and grants each on its own.
+A branch that cannot be admitted, for instance behind a tile that never
+accepts, holds nothing and delays no other branch.
+
+In switch allocation the input stage picks one VC. For a multicast VC it picks
+the lowest cursor among the branches that hold their VCs and whose flit has
+arrived, and requests every such branch at that cursor. Each output grants on
+its own, one read of the flit feeds every branch that won, and a branch that
+lost retries alone. A header in its arrival cycle requests VC allocation and
+the switch for all its branches at once, as unicast headers do, so a branch
+granted both leaves by the bypass.
+
+Flit *k* of the region is released, and its credit returned, in the cycle
+after the last branch moves its cursor past *k*. The lowest cursor rises by
+at most one per cycle, because one flit is read per input per cycle, so at
+most one credit leaves an input per cycle. The region is empty once every
+branch has read the tail, and the upstream port sees it through the credits.
+
+8.4 Ejection and acks
+---------------------
+
+A copy ejects at every tile of its band. The target port performs it as a
+write and returns one write ack, with the copy's tag, to the source. The
+reorder slot counts acks up to the popcount of the whole set, and the burst's
+single B carries the most severe status of all acks of all its packets. The
+hazard hold treats a multicast packet as going to every tile.
+
+8.5 Deadlock freedom and progress
+---------------------------------
+
+Multicast copies use only multicast VCs and ejection. Trunks move in Y and
+branches in X, a branch never turns, and each direction has a dateline pair,
+so the multicast channel graph is acyclic. Every multicast VC has a region for
+a whole packet that no other VC can take, and ejection is a sink. A branch
+that is never admitted keeps its packet in one region, and later copies that
+need that same multicast VC wait, but no other VC and no unicast traffic is
+held.
+
+A multicast VC carries at most one packet per region lifetime, about
+``max_pkt`` plus the credit loop cycles per packet per VC. This is a throughput
+limit of the scheme, chosen to keep the cursors and the release rule simple.

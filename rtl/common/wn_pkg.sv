@@ -129,7 +129,9 @@ package wn_pkg;
   } wn_tag_t;
 
   // Lookahead route for the router that receives the header
+  // mc_vc[o] is the dateline VC of a multicast branch on output o
   typedef struct packed {
+    logic [WnNumPorts-1:1] mc_vc;
     logic [WnNumPorts-1:0] cand;
     wn_port_e              esc_port;
     logic                  esc_vc;
@@ -142,7 +144,7 @@ package wn_pkg;
   } wn_mc_t;
 
   typedef struct packed {
-    logic [5:0]                reserved;
+    logic [1:0]                reserved;
     wn_mc_t                    mc;
     wn_route_t                 route;
     wn_resp_e                  resp;
