@@ -57,7 +57,12 @@ def apply(row, work):
     lines = path.read_text().split("\n")
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        return False
+        # Edits above the line move it: follow it when its text is unique
+        found = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(found) != 1:
+            return False
+        number = found[0]
+        row["line"] = str(number + 1)
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     path.write_text("\n".join(lines))
