@@ -1,0 +1,111 @@
+// ============================================================================
+// wn_mc_route.sv : lookahead route of a multicast header
+// ============================================================================
+
+module wn_mc_route
+  import wn_pkg::*;
+#(
+    parameter wn_cfg_t Cfg = WnCfgDefault
+) (
+    input  logic      [WnCoordBits-1:0] cur_x_i,
+    input  logic      [WnCoordBits-1:0] cur_y_i,
+    input  wn_mc_t                      mc_i,
+    // Only row 0 of the map decides the route
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      [WnMcMapBits-1:0] map_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [WnCoordBits-1:0] dst_x_i,
+    input  logic      [WnCoordBits-1:0] dst_y_i,
+    output wn_route_t                   route_o
+);
+
+  localparam int unsigned SizeX = Cfg.num_x;
+  localparam int unsigned SpanBits = WnCoordBits + 1;
+  localparam logic [SpanBits-1:0] SpanX = SpanBits'(Cfg.num_x);
+  localparam logic [SpanBits-1:0] HalfX = SpanBits'(Cfg.num_x / 2);
+
+  // --------------------------------------------------------------------------
+  // Columns around the router
+  // --------------------------------------------------------------------------
+
+  // The masks depend on the coordinates only, which are quasi-static, so they
+  // stay off the path from the header.
+  logic [SizeX-1:0] own_col;
+  logic [SizeX-1:0] east_cols;
+  logic [SizeX-1:0] west_cols;
+  logic             east_wraps;
+  logic             west_wraps;
+
+  always_comb begin
+    for (int x = 0; x < int'(SizeX); x++) begin
+      logic [SpanBits-1:0] diff;
+      logic [SpanBits-1:0] offset;
+      diff         = SpanBits'(x) - {1'b0, cur_x_i};
+      offset       = diff[SpanBits-1] ? diff + SpanX : diff;
+      own_col[x]   = (offset == '0);
+      east_cols[x] = (offset != '0) && (offset <= HalfX);
+      west_cols[x] = (offset > HalfX);
+    end
+  end
+
+  // Half-row ends are (x + X/2) mod X east and (x + X/2 + 1) mod X west
+  assign east_wraps = ({1'b0, cur_x_i} + HalfX >= SpanX);
+  assign west_wraps = ({1'b0, cur_x_i} + HalfX + 1'b1 < SpanX);
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+
+  logic [SizeX-1:0] row;
+  logic             trunk;
+  logic             at_row;
+  logic             go_east;
+  logic             go_west;
+  logic             go_north;
+  logic             go_south;
+
+  assign row = map_i[SizeX-1:0];
+  assign trunk = (mc_i.kind == WnMcTrunkPlus) || (mc_i.kind == WnMcTrunkMinus);
+  assign at_row = trunk && (mc_i.band == '0);
+
+  assign go_east = at_row ? |(row & east_cols) : (mc_i.kind == WnMcBranchEast) && |(row & ~own_col);
+  assign go_west = at_row ? |(row & west_cols) : (mc_i.kind == WnMcBranchWest) && |(row & ~own_col);
+  assign go_north = (mc_i.kind == WnMcTrunkPlus) && (mc_i.band != '0 || mc_i.rows > 5'd1);
+  assign go_south = (mc_i.kind == WnMcTrunkMinus) && (mc_i.band != '0 || mc_i.rows > 5'd1);
+
+  always_comb begin
+    route_o.cand               = '0;
+    route_o.cand[WnPortLocal]  = (at_row || !trunk) && |(row & own_col);
+    route_o.cand[WnPortEast]   = go_east;
+    route_o.cand[WnPortWest]   = go_west;
+    route_o.cand[WnPortNorth]  = go_north;
+    route_o.cand[WnPortSouth]  = go_south;
+
+    route_o.mc_vc              = '0;
+    route_o.mc_vc[WnPortEast]  = go_east && (trunk ? east_wraps : cur_x_i > dst_x_i);
+    route_o.mc_vc[WnPortWest]  = go_west && (trunk ? west_wraps : cur_x_i < dst_x_i);
+    route_o.mc_vc[WnPortNorth] = go_north && (cur_y_i > dst_y_i);
+    route_o.mc_vc[WnPortSouth] = go_south && (cur_y_i < dst_y_i);
+
+    route_o.esc_port           = WnPortLocal;
+    route_o.esc_vc             = 1'b0;
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // The three column classes split the row
+  always_comb begin
+    if ({1'b0, cur_x_i} < SpanX) begin
+      a_cols_disjoint :
+      assert final ((own_col & east_cols) == '0 && (own_col & west_cols) == '0 &&
+                    (east_cols & west_cols) == '0);
+      a_cols_cover : assert final ((own_col | east_cols | west_cols) == '1);
+    end
+    a_mc_vc_on_cand : assert final ((route_o.mc_vc & ~route_o.cand[WnNumPorts-1:1]) == '0);
+  end
+`endif
+
+endmodule
