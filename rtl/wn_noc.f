@@ -6,6 +6,8 @@ rtl/common/wn_rr_arb.sv
 rtl/common/wn_matrix_arb.sv
 rtl/common/wn_ram_1r1w.sv
 rtl/router/wn_route.sv
+rtl/router/wn_mc_route.sv
+rtl/router/wn_mc_next.sv
 rtl/router/wn_link.sv
 rtl/router/wn_xbar.sv
 rtl/router/wn_inbuf.sv
@@ -24,6 +26,7 @@ rtl/ni/wn_ni_init_decode.sv
 rtl/ni/wn_ni_init_geom.sv
 rtl/ni/wn_ni_init_rd.sv
 rtl/ni/wn_ni_init_wr.sv
+rtl/ni/wn_mc_split.sv
 rtl/ni/wn_ni_init.sv
 rtl/ni/wn_ni_targ_pkg.sv
 rtl/ni/wn_ni_targ_wdata.sv

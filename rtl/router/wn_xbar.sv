@@ -60,12 +60,39 @@ module wn_xbar
   end
 
   // --------------------------------------------------------------------------
+  // Multicast map in the header flit
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned MapUsed = Cfg.num_x * mc_rows_fit(Cfg);
+  localparam int unsigned FlitBits = Cfg.flit_width + Cfg.flit_width / 8;
+
+  logic [WnNumPorts-1:0][   FlitBits-1:0] picked_bits;
+  logic [WnNumPorts-1:0][WnMcMapBits-1:0] picked_map;
+
+  always_comb begin
+    for (int o = 0; o < WnNumPorts; o++) begin
+      picked_bits[o] = {picked[o].be, picked[o].data};
+      picked_map[o]  = WnMcMapBits'(picked_bits[o][WnHdrBits+:MapUsed]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Lookahead route for each neighbour
   // --------------------------------------------------------------------------
 
-  wn_route_t [WnNumPorts-1:0] next_route;
+  wn_route_t [WnNumPorts-1:0]                  next_route;
+  wn_route_t [WnNumPorts-1:0]                  mc_route;
+  wn_mc_t    [WnNumPorts-1:0]                  mc_next;
+  logic      [WnNumPorts-1:0][WnMcMapBits-1:0] map_next;
+  logic      [WnNumPorts-1:0][WnCoordBits-1:0] dst_x_next;
+  logic      [WnNumPorts-1:0][WnCoordBits-1:0] dst_y_next;
 
   assign next_route[WnPortLocal] = picked_hdr[WnPortLocal].route;
+  assign mc_route[WnPortLocal]   = picked_hdr[WnPortLocal].route;
+  assign mc_next[WnPortLocal]    = picked_hdr[WnPortLocal].mc;
+  assign map_next[WnPortLocal]   = picked_map[WnPortLocal];
+  assign dst_x_next[WnPortLocal] = picked_hdr[WnPortLocal].dst_x;
+  assign dst_y_next[WnPortLocal] = picked_hdr[WnPortLocal].dst_y;
 
   for (genvar o = 1; o < WnNumPorts; o++) begin : g_route
     wn_route #(
@@ -77,6 +104,34 @@ module wn_xbar
         .dst_y_i(picked_hdr[o].dst_y),
         .route_o(next_route[o])
     );
+
+    wn_mc_next #(
+        .Cfg (Cfg),
+        .Port(wn_port_e'(o))
+    ) u_mc_next (
+        .cur_x_i(my_x_i),
+        .cur_y_i(my_y_i),
+        .mc_i   (picked_hdr[o].mc),
+        .map_i  (picked_map[o]),
+        .dst_x_i(picked_hdr[o].dst_x),
+        .dst_y_i(picked_hdr[o].dst_y),
+        .mc_o   (mc_next[o]),
+        .map_o  (map_next[o]),
+        .dst_x_o(dst_x_next[o]),
+        .dst_y_o(dst_y_next[o])
+    );
+
+    wn_mc_route #(
+        .Cfg(Cfg)
+    ) u_mc_route (
+        .cur_x_i(next_x[o]),
+        .cur_y_i(next_y[o]),
+        .mc_i   (mc_next[o]),
+        .map_i  (map_next[o]),
+        .dst_x_i(dst_x_next[o]),
+        .dst_y_i(dst_y_next[o]),
+        .route_o(mc_route[o])
+    );
   end
 
   // --------------------------------------------------------------------------
@@ -86,13 +141,26 @@ module wn_xbar
   // The local output hands the header to the ejection buffer unchanged
   always_comb begin
     for (int o = 0; o < WnNumPorts; o++) begin
-      wn_hdr_t hdr;
-      hdr              = picked_hdr[o];
-      hdr.route        = next_route[o];
+      wn_hdr_t                hdr;
+      logic    [FlitBits-1:0] bits;
+      hdr  = picked_hdr[o];
+      bits = picked_bits[o];
+      if (picked_hdr[o].ptype == WnPktMcastWrite) begin
+        hdr.route                = mc_route[o];
+        hdr.mc                   = mc_next[o];
+        hdr.dst_x                = dst_x_next[o];
+        hdr.dst_y                = dst_y_next[o];
+        bits[WnHdrBits+:MapUsed] = map_next[o][MapUsed-1:0];
+      end else begin
+        hdr.route = next_route[o];
+      end
+      bits[WnHdrBits-1:0] = hdr;
 
-      out_flit_o[o]    = picked[o];
-      out_flit_o[o].vc = out_vc_i[o];
-      if (picked[o].head && o != int'(WnPortLocal)) out_flit_o[o].data[WnHdrBits-1:0] = hdr;
+      out_flit_o[o]       = picked[o];
+      out_flit_o[o].vc    = out_vc_i[o];
+      if (picked[o].head && o != int'(WnPortLocal)) begin
+        {out_flit_o[o].be, out_flit_o[o].data} = bits;
+      end
     end
   end
 
