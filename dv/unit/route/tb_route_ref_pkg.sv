@@ -62,6 +62,7 @@ package tb_route_ref_pkg;
     int        west = walk_minus(cx, dx, size_x);
     int        north = walk_plus(cy, dy, size_y);
     int        south = walk_minus(cy, dy, size_y);
+    r.mc_vc             = '0;
     r.cand              = '0;
     r.cand[WnPortLocal] = (cx == dx) && (cy == dy);
     r.cand[WnPortEast]  = (east > 0) && (east <= west);

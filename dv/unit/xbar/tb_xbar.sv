@@ -7,6 +7,7 @@
 module tb_xbar;
   import wn_pkg::*;
   import tb_route_ref_pkg::*;
+  import tb_mctree_ref_pkg::*;
 
   localparam int NumCfgs = 4;
   localparam int unsigned SizeX[NumCfgs] = '{8, 3, 1, 2};
@@ -40,6 +41,7 @@ module tb_xbar;
   for (genvar c = 0; c < NumCfgs; c++) begin : g_cfg
     localparam wn_cfg_t Cfg = make_cfg(c);
     localparam int FlitWidth = Width[c];
+    localparam int MapUsed = SizeX[c] * mc_rows_fit(Cfg);
 
     `WN_TYPEDEF_FLIT(flit_t, FlitWidth)
 
@@ -72,9 +74,10 @@ module tb_xbar;
       for (int b = 0; b < FlitWidth / 32; b++) flit.data[32*b+:32] = $urandom();
       for (int b = 0; b < FlitWidth / 8; b++) flit.be[b] = 1'($urandom());
       if (flit.head) begin
-        hdr                      = wn_hdr_t'(flit.data[WnHdrBits-1:0]);
-        hdr.dst_x                = 4'($urandom_range(SizeX[c] - 1));
-        hdr.dst_y                = 4'($urandom_range(SizeY[c] - 1));
+        hdr       = wn_hdr_t'(flit.data[WnHdrBits-1:0]);
+        hdr.dst_x = 4'($urandom_range(SizeX[c] - 1));
+        hdr.dst_y = 4'($urandom_range(SizeY[c] - 1));
+        if ($urandom_range(1)) hdr.ptype = WnPktMcastWrite;
         flit.data[WnHdrBits-1:0] = hdr;
       end
       return flit;
@@ -107,8 +110,31 @@ module tb_xbar;
       if (flit.head && o != 0) begin
         hdr = wn_hdr_t'(flit.data[WnHdrBits-1:0]);
         neighbour(o, my_x, my_y, nx, ny);
-        hdr.route                = ref_route(nx, ny, hdr.dst_x, hdr.dst_y, SizeX[c], SizeY[c]);
-        flit.data[WnHdrBits-1:0] = hdr;
+        if (hdr.ptype == WnPktMcastWrite) begin
+          geom_t                               geom;
+          mc_hdr_t                             h;
+          logic    [FlitWidth+FlitWidth/8-1:0] bits;
+          geom.size_x = SizeX[c];
+          geom.size_y = SizeY[c];
+          geom.fit    = mc_rows_fit(Cfg);
+          bits        = {flit.be, flit.data};
+          h.mc        = hdr.mc;
+          h.map       = '0;
+          for (int b = 0; b < MapUsed; b++) h.map[b] = bits[WnHdrBits+b];
+          h.dst_x   = hdr.dst_x;
+          h.dst_y   = hdr.dst_y;
+          h         = hop_header(geom, my_x, my_y, o, h);
+          hdr.mc    = h.mc;
+          hdr.dst_x = 4'(h.dst_x);
+          hdr.dst_y = 4'(h.dst_y);
+          hdr.route = hop_route(geom, nx, ny, h);
+          for (int b = 0; b < MapUsed; b++) bits[WnHdrBits+b] = h.map[b];
+          bits[WnHdrBits-1:0]  = hdr;
+          {flit.be, flit.data} = bits;
+        end else begin
+          hdr.route                = ref_route(nx, ny, hdr.dst_x, hdr.dst_y, SizeX[c], SizeY[c]);
+          flit.data[WnHdrBits-1:0] = hdr;
+        end
       end
       return flit;
     endfunction

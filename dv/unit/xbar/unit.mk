@@ -5,8 +5,11 @@
 XBAR_DIR  := $(BUILD)/unit/xbar
 XBAR_SRCS := $(ROOT)/rtl/common/wn_pkg.sv \
              $(ROOT)/rtl/router/wn_route.sv \
+             $(ROOT)/rtl/router/wn_mc_route.sv \
+             $(ROOT)/rtl/router/wn_mc_next.sv \
              $(ROOT)/rtl/router/wn_xbar.sv \
              $(ROOT)/dv/unit/route/tb_route_ref_pkg.sv \
+             $(ROOT)/dv/unit/mctree/tb_mctree_ref_pkg.sv \
              $(ROOT)/dv/unit/xbar/tb_xbar.sv
 
 .PHONY: test-xbar

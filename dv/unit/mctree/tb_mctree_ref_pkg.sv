@@ -1,0 +1,278 @@
+// ============================================================================
+// tb_mctree_ref_pkg.sv : reference multicast copies, hops and tree links
+// ============================================================================
+
+package tb_mctree_ref_pkg;
+  import wn_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Torus geometry
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    int size_x;
+    int size_y;
+    int fit;
+  } geom_t;
+
+  function automatic int wrap(input int value, input int size);
+    int result = value % size;
+    return (result < 0) ? result + size : result;
+  endfunction
+
+  // Columns east of x in its half-row take offsets 1 to X/2, the west ones the rest
+  function automatic bit east_of(input geom_t g, input int x, input int col);
+    int offset = wrap(col - x, g.size_x);
+    return offset >= 1 && offset <= g.size_x / 2;
+  endfunction
+
+  function automatic bit west_of(input geom_t g, input int x, input int col);
+    return wrap(col - x, g.size_x) > g.size_x / 2;
+  endfunction
+
+  // True when stepping from cur towards stop in one direction crosses the
+  // wraparound link of that direction (plus: k-1 to 0, minus: 0 to k-1)
+  function automatic bit crosses(input int cur, input int stop, input int size, input bit plus);
+    int pos = cur;
+    for (int step = 0; step < size && pos != stop; step++) begin
+      if (plus && pos == size - 1) return 1;
+      if (!plus && pos == 0) return 1;
+      pos = plus ? wrap(pos + 1, size) : wrap(pos - 1, size);
+    end
+    return 0;
+  endfunction
+
+  function automatic int north_end(input geom_t g, input int ys);
+    return wrap(ys + (g.size_y + 1) / 2 - 1, g.size_y);
+  endfunction
+
+  function automatic int south_end(input geom_t g, input int ys);
+    return wrap(ys + (g.size_y + 1) / 2, g.size_y);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Copies of one set
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    bit                     north;
+    int                     band;
+    int                     rows;
+    logic [WnMcMapBits-1:0] map;
+    int                     count;
+    int                     dst_x;
+    int                     dst_y;
+    int                     row_y[$];
+  } copy_t;
+
+  typedef bit tile_set_t[WnMaxTiles];
+
+  function automatic bit row_has(input geom_t g, input tile_set_t set, input int y);
+    for (int x = 0; x < g.size_x; x++) if (set[y*g.size_x+x]) return 1;
+    return 0;
+  endfunction
+
+  // Rows of one half in travel order, nearest first, with their hop counts
+  function automatic void half_rows(input geom_t g, input int ys, input bit north,
+                                    output int rows[$], output int hops[$]);
+    int upper = (g.size_y + 1) / 2;
+    rows = {};
+    hops = {};
+    if (north) begin
+      for (int r = 0; r < upper; r++) begin
+        rows.push_back(wrap(ys + r, g.size_y));
+        hops.push_back(r);
+      end
+    end else begin
+      for (int r = g.size_y - 1; r >= upper; r--) begin
+        rows.push_back(wrap(ys + r, g.size_y));
+        hops.push_back(g.size_y - r);
+      end
+    end
+  endfunction
+
+  function automatic void make_copies(input geom_t g, input tile_set_t set, input int xs,
+                                      input int ys, output copy_t copies[$]);
+    copies = {};
+    foreach (copies[i]) copies[i].row_y = {};
+    for (int pass = 0; pass < 2; pass++) begin
+      bit north = (pass == 1);
+      int rows                [$];
+      int hops                [$];
+      int i = 0;
+      half_rows(g, ys, north, rows, hops);
+      while (i < rows.size()) begin
+        copy_t copy;
+        int    window_end;
+        int    last;
+        if (!row_has(g, set, rows[i])) begin
+          i++;
+          continue;
+        end
+        window_end = i + g.fit - 1;
+        if (window_end > rows.size() - 1) window_end = rows.size() - 1;
+        last = i;
+        for (int j = i; j <= window_end; j++) if (row_has(g, set, rows[j])) last = j;
+        copy.north = north;
+        copy.band  = hops[i];
+        copy.rows  = last - i + 1;
+        copy.map   = '0;
+        copy.count = 0;
+        copy.dst_x = xs;
+        copy.dst_y = north ? north_end(g, ys) : south_end(g, ys);
+        copy.row_y = {};
+        for (int j = 0; j < copy.rows; j++) begin
+          copy.row_y.push_back(rows[i+j]);
+          for (int x = 0; x < g.size_x; x++) begin
+            if (set[rows[i+j]*g.size_x+x]) begin
+              copy.map[j*g.size_x+x] = 1'b1;
+              copy.count++;
+            end
+          end
+        end
+        copies.push_back(copy);
+        i = window_end + 1;
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Links of the tree
+  // --------------------------------------------------------------------------
+
+  function automatic string link_name(input int x, input int y, input int port);
+    return $sformatf("%0d,%0d>%0d", x, y, port);
+  endfunction
+
+  // The trunk of a copy reaches the last row of its band, and each row of the
+  // band branches to its farthest destination on either side.
+  function automatic void copy_links(input geom_t g, input tile_set_t set, input int xs,
+                                     input int ys, input copy_t copy, inout int links[string]);
+    int y = ys;
+    int far_hops = copy.band + copy.rows - 1;
+    for (int h = 0; h < far_hops; h++) begin
+      string name = link_name(xs, y, copy.north ? WnPortNorth : WnPortSouth);
+      links[name] = links.exists(name) ? links[name] + 1 : 1;
+      y           = wrap(y + (copy.north ? 1 : -1), g.size_y);
+    end
+    foreach (copy.row_y[j]) begin
+      int row = copy.row_y[j];
+      int east_far = 0;
+      int west_far = 0;
+      for (int x = 0; x < g.size_x; x++) begin
+        if (!set[row*g.size_x+x]) continue;
+        if (east_of(g, xs, x) && wrap(x - xs, g.size_x) > east_far)
+          east_far = wrap(x - xs, g.size_x);
+        if (west_of(g, xs, x) && wrap(xs - x, g.size_x) > west_far)
+          west_far = wrap(xs - x, g.size_x);
+      end
+      for (int h = 0; h < east_far; h++) begin
+        string name = link_name(wrap(xs + h, g.size_x), row, WnPortEast);
+        links[name] = links.exists(name) ? links[name] + 1 : 1;
+      end
+      for (int h = 0; h < west_far; h++) begin
+        string name = link_name(wrap(xs - h, g.size_x), row, WnPortWest);
+        links[name] = links.exists(name) ? links[name] + 1 : 1;
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // One hop: route at a router and the header on each output
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    wn_mc_t                 mc;
+    logic [WnMcMapBits-1:0] map;
+    int                     dst_x;
+    int                     dst_y;
+  } mc_hdr_t;
+
+  function automatic bit row_bit(input geom_t g, input mc_hdr_t h, input int row, input int x);
+    return h.map[row*g.size_x+x];
+  endfunction
+
+  function automatic wn_route_t hop_route(input geom_t g, input int x, input int y,
+                                          input mc_hdr_t h);
+    wn_route_t r;
+    bit        trunk = (h.mc.kind == WnMcTrunkPlus || h.mc.kind == WnMcTrunkMinus);
+    r = '0;
+    if (trunk && h.mc.band != 0) begin
+      if (h.mc.kind == WnMcTrunkPlus) r.cand[WnPortNorth] = 1;
+      else r.cand[WnPortSouth] = 1;
+    end else if (trunk) begin
+      r.cand[WnPortLocal] = row_bit(g, h, 0, x);
+      for (int col = 0; col < g.size_x; col++) begin
+        if (row_bit(g, h, 0, col) && east_of(g, x, col)) r.cand[WnPortEast] = 1;
+        if (row_bit(g, h, 0, col) && west_of(g, x, col)) r.cand[WnPortWest] = 1;
+      end
+      if (h.mc.rows > 1) begin
+        if (h.mc.kind == WnMcTrunkPlus) r.cand[WnPortNorth] = 1;
+        else r.cand[WnPortSouth] = 1;
+      end
+      if (r.cand[WnPortEast])
+        r.mc_vc[WnPortEast] = crosses(x, wrap(x + g.size_x / 2, g.size_x), g.size_x, 1);
+      if (r.cand[WnPortWest])
+        r.mc_vc[WnPortWest] = crosses(x, wrap(x + g.size_x / 2 + 1, g.size_x), g.size_x, 0);
+    end else begin
+      r.cand[WnPortLocal] = row_bit(g, h, 0, x);
+      for (int col = 0; col < g.size_x; col++) begin
+        if (col != x && row_bit(g, h, 0, col)) begin
+          if (h.mc.kind == WnMcBranchEast) r.cand[WnPortEast] = 1;
+          else r.cand[WnPortWest] = 1;
+        end
+      end
+      if (r.cand[WnPortEast]) r.mc_vc[WnPortEast] = crosses(x, h.dst_x, g.size_x, 1);
+      if (r.cand[WnPortWest]) r.mc_vc[WnPortWest] = crosses(x, h.dst_x, g.size_x, 0);
+    end
+    if (r.cand[WnPortNorth]) r.mc_vc[WnPortNorth] = crosses(y, h.dst_y, g.size_y, 1);
+    if (r.cand[WnPortSouth]) r.mc_vc[WnPortSouth] = crosses(y, h.dst_y, g.size_y, 0);
+    return r;
+  endfunction
+
+  // Header as it leaves output port of the router at (x, y)
+  function automatic mc_hdr_t hop_header(input geom_t g, input int x, input int y, input int port,
+                                         input mc_hdr_t h);
+    mc_hdr_t next = h;
+    bit      trunk = (h.mc.kind == WnMcTrunkPlus || h.mc.kind == WnMcTrunkMinus);
+    if (port == WnPortNorth || port == WnPortSouth) begin
+      if (h.mc.band != 0) begin
+        next.mc.band = h.mc.band - 1;
+      end else begin
+        next.mc.rows = h.mc.rows - 1;
+        next.map     = '0;
+        for (int row = 1; row < WnMaxDim; row++) begin
+          for (int col = 0; col < g.size_x; col++) begin
+            if (row * g.size_x + col < WnMcMapBits && row_bit(g, h, row, col))
+              next.map[(row-1)*g.size_x+col] = 1'b1;
+          end
+        end
+      end
+    end else if (port == WnPortEast || port == WnPortWest) begin
+      next.map = '0;
+      if (trunk) begin
+        next.mc.kind = (port == WnPortEast) ? WnMcBranchEast : WnMcBranchWest;
+        next.mc.band = 0;
+        next.mc.rows = 1;
+        next.dst_x = (port == WnPortEast) ? wrap(x + g.size_x / 2, g.size_x) :
+            wrap(x + g.size_x / 2 + 1, g.size_x);
+        next.dst_y = y;
+        for (int col = 0; col < g.size_x; col++) begin
+          if (row_bit(
+                  g, h, 0, col
+              ) && ((port == WnPortEast) ? east_of(
+                  g, x, col
+              ) : west_of(
+                  g, x, col
+              )))
+            next.map[col] = 1'b1;
+        end
+      end else begin
+        for (int col = 0; col < g.size_x; col++)
+        if (col != x) next.map[col] = row_bit(g, h, 0, col);
+      end
+    end
+    return next;
+  endfunction
+
+endpackage
