@@ -47,12 +47,12 @@ module wn_mc_split
   typedef logic [SizeX-1:0] row_t;
   typedef logic [RowCntBits-1:0] row_cnt_t;
 
-  // Balanced adder tree, leaves at WnMaxTiles and up
-  function automatic logic [WnRespCntBits-1:0] count_ones(input logic [WnMaxTiles-1:0] bits);
+  // Balanced adder tree over the low size bits, size a power of two
+  function automatic logic [WnRespCntBits-1:0] count_ones(logic [WnMaxTiles-1:0] bits, int size);
     logic [WnRespCntBits-1:0] sum[2*WnMaxTiles];
     sum[0] = '0;
-    for (int n = 0; n < int'(WnMaxTiles); n++) sum[WnMaxTiles+n] = WnRespCntBits'(bits[n]);
-    for (int n = WnMaxTiles - 1; n >= 1; n--) sum[n] = sum[2*n] + sum[2*n+1];
+    for (int n = 0; n < size; n++) sum[size+n] = WnRespCntBits'(bits[n]);
+    for (int n = size - 1; n >= 1; n--) sum[n] = sum[2*n] + sum[2*n+1];
     return sum[1];
   endfunction
 
@@ -85,7 +85,7 @@ module wn_mc_split
       end
 
       for (int side = 0; side < 2; side++) begin
-        load_counts[side][t] = RowCntBits'(count_ones(WnMaxTiles'(load_rows[side][t])));
+        load_counts[side][t] = RowCntBits'(count_ones(WnMaxTiles'(load_rows[side][t]), WnMaxDim));
         load_pend[side][t]   = |load_rows[side][t];
       end
     end
@@ -133,7 +133,7 @@ module wn_mc_split
       src_y_q        <= src_y_i;
       end_y_q[North] <= WnCoordBits'(north_end);
       end_y_q[South] <= WnCoordBits'(south_end);
-      total_q        <= count_ones(WnMaxTiles'(set_i[Tiles-1:0]));
+      total_q        <= count_ones(WnMaxTiles'(set_i[Tiles-1:0]), WnMaxTiles);
     end
   end
 
