@@ -145,24 +145,90 @@ Multicast VCs do not use the lists. Each multicast VC owns a fixed region of
 one packet at a time, flit *k* in slot *k* of its region. Section 8.3 gives
 the branch cursors and the release rule.
 
-3.3 wn_route
-------------
+3.3 wn_route and wn_mc_route
+----------------------------
 
-Combinational lookahead for the router at (``cur_x_i``, ``cur_y_i``) towards
-(``dst_x_i``, ``dst_y_i``). ``route_o.cand`` holds the productive outputs
-(both directions of a dimension whose offset is exactly half its size, the
-local port at the destination). ``route_o.esc_port`` is the dimension-order
-output, Y before X, plus on a tie. ``route_o.esc_vc`` is the dateline VC of
-that escape hop (section 5.2). No divide is used.
+``wn_route`` is the combinational unicast lookahead for the router at
+(``cur_x_i``, ``cur_y_i``) towards (``dst_x_i``, ``dst_y_i``).
+``route_o.cand`` holds the productive outputs (both directions of a dimension
+whose offset is exactly half its size, the local port at the destination).
+``route_o.esc_port`` is the dimension-order output, Y before X, plus on a tie.
+``route_o.esc_vc`` is the dateline VC of that escape hop (section 5.2), and
+``route_o.mc_vc`` is zero. No divide is used.
 
-3.4 wn_xbar
------------
+``wn_mc_route`` is the combinational lookahead of a multicast header for the
+router at (``cur_x_i``, ``cur_y_i``), by the rules of section 8.3. Its ports
+are listed below. ``route_o.cand`` holds the branches, ``route_o.mc_vc[o]`` is
+the dateline VC of the branch on output *o* and is zero where ``cand[o]`` is
+clear, and ``esc_port`` and ``esc_vc`` are zero. The column masks of the
+router's half-rows depend on the coordinates only, so the header passes
+through one AND and an OR over one row, and a compare of ``band`` and
+``rows``.
 
-Combinational 5x5 crossbar on stage-2 flits. ``sel_i[o]`` is the one-hot
-input selected by output *o* and ``out_vc_i[o]`` the downstream VC. On a
-header it rewrites ``vc`` and the lookahead route for the neighbour on output
-*o* (``wn_route`` of that neighbour's coordinates), and for multicast the set
-encoding. The router registers its outputs.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``cur_x_i``, ``cur_y_i``
+     - in
+     - coordinates of the router that receives the header
+   * - ``mc_i``
+     - in
+     - ``mc`` field of the header
+   * - ``map_i``
+     - in
+     - row map (``WnMcMapBits``), of which only row 0 is read
+   * - ``dst_x_i``, ``dst_y_i``
+     - in
+     - end of the half or half-row (section 8.2)
+   * - ``route_o``
+     - out
+     - lookahead route
+
+3.4 wn_xbar and wn_mc_next
+--------------------------
+
+``wn_xbar`` is the combinational 5x5 crossbar on stage-2 flits. ``sel_i[o]``
+is the one-hot input selected by output *o* and ``out_vc_i[o]`` the
+downstream VC. On a unicast header it rewrites ``vc`` and the lookahead route
+for the neighbour on output *o* (``wn_route`` at that neighbour's
+coordinates). On a multicast header (``ptype`` multicast write) it rewrites
+``mc``, ``dst_x``, ``dst_y`` and the row map through ``wn_mc_next`` of output
+*o*, and the route through ``wn_mc_route`` at the neighbour's coordinates,
+applied to the rewritten fields. The local output changes only ``vc``, and
+data flits pass unchanged. The router registers the outputs.
+
+``wn_mc_next`` gives the multicast fields of a header as they leave output
+``Port`` (a parameter) of the router at (``cur_x_i``, ``cur_y_i``), by the
+rules of section 8.3. The trunk outputs decrement ``band`` or drop row 0 of
+the map, and the branch outputs mask row 0 and set the half-row end. Its
+inputs are the same fields as received, and its outputs are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``mc_o``
+     - out
+     - ``mc`` field on output ``Port``
+   * - ``map_o``
+     - out
+     - row map on output ``Port``, zero above its rows
+   * - ``dst_x_o``, ``dst_y_o``
+     - out
+     - end of the half or half-row on output ``Port``
+
+Stage 2 holds, on the path from the stage-2 register to the output register,
+the 5:1 input select, the rewrite (a 2:1 map select and a mask), the route of
+one row, and a 2:1 select by packet type. The multicast rewrite runs beside
+the unicast route and uses no adder wider than the 4-bit coordinates and the
+5-bit ``rows`` field.
 
 3.5 wn_link
 -----------
@@ -324,6 +390,74 @@ whole payload is held and then leave without gaps unless ``w_ready`` is low.
 Read beats may interleave across IDs and are merged per ID into a store of
 256 bytes per ID. A write ack carries the B status, a read response the most
 severe beat status, with data only when that status is OKAY.
+
+3.10 wn_mc_split
+----------------
+
+``wn_mc_split`` turns a destination set into the trunk copies of section 8.1,
+in the tile clock domain. On the edge where ``start_i`` is high and ``busy_o``
+is low it samples the set and the source, takes the popcount of the set, and
+loads the rows of each half in travel order with their popcounts. The first
+copy is offered from its output register two cycles after ``start_i``, and
+each further copy in the cycle after the previous one is taken. Copies of half
+B come first. An empty set yields no copy and leaves ``busy_o`` low. Its ports
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``start_i``
+     - in
+     - load a new set; taken only while ``busy_o`` is low
+   * - ``set_i``
+     - in
+     - destination set, bit ``y * num_x + x``, zero above the torus
+   * - ``src_x_i``, ``src_y_i``
+     - in
+     - source tile
+   * - ``busy_o``
+     - out
+     - copies of the loaded set are still to be taken; high from the cycle
+       after ``start_i`` until the cycle in which the last copy is taken
+   * - ``copy_valid_o``
+     - out
+     - a copy is offered, held with its fields until it is taken
+   * - ``copy_ready_i``
+     - in
+     - the copy is taken on an edge where both are high
+   * - ``copy_mc_o``
+     - out
+     - ``mc`` field of the copy header (section 8.2)
+   * - ``copy_map_o``
+     - out
+     - row map, row *j* at bits ``j * num_x``, zero above the band
+   * - ``copy_count_o``
+     - out
+     - destinations in the copy, its ``resp_count``
+   * - ``copy_dst_x_o``, ``copy_dst_y_o``
+     - out
+     - source column and the end row of the copy's half
+   * - ``copy_route_o``
+     - out
+     - ``wn_mc_route`` of the copy at the source router, which receives it
+       on its local input
+   * - ``copy_last_o``
+     - out
+     - last copy of the set
+   * - ``total_o``
+     - out
+     - popcount of the whole set, valid while ``busy_o`` or ``copy_valid_o``
+       is high
+
+``set_i`` feeds the popcount and the row selection on the sampling edge, so it
+should come from a register. The next band is found from the pending rows of
+the current half without an adder: its window is the prefix OR of the pending
+rows less the same shifted by F, and the copy count sums the row popcounts
+inside the window.
 
 4. Router pipeline
 ==================
@@ -539,13 +673,16 @@ the halves hold two rows and one, and with Y = 1 half B is empty.
 
 A copy carries a band of consecutive rows of one half. Rows are listed in
 travel order, nearest first. A band starts at the first row of its half that
-holds a destination, covers at most ``F = wn_pkg::mc_rows_fit`` rows, and
-ends at its last row that holds a destination. The next band of the half
-starts at the first row with a destination after that window. With 256-bit
-and 512-bit flits F is at least the rows of a half, so each half is one copy.
-The copies of half B are sent before those of half A, because a B trunk is
-never shorter than an A trunk from the same source. A copy is sent only when
-its band holds a destination.
+holds a destination, covers at most F rows, and ends at its last row that
+holds a destination. The next band of the half starts at the first row with a
+destination after that window. F (``wn_pkg::mc_rows_fit``) is the number of
+map rows of X bits that fit in the header flit above the header, at most 8.
+With 128-bit flits it is ``floor(16 / X)`` capped at 8 (1 for X = 16, 2 for
+X = 8), and with 256-bit and 512-bit flits it is 8, which is at least the rows
+of a half, so each half is one copy. The copies of half B are sent before
+those of half A, because a B trunk is never shorter than an A trunk from the
+same source. A copy is sent only when its band holds a destination.
+``wn_mc_split`` (section 3.10) forms the copies.
 
 Each copy is a separate packet with the same tag, address, length and
 payload. ``wn_ni_init`` replays the payload from its packet buffer for each
@@ -571,16 +708,22 @@ map of a band sits in the header flit above the header, at ``{be, data}`` bits
      - ``WnMcTrunkPlus`` (half A) or ``WnMcTrunkMinus`` (half B)
    * - ``mc.band``
      - hops from the router that receives the header to the band's first row
+       (0 to 7 in half A, 1 to 8 in half B, counted from the source router)
    * - ``mc.rows``
      - rows in the map, 1 to 8
    * - ``dst_x``, ``dst_y``
      - the source column and the last row of the half (dateline end)
    * - ``resp_count``
      - destinations in the map
+   * - ``route``
+     - ``wn_mc_route`` at the source router
 
 A branch header has ``mc.kind`` ``WnMcBranchEast`` or ``WnMcBranchWest``,
 ``mc.band`` 0, ``mc.rows`` 1, a map of one row holding the columns still to
-be reached, and ``dst_x`` the last column of its half-row.
+be reached, ``dst_x`` the last column of its half-row and ``dst_y`` its row.
+The router rewrites only ``mc``, ``dst_x``, ``dst_y``, ``route`` and the map,
+so ``resp_count`` keeps the count of the whole copy at every tile, and the map
+bits above the band stay zero.
 
 8.3 Router
 ----------
