@@ -65,13 +65,16 @@ module fv_inbuf #(
   // Buffer and checker
   // --------------------------------------------------------------------------
 
-  flit_t                        in_flit;
-  wn_credit_t                   credit;
-  logic         [   NumVcs-1:0] vc_ready;
-  logic         [   NumVcs-1:0] vc_head;
-  wn_hdr_info_t [   NumVcs-1:0] vc_info;
-  flit_t                        s2_flit;
-  logic         [WnCntBits-1:0] occupancy;
+  flit_t                                        in_flit;
+  wn_credit_t                                   credit;
+  logic         [   NumVcs-1:0]                 vc_ready;
+  logic         [   NumVcs-1:0]                 vc_head;
+  wn_hdr_info_t [   NumVcs-1:0]                 vc_info;
+  logic         [   NumVcs-1:0]                 vc_tail;
+  logic         [   NumVcs-1:0][WnNumPorts-1:0] vc_branch;
+  logic         [   NumVcs-1:0][WnNumPorts-1:0] vc_pick;
+  flit_t                                        s2_flit;
+  logic         [WnCntBits-1:0]                 occupancy;
 
   // Only the header fields that the buffer reports and a 4-bit signature
   // are free, and only they are compared. The other data bits are tied to
@@ -109,9 +112,14 @@ module fv_inbuf #(
       .credit_o   (credit),
       .vc_ready_o (vc_ready),
       .vc_head_o  (vc_head),
+      .vc_tail_o  (vc_tail),
       .vc_info_o  (vc_info),
+      .vc_branch_o(vc_branch),
+      .vc_pick_o  (vc_pick),
+      .vc_held_i  ('0),
       .rd_valid_i (rd_valid_i),
       .rd_vc_i    (rd_vc_i),
+      .rd_branch_i('0),
       .s2_flit_o  (s2_flit),
       .occupancy_o(occupancy)
   );
