@@ -13,6 +13,7 @@ module wn_vcalloc
     input  logic                                                   clk_i,
     input  logic                                                   rst_ni,
     input  logic         [Ports-1:0][   NumVcs-1:0]                hdr_req_i,
+    input  logic         [Ports-1:0][   NumVcs-1:0][    Ports-1:0] branch_i,
     input  wn_hdr_info_t [Ports-1:0][   NumVcs-1:0]                info_i,
     input  logic         [Ports-1:0][   NumVcs-1:0]                high_i,
     input  logic         [Ports-1:0][   NumVcs-1:0][WnAgeBits-1:0] age_i,
@@ -149,16 +150,17 @@ module wn_vcalloc
         for (int o = 0; o < Ports; o++) takes[o] = one_flit ? can_one_i[o] : can_max_i[o];
 
         if (info_i[i][v].mcast) begin
-          // All branches together, on local VC 0 or a multicast VC
+          // Each branch without a VC on its own. A multicast VC holds one
+          // packet in a fixed region, so it must be wholly free.
           for (int o = 0; o < Ports; o++) begin
-            if (route.cand[o] && Cfg.vc_mcast != 0) begin
+            if (branch_i[i][v][o] && Cfg.vc_mcast != 0) begin
               if (o == int'(WnPortLocal)) begin
                 fit[i][v][o] = takes[o][0] && !blocked(claim_q[o], PortBits'(i), VcIdxBits'(v), '0);
               end else begin
                 for (int p = int'(Cfg.vc_mcast) - 1; p >= 0; p--) begin
-                  w = vc_t'(vc_mcast_id(Cfg, p, 0)) + vc_t'(route.esc_vc);
+                  w = vc_t'(vc_mcast_id(Cfg, p, 0)) + vc_t'(route.mc_vc[o]);
                   if (pick_flag(
-                          takes[o], w
+                          can_max_i[o], w
                       ) && !blocked(
                           claim_q[o], PortBits'(i), VcIdxBits'(v), w
                       )) begin
@@ -169,7 +171,7 @@ module wn_vcalloc
               end
             end
           end
-          if (Cfg.vc_mcast != 0 && fit[i][v] == route.cand) want[i][v] = route.cand;
+          want[i][v] = fit[i][v];
         end else begin
           // Adaptive VCs on every candidate output
           for (int o = 0; o < Ports; o++) begin
@@ -298,14 +300,13 @@ module wn_vcalloc
   // --------------------------------------------------------------------------
 
   // Across inputs the high bit counts first, then one least-recently-served
-  // order shared by all outputs. The top candidate therefore wins every
-  // output it asks for, which a multicast header needs for all of its
-  // branches, and a candidate that loses moves up past each winner.
+  // order shared by all outputs. Every output grants on its own, and a
+  // candidate that wins nothing moves up past each input that won.
   logic [Ports-1:0][Ports-1:0] order;
   logic [Ports-1:0][Ports-1:0] ahead;
   logic [Ports-1:0][Ports-1:0] out_gnt;
   logic [Ports-1:0][Ports-1:0] won;
-  logic [Ports-1:0]            complete;
+  logic [Ports-1:0]            granted;
 
   for (genvar i = 0; i < Ports; i++) begin : g_order_row
     for (genvar j = 0; j < Ports; j++) begin : g_order_col
@@ -315,9 +316,9 @@ module wn_vcalloc
         always_ff @(posedge clk_i or negedge rst_ni) begin
           if (!rst_ni) begin
             first_q <= 1'b1;
-          end else if (complete[i] && !complete[j]) begin
+          end else if (granted[i] && !granted[j]) begin
             first_q <= 1'b0;
-          end else if (complete[j] && !complete[i]) begin
+          end else if (granted[j] && !granted[i]) begin
             first_q <= 1'b1;
           end
         end
@@ -350,7 +351,7 @@ module wn_vcalloc
       end
     end
     for (int i = 0; i < Ports; i++) begin
-      complete[i] = (|cand_want[i]) && ((won[i] & cand_want[i]) == cand_want[i]);
+      granted[i] = |(won[i] & cand_want[i]);
     end
   end
 
@@ -381,7 +382,7 @@ module wn_vcalloc
           admit_vc_o[o]  = admit_vc_o[o] | cand_vc[i][o];
           admit_len_o[o] = admit_len_o[o] | cand_len[i];
         end
-        if (out_gnt[o][i] && complete[i]) begin
+        if (out_gnt[o][i]) begin
           if (cand_fit[i][o]) begin
             gnt_o[o][i]    = 1'b1;
             admit_o[o]     = 1'b1;
@@ -401,19 +402,15 @@ module wn_vcalloc
 
   // A served header moves behind the other headers of its input
   always_comb begin
-    for (int i = 0; i < Ports; i++) input_served[i] = complete[i] ? cand[i] : '0;
+    for (int i = 0; i < Ports; i++) input_served[i] = granted[i] ? cand[i] : '0;
   end
 
   assign cand_o = cand;
 
+  // A multicast header asks the switch for every branch that fits
   always_comb begin
     for (int i = 0; i < Ports; i++) begin
-      logic is_mcast;
-      is_mcast = 1'b0;
-      for (int v = 0; v < NumVcs; v++) begin
-        if (cand[i][v]) is_mcast = info_i[i][v].mcast;
-      end
-      spec_valid_o[i] = (|cand[i]) && !is_mcast && (cand_fit[i] == cand_want[i]);
+      spec_valid_o[i] = (|cand[i]) && (cand_fit[i] == cand_want[i]);
       spec_port_o[i]  = cand_want[i];
     end
   end
@@ -481,13 +478,39 @@ module wn_vcalloc
                      admit_o[o] && o == int'(WnPortLocal) |-> admit_vc_o[o] == '0);
   end
 
+  logic [Ports-1:0] cand_mcast;
+
+  always_comb begin
+    for (int i = 0; i < Ports; i++) begin
+      cand_mcast[i] = 1'b0;
+      for (int v = 0; v < NumVcs; v++) begin
+        if (cand[i][v]) cand_mcast[i] = info_i[i][v].mcast;
+      end
+    end
+  end
+
   for (genvar i = 0; i < Ports; i++) begin : g_in_check
     a_cand_onehot :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cand[i]));
     a_unicast_one_output :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) spec_valid_o[i] |-> $onehot(
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     spec_valid_o[i] && !cand_mcast[i] |-> $onehot(
         spec_port_o[i]
     ));
+    a_spec_ports :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     spec_valid_o[i] |-> spec_port_o[i] != '0);
+  end
+
+  for (genvar i = 0; i < Ports; i++) begin : g_branch_check
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      a_branch_of_route :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       (branch_i[i][v] & ~info_i[i][v].route.cand) == '0);
+      a_branch_mcast :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       branch_i[i][v] != '0 |-> info_i[i][v].mcast);
+    end
   end
 
   if (Cfg.vc_mcast == 0) begin : g_no_mcast
