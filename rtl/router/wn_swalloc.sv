@@ -74,10 +74,9 @@ module wn_swalloc
   // --------------------------------------------------------------------------
 
   // Requests that hold their VCs go first and are ordered by the rotating
-  // input rank. They ask every cycle until served, so each is on top within
-  // Ports cycles and then wins all of its outputs at once, which a multicast
-  // flit needs. Speculative headers follow, high first, in the order of the
-  // VC allocator, so a header that wins its VC tends to win the switch too.
+  // input rank, so each is on top within Ports cycles. Speculative headers
+  // follow, high first, in the order of the VC allocator, so a header that
+  // wins its VC tends to win the switch too.
   logic [Ports-1:0][Ports-1:0] ahead;
   logic [Ports-1:0][Ports-1:0] out_gnt;
 
@@ -108,32 +107,26 @@ module wn_swalloc
   // Grant
   // --------------------------------------------------------------------------
 
-  // A multicast flit leaves only when every branch output granted it, and a
-  // speculative header only when its VC was admitted in the same cycle. A
-  // speculative header is unicast and fits its one output, so leading that
-  // output in VC allocation already means admission there. The top request
-  // is used because it settles before the admission grant.
+  // A flit leaves on every output that granted it, so a multicast branch
+  // that lost retries alone. A speculative header leaves only where its VC
+  // was admitted in the same cycle. Every output it asks for fits, so
+  // leading that output in VC allocation already means admission there.
+  // The top request is used because it settles before the admission grant.
   logic [Ports-1:0][Ports-1:0] won;
-  logic [Ports-1:0][Ports-1:0] admitted;
   logic [Ports-1:0]            success;
 
   always_comb begin
     for (int i = 0; i < Ports; i++) begin
       for (int o = 0; o < Ports; o++) begin
-        won[i][o]      = out_gnt[o][i];
-        admitted[i][o] = va_top_i[o][i];
+        won[i][o] = out_gnt[o][i] && (has_ns[i] || (spec_valid_i[i] && va_top_i[o][i]));
       end
-      if (has_ns[i]) begin
-        success[i] = (chosen_ports[i] != '0) && ((won[i] & chosen_ports[i]) == chosen_ports[i]);
-      end else begin
-        success[i] = spec_valid_i[i] && (|(won[i] & chosen_ports[i] & admitted[i]));
-      end
+      success[i] = |won[i];
     end
   end
 
   always_comb begin
     for (int o = 0; o < Ports; o++) begin
-      for (int i = 0; i < Ports; i++) xfer_o[o][i] = out_gnt[o][i] && success[i];
+      for (int i = 0; i < Ports; i++) xfer_o[o][i] = won[i][o];
     end
     for (int i = 0; i < Ports; i++) begin
       rd_valid_o[i] = success[i];
@@ -156,10 +149,11 @@ module wn_swalloc
   for (genvar i = 0; i < Ports; i++) begin : g_in_check
     a_rd_onehot :
     assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o[i] |-> $onehot(rd_sel_o[i]));
-    a_spec_one_port :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) spec_valid_i[i] |-> $onehot(
-        spec_port_i[i]
-    ));
+    a_spec_ports :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) spec_valid_i[i] |-> spec_port_i[i] != '0);
+    a_xfer_chosen :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     rd_valid_o[i] |-> (won[i] & ~chosen_ports[i]) == '0);
   end
 `endif
 
