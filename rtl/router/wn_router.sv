@@ -33,6 +33,7 @@ module wn_router
   localparam int unsigned RankBits = clog2_min1(Ports);
   localparam logic [WnAgeBits-1:0] AgeLimit = WnAgeBits'(Cfg.age_threshold);
   localparam logic [WnAgeBits-1:0] AgeMax = '1;
+  localparam logic [2**WnVcBits-1:0] McMask = vc_mcast_mask(Cfg);
 
   typedef logic [WnVcBits-1:0] vc_t;
 
@@ -40,13 +41,20 @@ module wn_router
   // Input buffers
   // --------------------------------------------------------------------------
 
-  logic         [Ports-1:0][NumVcs-1:0] vc_ready;
-  logic         [Ports-1:0][NumVcs-1:0] vc_head;
-  wn_hdr_info_t [Ports-1:0][NumVcs-1:0] vc_info;
-  logic         [Ports-1:0]             rd_valid;
-  logic         [Ports-1:0][NumVcs-1:0] rd_sel;
-  vc_t          [Ports-1:0]             rd_vc;
-  flit_t        [Ports-1:0]             s2_flit;
+  logic         [Ports-1:0][NumVcs-1:0]            vc_ready;
+  logic         [Ports-1:0][NumVcs-1:0]            vc_head;
+  logic         [Ports-1:0][NumVcs-1:0]            vc_tail;
+  wn_hdr_info_t [Ports-1:0][NumVcs-1:0]            vc_info;
+  logic         [Ports-1:0][NumVcs-1:0][Ports-1:0] vc_branch;
+  logic         [Ports-1:0][NumVcs-1:0][Ports-1:0] vc_pick;
+  logic         [Ports-1:0]                        rd_valid;
+  logic         [Ports-1:0][NumVcs-1:0]            rd_sel;
+  vc_t          [Ports-1:0]                        rd_vc;
+  logic         [Ports-1:0][ Ports-1:0]            rd_branch;
+  flit_t        [Ports-1:0]                        s2_flit;
+
+  // Per-VC packet state, declared here because the buffers read held_q
+  logic         [Ports-1:0][NumVcs-1:0][Ports-1:0] held_q;
 
   for (genvar i = 0; i < Ports; i++) begin : g_in
     wn_inbuf #(
@@ -61,9 +69,14 @@ module wn_router
         .credit_o   (in_credit_o[i]),
         .vc_ready_o (vc_ready[i]),
         .vc_head_o  (vc_head[i]),
+        .vc_tail_o  (vc_tail[i]),
         .vc_info_o  (vc_info[i]),
+        .vc_branch_o(vc_branch[i]),
+        .vc_pick_o  (vc_pick[i]),
+        .vc_held_i  (held_q[i]),
         .rd_valid_i (rd_valid[i]),
         .rd_vc_i    (rd_vc[i]),
+        .rd_branch_i(rd_branch[i]),
         .s2_flit_o  (s2_flit[i]),
         .occupancy_o(in_occupancy_o[i])
     );
@@ -157,10 +170,10 @@ module wn_router
   // Per-VC packet state
   // --------------------------------------------------------------------------
 
-  // held_q marks the outputs whose downstream VC this input VC holds, and
-  // left_q counts the flits of the current packet still to be read after the
-  // front one, so that stage 1 knows the tail without the flit.
-  logic [Ports-1:0][NumVcs-1:0][    Ports-1:0] held_q;
+  // held_q marks the outputs whose downstream VC this input VC holds, one
+  // per multicast branch, and left_q counts the flits of a unicast packet
+  // still to be read after the front one, so that stage 1 knows the tail
+  // without the flit. The branch cursors are kept in the input buffer.
   vc_t  [Ports-1:0][NumVcs-1:0][    Ports-1:0] out_vc_q;
   logic [Ports-1:0][NumVcs-1:0][WnLenBits-1:0] left_q;
   logic [Ports-1:0][NumVcs-1:0][WnAgeBits-1:0] age_q;
@@ -168,18 +181,30 @@ module wn_router
   logic [Ports-1:0][NumVcs-1:0]                is_tail;
   logic [Ports-1:0][NumVcs-1:0]                hdr_req;
   logic [Ports-1:0][NumVcs-1:0]                ns_req;
+  logic [Ports-1:0][NumVcs-1:0][    Ports-1:0] ns_ports;
+  logic [Ports-1:0][NumVcs-1:0][    Ports-1:0] va_branch;
   logic [Ports-1:0][NumVcs-1:0]                high;
 
-  // A multicast header takes the VCs of all its branches at once, so in
-  // either kind of packet any held VC means the packet holds all it needs.
+  // A multicast branch without a VC asks for one, and the branches that hold
+  // theirs read at the lowest ready cursor (vc_pick)
   always_comb begin
     for (int i = 0; i < Ports; i++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        is_tail[i][v] = vc_head[i][v] ? (vc_info[i][v].len == WnLenBits'(1)) :
-            (left_q[i][v] == WnLenBits'(1));
         high[i][v] = vc_info[i][v].qos_high || (age_q[i][v] >= AgeLimit);
-        hdr_req[i][v] = vc_ready[i][v] && vc_head[i][v] && (held_q[i][v] == '0);
-        ns_req[i][v] = vc_ready[i][v] && (held_q[i][v] != '0);
+        if (McMask[v]) begin
+          va_branch[i][v] = vc_branch[i][v] & ~held_q[i][v];
+          is_tail[i][v]   = vc_tail[i][v];
+          hdr_req[i][v]   = va_branch[i][v] != '0;
+          ns_req[i][v]    = vc_pick[i][v] != '0;
+          ns_ports[i][v]  = vc_pick[i][v];
+        end else begin
+          va_branch[i][v] = '0;
+          is_tail[i][v] = vc_head[i][v] ? (vc_info[i][v].len == WnLenBits'(1)) :
+              (left_q[i][v] == WnLenBits'(1));
+          hdr_req[i][v] = vc_ready[i][v] && vc_head[i][v] && (held_q[i][v] == '0);
+          ns_req[i][v] = vc_ready[i][v] && (held_q[i][v] != '0);
+          ns_ports[i][v] = held_q[i][v];
+        end
       end
     end
   end
@@ -217,6 +242,7 @@ module wn_router
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .hdr_req_i   (hdr_req),
+      .branch_i    (va_branch),
       .info_i      (vc_info),
       .high_i      (high),
       .age_i       (age_q),
@@ -257,7 +283,7 @@ module wn_router
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .ns_req_i    (ns_req),
-      .ns_ports_i  (held_q),
+      .ns_ports_i  (ns_ports),
       .spec_valid_i(spec_valid),
       .spec_vc_i   (va_cand),
       .spec_port_i (spec_port),
@@ -275,6 +301,20 @@ module wn_router
   // Packet state update
   // --------------------------------------------------------------------------
 
+  // Every output that sent the tail gives up its VC. A multicast header ages
+  // while a branch waits and restarts when any branch is granted.
+  logic [Ports-1:0] va_won;
+
+  always_comb begin
+    for (int i = 0; i < Ports; i++) begin
+      va_won[i] = 1'b0;
+      for (int o = 0; o < Ports; o++) begin
+        rd_branch[i][o] = xfer[o][i];
+        if (va_gnt[o][i]) va_won[i] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
@@ -285,14 +325,15 @@ module wn_router
         for (int v = 0; v < NumVcs; v++) begin
           for (int o = 0; o < Ports; o++) begin
             if (va_gnt[o][i] && va_cand[i][v]) held_q[i][v][o] <= 1'b1;
+            if (rd_sel[i][v] && is_tail[i][v] && xfer[o][i]) held_q[i][v][o] <= 1'b0;
           end
-          if (rd_sel[i][v] && is_tail[i][v]) held_q[i][v] <= '0;
 
           if (rd_sel[i][v]) begin
             left_q[i][v] <= vc_head[i][v] ? vc_info[i][v].len - 1'b1 : left_q[i][v] - 1'b1;
           end
 
-          if (!(vc_ready[i][v] && vc_head[i][v]) || rd_sel[i][v]) begin
+          if (McMask[v] ? (!hdr_req[i][v] || (va_won[i] && va_cand[i][v])) :
+                          (!(vc_ready[i][v] && vc_head[i][v]) || rd_sel[i][v])) begin
             age_q[i][v] <= '0;
           end else if (age_q[i][v] != AgeMax) begin
             age_q[i][v] <= age_q[i][v] + 1'b1;
@@ -450,16 +491,26 @@ module wn_router
     for (genvar v = 0; v < NumVcs; v++) begin : g_vc_check
       a_read_holds_vc :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       rd_sel[i][v] && !rd_spec[i] |-> held_q[i][v] != '0);
+                       rd_sel[i][v] && !rd_spec[i] |-> (rd_branch[i] & ~held_q[i][v]) == '0);
+      a_spec_without_vc :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       rd_sel[i][v] && rd_spec[i] |-> (rd_branch[i] & held_q[i][v]) == '0);
       a_unicast_single :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
                        !vc_info[i][v].mcast && vc_ready[i][v] |-> $onehot0(
           held_q[i][v]
       ));
-      a_mcast_whole :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       vc_info[i][v].mcast && vc_ready[i][v] |->
-                       held_q[i][v] == '0 || held_q[i][v] == vc_info[i][v].route.cand);
+      if (McMask[v]) begin : g_mc
+        a_branch_held :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+                         (held_q[i][v] & ~vc_branch[i][v]) == '0);
+        a_branch_granted :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+                         va_won[i] && va_cand[i][v] |-> vc_info[i][v].mcast);
+        a_pick_held :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+                         (vc_pick[i][v] & ~held_q[i][v]) == '0);
+      end
     end
   end
 `endif
