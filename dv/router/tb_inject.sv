@@ -59,6 +59,8 @@ module tb_inject
   function automatic bit fits(input int unsigned vc, input int unsigned len);
     int unsigned room;
     if (busy[vc]) return 1'b0;
+    // A multicast VC takes a packet only into an empty region
+    if (vc >= UnicastVcs && res_used[vc] != 0) return 1'b0;
     room = ResFlits - res_used[vc];
     if (vc < UnicastVcs) room += SharedFlits - shared_total;
     return len <= room;
@@ -80,7 +82,8 @@ module tb_inject
     flit.be    = be[FlitWidth/8-1:0];
     flit.data  = data[FlitWidth-1:0];
     if (idx == 0) begin
-      hdr = make_hdr(id, ref_route(Cfg, cur_x_i, cur_y_i, db[id].dst_x, db[id].dst_y));
+      if (db[id].mcast) hdr = make_hdr(id, db[id].mc_route);
+      else hdr = make_hdr(id, ref_route(Cfg, cur_x_i, cur_y_i, db[id].dst_x, db[id].dst_y));
       flit.data[WnHdrBits-1:0] = hdr;
     end
     return flit;
@@ -149,6 +152,10 @@ module tb_inject
         eligible.delete();
         if (db[id].vc_hint >= 0) begin
           if (fits(db[id].vc_hint, len)) eligible.push_back(db[id].vc_hint);
+        end else if (db[id].mcast) begin
+          for (int unsigned v = UnicastVcs; v < NumVcs; v++) begin
+            if (fits(v, len)) eligible.push_back(v);
+          end
         end else begin
           for (int unsigned v = 0; v < Cfg.vc_adaptive; v++) begin
             if (fits(v, len)) eligible.push_back(v);

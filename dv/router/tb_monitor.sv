@@ -52,11 +52,19 @@ module tb_monitor
     expect_data = wide[FlitWidth-1:0];
     got_data    = flit.data;
     if (idx == 0) begin
-      hdr                        = make_hdr(id, '0);
+      hdr = make_hdr(id, '0);
+      if (db[id].mcast) hdr.mc = '0;
       expect_data[WnHdrBits-1:0] = hdr;
       hdr                        = wn_hdr_t'(flit.data[WnHdrBits-1:0]);
       hdr.route                  = '0;
-      got_data[WnHdrBits-1:0]    = hdr;
+      if (db[id].mcast) hdr.mc = '0;
+      got_data[WnHdrBits-1:0] = hdr;
+      // A multicast header carries its row map above the header, and the
+      // crossbar rewrites it per output
+      if (db[id].mcast) begin
+        expect_data[FlitWidth-1:WnHdrBits] = '0;
+        got_data[FlitWidth-1:WnHdrBits]    = '0;
+      end
     end
     if (got_data != expect_data) begin
       tb_error($sformatf(
@@ -68,7 +76,7 @@ module tb_monitor
                expect_data
                ));
     end
-    if (flit.be != be_wide[FlitWidth/8-1:0]) begin
+    if (flit.be != be_wide[FlitWidth/8-1:0] && !(idx == 0 && db[id].mcast)) begin
       tb_error($sformatf(
                "%s: packet %0d flit %0d byte enables %h, expected %h",
                where(),
@@ -167,12 +175,15 @@ module tb_monitor
             end
             if (db.exists(id)) begin
               check_contents(id, 0, flit_i);
-              if (Port == WnPortLocal) eject_head(id, X, Y);
+              if (db[id].mcast) mc_head(Cfg, id, X, Y, Port, vc);
+              else if (Port == WnPortLocal) eject_head(id, X, Y);
               else link_head(Cfg, id, X, Y, Port, vc, hdr.route);
               if (db[id].len > 1) begin
                 open_q[vc] = 1'b1;
                 id_q[vc]   = id;
                 idx_q[vc]  = 1;
+              end else if (db[id].mcast) begin
+                mc_tail(id, Port);
               end else if (Port == WnPortLocal) begin
                 eject_tail(Cfg, id);
               end else begin
@@ -189,7 +200,8 @@ module tb_monitor
             idx_q[vc]++;
             if (idx_q[vc] == db[id].len || flit_i.tail) begin
               open_q[vc] = 1'b0;
-              if (Port == WnPortLocal) eject_tail(Cfg, id);
+              if (db[id].mcast) mc_tail(id, Port);
+              else if (Port == WnPortLocal) eject_tail(Cfg, id);
               else link_tail(id, Port);
             end
           end

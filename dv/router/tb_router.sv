@@ -932,6 +932,169 @@ module tb_router;
     end
   endtask
 
+  // --------------------------------------------------------------------------
+  // Multicast branches held by one output that never frees space
+  // --------------------------------------------------------------------------
+
+  function automatic wn_route_t mc_route_of(input logic [WnNumPorts-1:0] branches);
+    wn_route_t route;
+    route       = '0;
+    route.cand  = branches;
+    route.mc_vc = WnNumPorts'(rnd()) >> 1;
+    return route;
+  endfunction
+
+  // A unicast packet from one input to an output other than avoid
+  function automatic void unicast_avoiding(input int unsigned avoid);
+    int unsigned port;
+    int unsigned dx;
+    int unsigned dy;
+    wn_route_t   route;
+    do begin
+      port  = rnd_below(WnNumPorts);
+      dx    = rnd_below(NumX);
+      dy    = rnd_below(NumY);
+      route = ref_route(Cfg, DutX, DutY, dx, dy);
+    end while (!consistent(
+        port, dx, dy
+    ) || route.cand[avoid]);
+    void'(single_packet(port, dx, dy, random_len(), chance(20)));
+  endfunction
+
+  task automatic test_mc_block(input int unsigned blocked, input int unsigned hold);
+    logic        [WnNumPorts-1:0] others;
+    wn_route_t                    route;
+    int unsigned                  fillers;
+    int unsigned                  id;
+    int unsigned                  stalled [$];
+    int unsigned                  rest    [$];
+    int unsigned                  bad;
+
+    // Fill the blocked output: every multicast VC of one parity, or the
+    // ejection buffer, taken by packets that are never credited back
+    drain_pct[blocked] = 0;
+    others             = 5'b11111 & ~(WnNumPorts'(1) << blocked) & ~(WnNumPorts'(1) << PortW);
+    fillers            = (blocked == PortL) ? EjectDepth / MaxPkt : Cfg.vc_mcast;
+    route              = mc_route_of((WnNumPorts'(1) << blocked) | (WnNumPorts'(1) << PortN));
+    for (int unsigned k = 0; k < fillers; k++) begin
+      id = new_mc_packet(DutX - 1, DutY, route, MaxPkt, 1'b0);
+      inject(PortW, id);
+      wait_out(id, 500);
+      if (!db[id].delivered) tb_error($sformatf("multicast block: filler %0d not delivered", k));
+    end
+
+    // Two copies that need the blocked output, and other traffic
+    for (int unsigned k = 0; k < 2; k++) begin
+      id = new_mc_packet(
+          DutX - 1,
+          DutY,
+          '{
+              mc_vc: route.mc_vc,
+              cand: others | (WnNumPorts'(1) << blocked),
+              esc_port: WnPortLocal,
+              esc_vc: 1'b0
+          },
+          k == 0 ? MaxPkt : 1,
+          1'b0
+      );
+      inject(PortW, id);
+      stalled.push_back(id);
+    end
+    for (int unsigned k = 0; k < 60; k++) begin
+      if (k % 3 == 0) begin
+        id = new_mc_packet(
+            DutX,
+            DutY + 1,
+            mc_route_of(
+                5'b11111 & ~(WnNumPorts'(1) << blocked) & ~(WnNumPorts'(1) << PortN)
+            ),
+            random_len(),
+            chance(
+                20)
+        );
+        inject(PortN, id);
+        rest.push_back(id);
+      end
+      unicast_avoiding(blocked);
+    end
+
+    // Everything but the blocked branches completes while they wait
+    for (int unsigned t = 0; t < hold; t += 100) idle(100);
+    bad = 0;
+    foreach (db[n]) begin
+      if (db[n].lost || db[n].delivered) continue;
+      if (n inside {stalled}) continue;
+      bad++;
+      if (bad < 5) tb_error($sformatf("multicast block: packet %0d held by the blocked output", n));
+    end
+    foreach (stalled[k]) begin
+      if (db[stalled[k]].branch_started[blocked]) begin
+        tb_error($sformatf("multicast block: copy %0d reached the full output", k));
+      end
+      if (db[stalled[k]].branch_done != others) begin
+        tb_error($sformatf(
+                 "multicast block: copy %0d finished branches %b, expected %b",
+                 k,
+                 db[stalled[k]].branch_done,
+                 others
+                 ));
+      end
+    end
+    $display("multicast block at port %0d: after %0d cycles %0d packets delivered, %0d held",
+             blocked, hold, delivered_count, outstanding);
+
+    // The blocked output drains, and every copy completes exactly once
+    drain_pct[blocked] = 100;
+    run_until_done(4000);
+    check_quiet();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Random multicast mixed with unicast
+  // --------------------------------------------------------------------------
+
+  task automatic test_mc_random(input int unsigned packets);
+    logic        [WnNumPorts-1:0] branches;
+    int unsigned                  id;
+    int unsigned                  dx;
+    int unsigned                  dy;
+    for (int unsigned i = 0; i < TbMaxBfm; i++) max_active[i] = 1 + rnd_below(3);
+    for (int unsigned p = 0; p < WnNumPorts; p++) begin
+      for (int unsigned k = 0; k < packets; k++) begin
+        if (chance(40)) begin
+          do branches = WnNumPorts'(rnd()) & ~(WnNumPorts'(1) << p); while (branches == '0);
+          id = new_mc_packet(
+              next_x(
+                  Cfg, DutX, p
+              ),
+              next_y(
+                  Cfg, DutY, p
+              ),
+              mc_route_of(
+                  branches
+              ),
+              random_len(),
+              chance(
+                  20)
+          );
+          inject(p, id);
+        end else begin
+          do begin
+            dx = rnd_below(NumX);
+            dy = rnd_below(NumY);
+          end while (!consistent(
+              p, dx, dy
+          ));
+          void'(single_packet(p, dx, dy, random_len(), chance(20)));
+        end
+      end
+    end
+    run_until_done(4000, 1'b1);
+    $display("multicast random: %0d branch headers", mc_branch_heads);
+    for (int unsigned i = 0; i < TbMaxBfm; i++) drain_pct[i] = 100;
+    check_quiet();
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -978,6 +1141,12 @@ module tb_router;
         end
         "random":        test_random(packets);
         "reset":         test_reset(packets);
+        "mc_block": begin
+          test_mc_block(PortE, 10000);
+          test_mc_block(PortL, 10000);
+          test_mc_block(PortS, 3000);
+        end
+        "mc_random":     test_mc_random(packets);
         default:         known_test = 1'b0;
       endcase
     end else begin

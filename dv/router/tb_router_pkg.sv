@@ -38,6 +38,11 @@ package tb_router_pkg;
     bit           started;
     bit           delivered;
     bit           lost;
+    // Multicast: hand-made route and the progress of each branch
+    bit           mcast;
+    wn_route_t    mc_route;
+    bit [4:0]     branch_started;
+    bit [4:0]     branch_done;
   } pkt_t;
 
   pkt_t db[int unsigned];
@@ -278,29 +283,45 @@ package tb_router_pkg;
     pkt_t         pkt;
     int unsigned  id;
     wn_pkt_type_e types[4] = '{WnPktReadReq, WnPktWriteReq, WnPktReadResp, WnPktWriteAck};
-    id              = next_id++;
-    pkt.src_x       = sx;
-    pkt.src_y       = sy;
-    pkt.dst_x       = dx;
-    pkt.dst_y       = dy;
-    pkt.len         = len;
-    pkt.qos         = qos;
-    pkt.ptype       = types[rnd_below(4)];
-    pkt.vc_hint     = -1;
-    pkt.hold_at     = -1;
-    pkt.hold        = 1'b0;
-    pkt.hops        = 0;
-    pkt.escape_hops = 0;
-    pkt.t_head_in   = -1;
-    pkt.t_tail_in   = -1;
-    pkt.t_head_out  = -1;
-    pkt.t_tail_out  = -1;
-    pkt.out_port    = -1;
-    pkt.started     = 1'b0;
-    pkt.delivered   = 1'b0;
-    pkt.lost        = 1'b0;
-    db[id]          = pkt;
+    id                 = next_id++;
+    pkt.src_x          = sx;
+    pkt.src_y          = sy;
+    pkt.dst_x          = dx;
+    pkt.dst_y          = dy;
+    pkt.len            = len;
+    pkt.qos            = qos;
+    pkt.ptype          = types[rnd_below(4)];
+    pkt.vc_hint        = -1;
+    pkt.hold_at        = -1;
+    pkt.hold           = 1'b0;
+    pkt.hops           = 0;
+    pkt.escape_hops    = 0;
+    pkt.t_head_in      = -1;
+    pkt.t_tail_in      = -1;
+    pkt.t_head_out     = -1;
+    pkt.t_tail_out     = -1;
+    pkt.out_port       = -1;
+    pkt.started        = 1'b0;
+    pkt.delivered      = 1'b0;
+    pkt.lost           = 1'b0;
+    pkt.mcast          = 1'b0;
+    pkt.mc_route       = '0;
+    pkt.branch_started = '0;
+    pkt.branch_done    = '0;
+    db[id]             = pkt;
     outstanding++;
+    return id;
+  endfunction
+
+  // Multicast copy into one router with its branches given by route.cand
+  function automatic int unsigned new_mc_packet(input int unsigned sx, input int unsigned sy,
+                                                input wn_route_t route, input int unsigned len,
+                                                input bit qos);
+    int unsigned id;
+    id              = new_packet(sx, sy, sx, sy, len, qos);
+    db[id].ptype    = WnPktMcastWrite;
+    db[id].mcast    = 1'b1;
+    db[id].mc_route = route;
     return id;
   endfunction
 
@@ -406,6 +427,45 @@ package tb_router_pkg;
       db[id].out_port   = port;
       db[id].t_head_out = cycle;
     end
+  endfunction
+
+  // Header of a multicast branch leaves router (x, y) on port
+  int unsigned mc_branch_heads = 0;
+
+  function automatic void mc_head(input wn_cfg_t cfg, input int unsigned id, input int unsigned x,
+                                  input int unsigned y, input int unsigned port,
+                                  input int unsigned vc);
+    string       where;
+    int unsigned mc_base;
+    where = $sformatf("router (%0d,%0d) port %0d multicast packet %0d", x, y, port, id);
+    if (!known(id, where)) return;
+    if (!db[id].mc_route.cand[port]) begin
+      tb_error($sformatf("%s: not a branch (branches %b)", where, db[id].mc_route.cand));
+    end
+    if (db[id].branch_started[port]) tb_error({where, ": second copy on the branch"});
+    mc_base = cfg.vc_adaptive + 2 * cfg.vc_escape;
+    if (port != WnPortLocal) begin
+      if (vc < mc_base || vc >= num_vcs(cfg)) begin
+        tb_error($sformatf("%s: VC %0d is not a multicast VC", where, vc));
+      end else if ((vc - mc_base) % 2 != db[id].mc_route.mc_vc[port]) begin
+        tb_error($sformatf(
+                 "%s: VC %0d, route gives parity %0d", where, vc, db[id].mc_route.mc_vc[port]));
+      end
+    end
+    db[id].branch_started[port] = 1'b1;
+    mc_branch_heads++;
+    if (!db[id].started) begin
+      db[id].started    = 1'b1;
+      db[id].t_head_out = cycle;
+    end
+  endfunction
+
+  function automatic void mc_tail(input int unsigned id, input int unsigned port);
+    if (!db.exists(id) || db[id].lost) return;
+    if (db[id].branch_done[port])
+      tb_error($sformatf("packet %0d branch %0d ended twice", id, port));
+    db[id].branch_done[port] = 1'b1;
+    if (db[id].branch_done == db[id].mc_route.cand) finish_packet(id, port);
   endfunction
 
   // Escape statistics, counted per flit
