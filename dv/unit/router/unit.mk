@@ -18,6 +18,8 @@ ROUTER_RTL := rtl/wn_router.f rtl/sim_models.f \
 # ----------------------------------------------------------------------------
 
 ROUTER_CFG_single  := -DTB_SINGLE=1
+ROUTER_CFG_single2 := -DTB_SINGLE=1 -DTB_FLIT=128 -DTB_VC_ADAPTIVE=2 -DTB_VC_ESCAPE=2 \
+                      -DTB_VC_MCAST=2 -DTB_BUF_PACKETS=8
 ROUTER_CFG_ring8x1 := -DTB_NUM_X=8 -DTB_NUM_Y=1
 ROUTER_CFG_ring1x8 := -DTB_NUM_X=1 -DTB_NUM_Y=8
 ROUTER_CFG_t3x3    := -DTB_NUM_X=3 -DTB_NUM_Y=3
@@ -49,6 +51,12 @@ ROUTER_RUNS := single:race:1:0 \
                single:random:2:150 \
                single:random:3:150:x \
                single:reset:1:100 \
+               single:mc_block:1:0 \
+               single:mc_random:1:150 \
+               single:mc_random:2:150:x \
+               single2:mc_block:1:0 \
+               single2:mc_random:1:150 \
+               single2:random:1:100 \
                ring8x1:ring_escape:1:150 \
                ring8x1:random:1:150 \
                ring8x1:latency:1:0 \
