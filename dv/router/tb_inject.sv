@@ -29,6 +29,7 @@ module tb_inject
   localparam int unsigned SharedFlits = shared_flits(Cfg);
   localparam int unsigned Depth = buf_depth(Cfg);
   localparam int unsigned FlitWidth = Cfg.flit_width;
+  localparam int unsigned MapBits = Cfg.num_x * mc_rows_fit(Cfg);
 
   typedef struct {
     int unsigned id;
@@ -68,10 +69,11 @@ module tb_inject
 
   function automatic flit_t build_flit(input int unsigned id, input int unsigned idx,
                                        input int unsigned vc);
-    flit_t           flit;
-    logic    [511:0] data;
-    logic    [ 63:0] be;
-    wn_hdr_t         hdr;
+    flit_t                               flit;
+    logic    [                    511:0] data;
+    logic    [                     63:0] be;
+    wn_hdr_t                             hdr;
+    logic    [FlitWidth+FlitWidth/8-1:0] word;
     data       = data_pattern(id, idx);
     be         = be_pattern(id, idx);
     flit       = '0;
@@ -82,8 +84,15 @@ module tb_inject
     flit.be    = be[FlitWidth/8-1:0];
     flit.data  = data[FlitWidth-1:0];
     if (idx == 0) begin
-      if (db[id].mcast) hdr = make_hdr(id, db[id].mc_route);
-      else hdr = make_hdr(id, ref_route(Cfg, cur_x_i, cur_y_i, db[id].dst_x, db[id].dst_y));
+      if (db[id].mcast) begin
+        hdr                      = make_hdr(id, db[id].mc_route);
+        hdr.mc                   = db[id].mc;
+        word                     = {flit.be, flit.data};
+        word[WnHdrBits+:MapBits] = db[id].mc_map[MapBits-1:0];
+        {flit.be, flit.data}     = word;
+      end else begin
+        hdr = make_hdr(id, ref_route(Cfg, cur_x_i, cur_y_i, db[id].dst_x, db[id].dst_y));
+      end
       flit.data[WnHdrBits-1:0] = hdr;
     end
     return flit;

@@ -53,11 +53,19 @@ module tb_monitor
     got_data    = flit.data;
     if (idx == 0) begin
       hdr = make_hdr(id, '0);
-      if (db[id].mcast) hdr.mc = '0;
+      if (db[id].mcast) begin
+        hdr.mc    = '0;
+        hdr.dst_x = '0;
+        hdr.dst_y = '0;
+      end
       expect_data[WnHdrBits-1:0] = hdr;
       hdr                        = wn_hdr_t'(flit.data[WnHdrBits-1:0]);
       hdr.route                  = '0;
-      if (db[id].mcast) hdr.mc = '0;
+      if (db[id].mcast) begin
+        hdr.mc    = '0;
+        hdr.dst_x = '0;
+        hdr.dst_y = '0;
+      end
       got_data[WnHdrBits-1:0] = hdr;
       // A multicast header carries its row map above the header, and the
       // crossbar rewrites it per output
@@ -94,6 +102,11 @@ module tb_monitor
           $sformatf(
           "%s: packet %0d flit %0d of %0d tail bit %0b", where(), id, idx, db[id].len, flit.tail));
     end
+  endfunction
+
+  function automatic void mc_end(input int unsigned id);
+    if (single_mode) mc_tail(id, Port);
+    else if (Port == WnPortLocal) mc_eject_tail(Cfg, id, X, Y);
   endfunction
 
   function automatic void check_space();
@@ -175,7 +188,9 @@ module tb_monitor
             end
             if (db.exists(id)) begin
               check_contents(id, 0, flit_i);
-              if (db[id].mcast) mc_head(Cfg, id, X, Y, Port, vc);
+              if (db[id].mcast && single_mode) mc_head(Cfg, id, X, Y, Port, vc);
+              else if (db[id].mcast && Port == WnPortLocal) mc_eject_head(Cfg, id, X, Y);
+              else if (db[id].mcast) mc_link_head(Cfg, id, X, Y, Port, vc);
               else if (Port == WnPortLocal) eject_head(id, X, Y);
               else link_head(Cfg, id, X, Y, Port, vc, hdr.route);
               if (db[id].len > 1) begin
@@ -183,7 +198,7 @@ module tb_monitor
                 id_q[vc]   = id;
                 idx_q[vc]  = 1;
               end else if (db[id].mcast) begin
-                mc_tail(id, Port);
+                mc_end(id);
               end else if (Port == WnPortLocal) begin
                 eject_tail(Cfg, id);
               end else begin
@@ -200,7 +215,7 @@ module tb_monitor
             idx_q[vc]++;
             if (idx_q[vc] == db[id].len || flit_i.tail) begin
               open_q[vc] = 1'b0;
-              if (db[id].mcast) mc_tail(id, Port);
+              if (db[id].mcast) mc_end(id);
               else if (Port == WnPortLocal) eject_tail(Cfg, id);
               else link_tail(id, Port);
             end

@@ -1095,6 +1095,156 @@ module tb_router;
     check_quiet();
   endtask
 
+  // --------------------------------------------------------------------------
+  // Multicast trees in a torus, mixed with unicast
+  // --------------------------------------------------------------------------
+
+  // Copies of one destination set from node src, as the source port would
+  // send them, each checked against its tree at every ejection
+  task automatic send_mc_set(input int unsigned src, input tb_mctree_ref_pkg::tile_set_t set,
+                             input int unsigned len = 0);
+    tb_mctree_ref_pkg::geom_t   geom;
+    tb_mctree_ref_pkg::copy_t   copies[$];
+    tb_mctree_ref_pkg::mc_hdr_t hdr;
+    int                         links [string];
+    int unsigned                id;
+    int unsigned                xs;
+    int unsigned                ys;
+    geom.size_x = NumX;
+    geom.size_y = NumY;
+    geom.fit    = mc_rows_fit(Cfg);
+    xs          = src % NumX;
+    ys          = src / NumX;
+    tb_mctree_ref_pkg::make_copies(geom, set, xs, ys, copies);
+    foreach (copies[c]) begin
+      hdr.mc.kind = copies[c].north ? WnMcTrunkPlus : WnMcTrunkMinus;
+      hdr.mc.band = 4'(copies[c].band);
+      hdr.mc.rows = 5'(copies[c].rows);
+      hdr.map = copies[c].map;
+      hdr.dst_x = copies[c].dst_x;
+      hdr.dst_y = copies[c].dst_y;
+      id = new_packet(xs, ys, copies[c].dst_x, copies[c].dst_y, (len == 0) ? random_len() : len,
+                      chance(20));
+      db[id].ptype = WnPktMcastWrite;
+      db[id].mcast = 1'b1;
+      db[id].mc = hdr.mc;
+      db[id].mc_map = copies[c].map;
+      db[id].mc_route = tb_mctree_ref_pkg::hop_route(geom, xs, ys, hdr);
+      foreach (copies[c].row_y[j]) begin
+        for (int unsigned x = 0; x < NumX; x++) begin
+          if (copies[c].map[j*NumX+x]) db[id].mc_dests[copies[c].row_y[j]*NumX+x] = 1'b1;
+        end
+      end
+      links.delete();
+      tb_mctree_ref_pkg::copy_links(geom, set, xs, ys, copies[c], links);
+      foreach (links[name]) db[id].mc_links += links[name];
+      inject(src, id);
+    end
+  endtask
+
+  task automatic test_mc_tree(input int unsigned packets);
+    tb_mctree_ref_pkg::tile_set_t set;
+    int unsigned                  density;
+    int unsigned                  count;
+    for (int unsigned i = 0; i < TbMaxBfm; i++) max_active[i] = 1 + rnd_below(2);
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      for (int unsigned k = 0; k < packets; k++) begin
+        if (chance(60)) begin
+          void'(net_packet(n, rnd_below(NumNodes), random_len(), chance(20)));
+          continue;
+        end
+        density = chance(20) ? 100 : chance(50) ? 50 : 15;
+        count   = 0;
+        for (int unsigned t = 0; t < WnMaxTiles; t++) begin
+          set[t] = (t < NumNodes) && chance(density);
+          if (set[t]) count++;
+        end
+        if (count == 0) set[rnd_below(NumNodes)] = 1'b1;
+        send_mc_set(n, set);
+      end
+    end
+    run_until_done(6000, 1'b1);
+    $display("multicast trees: %0d link headers of multicast copies", mc_branch_heads);
+    for (int unsigned i = 0; i < TbMaxBfm; i++) drain_pct[i] = 100;
+    check_quiet();
+  endtask
+
+  // A tile that never accepts holds its own branch of a broadcast for
+  // 10,000 cycles while every other tile and unrelated unicast traffic
+  // complete
+  task automatic test_mc_stuck();
+    tb_mctree_ref_pkg::tile_set_t                  set;
+    int unsigned                                   stuck;
+    int unsigned                                   src;
+    int unsigned                                   first;
+    int unsigned                                   dst;
+    int unsigned                                   bad;
+    logic                         [WnMaxTiles-1:0] stuck_bit;
+    stuck     = node_of(NumX / 2, NumY / 2);
+    src       = node_of(0, 0);
+    stuck_bit = WnMaxTiles'(1) << stuck;
+    for (int unsigned t = 0; t < WnMaxTiles; t++) set[t] = (t < NumNodes);
+
+    // Full-size broadcasts that fill the ejection buffer of the stuck tile
+    drain_pct[stuck] = 0;
+    for (int unsigned k = 0; k < EjectDepth / MaxPkt; k++) begin
+      send_mc_set(src, set, MaxPkt);
+      run_until_done(2000);
+    end
+
+    // One more broadcast, then unicast traffic that avoids the stuck tile
+    first = next_id;
+    send_mc_set(src, set, MaxPkt);
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      for (int unsigned k = 0; k < 20; k++) begin
+        do dst = rnd_below(NumNodes); while (dst == stuck);
+        void'(net_packet(n, dst, random_len(), chance(20)));
+      end
+    end
+    idle(10000);
+
+    bad = 0;
+    foreach (db[id]) begin
+      if (db[id].lost || db[id].delivered) continue;
+      if (id >= first && db[id].mcast && (db[id].mc_dests & ~db[id].mc_finished) == stuck_bit)
+        continue;
+      bad++;
+    end
+    if (bad != 0) tb_error($sformatf("multicast stuck tile: %0d packets held with it", bad));
+    $display("multicast stuck tile %0d: after 10000 cycles %0d packets outstanding", stuck,
+             outstanding);
+
+    drain_pct[stuck] = 100;
+    run_until_done(4000);
+    check_quiet();
+  endtask
+
+  // Broadcast from every node in turn at zero load
+  task automatic test_mc_broadcast();
+    tb_mctree_ref_pkg::tile_set_t set;
+    int unsigned                  first;
+    longint                       start;
+    longint                       last;
+    for (int unsigned t = 0; t < WnMaxTiles; t++) set[t] = (t < NumNodes);
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      first = next_id;
+      send_mc_set(n, set);
+      run_until_done(2000);
+      start = -1;
+      last  = 0;
+      for (int unsigned id = first; id < next_id; id++) begin
+        if (start < 0 || db[id].t_head_in < start) start = db[id].t_head_in;
+        if (db[id].t_tail_out > last) last = db[id].t_tail_out;
+      end
+      if (n == 0) begin
+        $display("broadcast from node 0: %0d copies, last tail %0d cycles after the first header",
+                 next_id - first, last - start);
+      end
+      idle(2 * CreditLoop);
+    end
+    check_quiet();
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1151,12 +1301,15 @@ module tb_router;
       endcase
     end else begin
       case (test)
-        "random":      test_random(packets);
-        "latency":     test_latency();
-        "ring_escape": test_ring_escape(packets);
-        "hotspot":     test_hotspot(packets);
-        "reset":       test_reset(packets);
-        default:       known_test = 1'b0;
+        "random":       test_random(packets);
+        "latency":      test_latency();
+        "ring_escape":  test_ring_escape(packets);
+        "hotspot":      test_hotspot(packets);
+        "mc_tree":      test_mc_tree(packets);
+        "mc_broadcast": test_mc_broadcast();
+        "mc_stuck":     test_mc_stuck();
+        "reset":        test_reset(packets);
+        default:        known_test = 1'b0;
       endcase
     end
     if (!known_test) tb_error($sformatf("test %s does not exist for this configuration", test));

@@ -18,31 +18,38 @@ package tb_router_pkg;
   // --------------------------------------------------------------------------
 
   typedef struct {
-    int unsigned  src_x;
-    int unsigned  src_y;
-    int unsigned  dst_x;
-    int unsigned  dst_y;
-    int unsigned  len;
-    bit           qos;
-    wn_pkt_type_e ptype;
-    int           vc_hint;
-    int           hold_at;
-    bit           hold;
-    int unsigned  hops;
-    int unsigned  escape_hops;
-    longint       t_head_in;
-    longint       t_tail_in;
-    longint       t_head_out;
-    longint       t_tail_out;
-    int           out_port;
-    bit           started;
-    bit           delivered;
-    bit           lost;
+    int unsigned            src_x;
+    int unsigned            src_y;
+    int unsigned            dst_x;
+    int unsigned            dst_y;
+    int unsigned            len;
+    bit                     qos;
+    wn_pkt_type_e           ptype;
+    int                     vc_hint;
+    int                     hold_at;
+    bit                     hold;
+    int unsigned            hops;
+    int unsigned            escape_hops;
+    longint                 t_head_in;
+    longint                 t_tail_in;
+    longint                 t_head_out;
+    longint                 t_tail_out;
+    int                     out_port;
+    bit                     started;
+    bit                     delivered;
+    bit                     lost;
     // Multicast: hand-made route and the progress of each branch
-    bit           mcast;
-    wn_route_t    mc_route;
-    bit [4:0]     branch_started;
-    bit [4:0]     branch_done;
+    bit                     mcast;
+    wn_route_t              mc_route;
+    bit [4:0]               branch_started;
+    bit [4:0]               branch_done;
+    // Multicast in a torus: copy header, destination tiles and tree links
+    wn_mc_t                 mc;
+    logic [WnMcMapBits-1:0] mc_map;
+    bit [WnMaxTiles-1:0]    mc_dests;
+    bit [WnMaxTiles-1:0]    mc_ejected;
+    bit [WnMaxTiles-1:0]    mc_finished;
+    int unsigned            mc_links;
   } pkt_t;
 
   pkt_t db[int unsigned];
@@ -308,6 +315,12 @@ package tb_router_pkg;
     pkt.mc_route       = '0;
     pkt.branch_started = '0;
     pkt.branch_done    = '0;
+    pkt.mc             = '0;
+    pkt.mc_map         = '0;
+    pkt.mc_dests       = '0;
+    pkt.mc_ejected     = '0;
+    pkt.mc_finished    = '0;
+    pkt.mc_links       = 0;
     db[id]             = pkt;
     outstanding++;
     return id;
@@ -466,6 +479,58 @@ package tb_router_pkg;
       tb_error($sformatf("packet %0d branch %0d ended twice", id, port));
     db[id].branch_done[port] = 1'b1;
     if (db[id].branch_done == db[id].mc_route.cand) finish_packet(id, port);
+  endfunction
+
+  // Multicast copy in a torus: a link header, and the header and tail at an
+  // ejection port
+  function automatic void mc_link_head(input wn_cfg_t cfg, input int unsigned id,
+                                       input int unsigned x, input int unsigned y,
+                                       input int unsigned port, input int unsigned vc);
+    string where;
+    where = $sformatf("router (%0d,%0d) port %0d multicast packet %0d", x, y, port, id);
+    if (!known(id, where)) return;
+    if (vc < cfg.vc_adaptive + 2 * cfg.vc_escape || vc >= num_vcs(cfg)) begin
+      tb_error($sformatf("%s: VC %0d is not a multicast VC", where, vc));
+    end
+    db[id].hops++;
+    mc_branch_heads++;
+  endfunction
+
+  function automatic void mc_eject_head(input wn_cfg_t cfg, input int unsigned id,
+                                        input int unsigned x, input int unsigned y);
+    string       where;
+    int unsigned tile;
+    where = $sformatf("ejection (%0d,%0d) multicast packet %0d", x, y, id);
+    if (!known(id, where)) return;
+    tile = y * cfg.num_x + x;
+    if (!db[id].mc_dests[tile]) tb_error({where, ": tile not in the set"});
+    if (db[id].mc_ejected[tile]) tb_error({where, ": second copy"});
+    db[id].mc_ejected[tile] = 1'b1;
+    if (!db[id].started) begin
+      db[id].started    = 1'b1;
+      db[id].t_head_out = cycle;
+    end
+  endfunction
+
+  function automatic void mc_eject_tail(input wn_cfg_t cfg, input int unsigned id,
+                                        input int unsigned x, input int unsigned y);
+    int unsigned tile;
+    if (!db.exists(id) || db[id].lost) return;
+    tile                     = y * cfg.num_x + x;
+    db[id].mc_finished[tile] = 1'b1;
+    if (db[id].mc_finished == db[id].mc_dests) begin
+      if (db[id].hops != db[id].mc_links) begin
+        tb_error($sformatf(
+                 "multicast packet %0d from (%0d,%0d) crossed %0d links, its tree has %0d",
+                 id,
+                 db[id].src_x,
+                 db[id].src_y,
+                 db[id].hops,
+                 db[id].mc_links
+                 ));
+      end
+      finish_packet(id, WnPortLocal);
+    end
   endfunction
 
   // Escape statistics, counted per flit

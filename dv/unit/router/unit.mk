@@ -4,7 +4,8 @@
 
 ROUTER_BUILD := $(BUILD)/router
 
-ROUTER_TB := dv/router/tb_router_pkg.sv \
+ROUTER_TB := dv/unit/mctree/tb_mctree_ref_pkg.sv \
+             dv/router/tb_router_pkg.sv \
              dv/router/tb_inject.sv \
              dv/router/tb_receive.sv \
              dv/router/tb_monitor.sv \
@@ -86,7 +87,23 @@ ROUTER_RUNS := single:race:1:0 \
                ring16:random:1:60 \
                ring16:latency:1:0 \
                big:random:1:150 \
-               big:latency:1:0
+               big:latency:1:0 \
+               t3x3:mc_tree:1:40 \
+               t3x3:mc_tree:2:40:x \
+               t3x3:mc_stuck:1:0 \
+               t4x4:mc_tree:1:30 \
+               t4x4:mc_broadcast:1:0 \
+               t4x4:mc_stuck:1:0 \
+               t2x3:mc_tree:1:40 \
+               t2x3:mc_broadcast:1:0 \
+               t1x5:mc_tree:1:40 \
+               ring8x1:mc_tree:1:40 \
+               f128:mc_tree:1:40 \
+               f512:mc_tree:1:40 \
+               link2:mc_tree:1:40 \
+               big:mc_tree:1:40 \
+               big:mc_broadcast:1:0 \
+               big:mc_stuck:1:0
 
 ROUTER_CONFIGS := $(sort $(foreach run,$(ROUTER_RUNS),$(word 1,$(subst :, ,$(run)))))
 
