@@ -45,6 +45,7 @@ module tb_inbuf_env #(
   localparam int unsigned ResetCycle = Cycles / 2;
   localparam int unsigned DrainCycles = 4 * Depth + 100;
   localparam int unsigned MaxReports = 10;
+  localparam int unsigned Ports = WnNumPorts;
 
   `WN_TYPEDEF_FLIT(flit_t, FlitWidth)
 
@@ -52,16 +53,21 @@ module tb_inbuf_env #(
   // Device under test
   // --------------------------------------------------------------------------
 
-  logic                         rst_n;
-  flit_t                        in_flit;
-  wn_credit_t                   credit;
-  logic         [   NumVcs-1:0] vc_ready;
-  logic         [   NumVcs-1:0] vc_head;
-  wn_hdr_info_t [   NumVcs-1:0] vc_info;
-  logic                         rd_valid;
-  logic         [ WnVcBits-1:0] rd_vc;
-  flit_t                        s2_flit;
-  logic         [WnCntBits-1:0] occupancy;
+  logic                                    rst_n;
+  flit_t                                   in_flit;
+  wn_credit_t                              credit;
+  logic         [   NumVcs-1:0]            vc_ready;
+  logic         [   NumVcs-1:0]            vc_head;
+  logic         [   NumVcs-1:0]            vc_tail;
+  wn_hdr_info_t [   NumVcs-1:0]            vc_info;
+  logic         [   NumVcs-1:0][Ports-1:0] vc_branch;
+  logic         [   NumVcs-1:0][Ports-1:0] vc_pick;
+  logic         [   NumVcs-1:0][Ports-1:0] vc_held;
+  logic                                    rd_valid;
+  logic         [ WnVcBits-1:0]            rd_vc;
+  logic         [    Ports-1:0]            rd_branch;
+  flit_t                                   s2_flit;
+  logic         [WnCntBits-1:0]            occupancy;
 
   wn_inbuf #(
       .Cfg   (Cfg),
@@ -75,9 +81,14 @@ module tb_inbuf_env #(
       .credit_o   (credit),
       .vc_ready_o (vc_ready),
       .vc_head_o  (vc_head),
+      .vc_tail_o  (vc_tail),
       .vc_info_o  (vc_info),
+      .vc_branch_o(vc_branch),
+      .vc_pick_o  (vc_pick),
+      .vc_held_i  (vc_held),
       .rd_valid_i (rd_valid),
       .rd_vc_i    (rd_vc),
+      .rd_branch_i(rd_branch),
       .s2_flit_o  (s2_flit),
       .occupancy_o(occupancy)
   );
@@ -117,9 +128,9 @@ module tb_inbuf_env #(
   } flit_rec_t;
 
   // Flits received by the buffer and not yet read, per VC
-  flit_rec_t                   buffered           [NumVcs] [$];
+  flit_rec_t                   buffered           [NumVcs] [    $];
   // Flits of the admitted packet not yet sent, per VC
-  flit_rec_t                   pending            [NumVcs] [$];
+  flit_rec_t                   pending            [NumVcs] [    $];
   // Read side: the packet whose header was read and whose tail was not
   bit                          read_open          [NumVcs];
   wn_hdr_info_t                read_info          [NumVcs];
@@ -129,7 +140,14 @@ module tb_inbuf_env #(
   int                          shared_used;
   int                          occupancy_ref;
 
+  // Multicast VCs: the packet in the region, flit k at index k, the live
+  // branches with their cursors, and the branches that hold a downstream VC
+  flit_rec_t                   region             [NumVcs] [    $];
+  logic         [   Ports-1:0] live               [NumVcs];
+  int                          cursor             [NumVcs] [Ports];
+
   wn_credit_t                  credit_seen;
+  bit                          expect_credit;
   bit                          expect_s2;
   logic         [WnVcBits-1:0] expect_vc;
   flit_rec_t                   expect_flit;
@@ -144,6 +162,8 @@ module tb_inbuf_env #(
   int                          stat_long_wait;
   int                          stat_full;
   int                          stat_max_occupancy;
+  int                          stat_mc_reads;
+  int                          stat_mc_kept;
 
   assign passed_o = passed;
   assign failed_o = failed;
@@ -169,14 +189,51 @@ module tb_inbuf_env #(
     for (int vc = 0; vc < NumVcs; vc++) begin
       buffered[vc].delete();
       pending[vc].delete();
-      read_open[vc]     = 0;
-      read_info[vc]     = '0;
+      read_open[vc] = 0;
+      read_info[vc] = '0;
+      region[vc].delete();
+      live[vc]    = '0;
+      vc_held[vc] = '0;
+      for (int o = 0; o < Ports; o++) cursor[vc][o] = 0;
       res_used[vc]      = 0;
       shared_charge[vc] = 0;
     end
     shared_used   = 0;
     occupancy_ref = 0;
     expect_s2     = 0;
+    expect_credit = 0;
+  endfunction
+
+  // Branch view of a multicast VC as the router contract defines it: the
+  // branches that hold their VC and whose flit has arrived, at the lowest
+  // such cursor
+  function automatic logic [Ports-1:0] mc_pick(input int vc);
+    logic [Ports-1:0] ready;
+    logic [Ports-1:0] pick;
+    int               low;
+    low = MaxPkt;
+    for (int o = 0; o < Ports; o++) begin
+      ready[o] = live[vc][o] && vc_held[vc][o] && cursor[vc][o] < region[vc].size();
+      if (ready[o] && cursor[vc][o] < low) low = cursor[vc][o];
+    end
+    for (int o = 0; o < Ports; o++) pick[o] = ready[o] && cursor[vc][o] == low;
+    return pick;
+  endfunction
+
+  function automatic int mc_pick_pos(input int vc, input logic [Ports-1:0] pick);
+    for (int o = 0; o < Ports; o++) if (pick[o]) return cursor[vc][o];
+    return 0;
+  endfunction
+
+  function automatic bit mc_ready(input int vc);
+    return (mc_pick(vc) != '0) || ((live[vc] & ~vc_held[vc]) != '0);
+  endfunction
+
+  function automatic logic [Ports-1:0] random_subset(input logic [Ports-1:0] from);
+    logic [Ports-1:0] subset;
+    if (from == '0) return '0;
+    do subset = Ports'(next_random()) & from; while (subset == '0);
+    return subset;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -206,8 +263,12 @@ module tb_inbuf_env #(
     header_bits = random_data();
     hdr         = wn_hdr_t'(header_bits[WnHdrBits-1:0]);
     hdr.len     = WnLenBits'(length);
-    if (is_mcast_vc(vc)) hdr.ptype = WnPktMcastWrite;
-    else hdr.ptype = chance(50) ? WnPktWriteReq : WnPktReadResp;
+    if (is_mcast_vc(vc)) begin
+      hdr.ptype = WnPktMcastWrite;
+      while (hdr.route.cand == '0) hdr.route.cand = Ports'(next_random());
+    end else begin
+      hdr.ptype = chance(50) ? WnPktWriteReq : WnPktReadResp;
+    end
 
     // Summary as the router contract defines it
     info.route    = hdr.route;
@@ -235,6 +296,8 @@ module tb_inbuf_env #(
     reserve_free = MaxPkt - res_used[vc];
     shared_free  = is_mcast_vc(vc) ? 0 : Shared - shared_used;
     if (pending[vc].size() != 0 || int'(length) > reserve_free + shared_free) return 0;
+    // A multicast VC takes a packet only when its whole region is free
+    if (is_mcast_vc(vc) && res_used[vc] != 0) return 0;
     from_reserve = (int'(length) < reserve_free) ? length : reserve_free;
     res_used[vc] += from_reserve;
     shared_charge[vc] += length - from_reserve;
@@ -314,8 +377,9 @@ module tb_inbuf_env #(
     int candidates[$];
     int percent;
 
-    rd_valid = 1'b0;
-    rd_vc    = '0;
+    rd_valid  = 1'b0;
+    rd_vc     = '0;
+    rd_branch = '0;
     case (read_phase)
       ReadGreedy: percent = 100;
       ReadSlow:   percent = 30;
@@ -326,13 +390,20 @@ module tb_inbuf_env #(
     if (!chance(percent)) return;
 
     for (int vc = 0; vc < NumVcs; vc++) begin
-      if (buffered[vc].size() == 0) continue;
+      if (is_mcast_vc(vc) ? !mc_ready(vc) : buffered[vc].size() == 0) continue;
       if (!draining && read_phase == ReadStarve && vc == victim_vc) continue;
       candidates.push_back(vc);
     end
     if (candidates.size() == 0) return;
     rd_valid = 1'b1;
     rd_vc    = WnVcBits'(candidates[pick(candidates.size())]);
+
+    // Some of the branches at the lowest cursor win their outputs, or some
+    // branches without a VC read the header speculatively
+    if (is_mcast_vc(int'(rd_vc))) begin
+      if (mc_pick(int'(rd_vc)) != '0) rd_branch = random_subset(mc_pick(int'(rd_vc)));
+      else rd_branch = random_subset(live[rd_vc] & ~vc_held[rd_vc]);
+    end
   endfunction
 
   // --------------------------------------------------------------------------
@@ -341,8 +412,8 @@ module tb_inbuf_env #(
 
   function automatic void check_outputs();
     credit_seen = credit;
-    check_bit("credit valid", expect_s2, credit.valid);
-    if (expect_s2 && credit.valid) begin
+    check_bit("credit valid", expect_credit, credit.valid);
+    if (expect_credit && credit.valid) begin
       if (credit.vc == expect_vc) passed++;
       else report("credit vc", $sformatf("%0d", expect_vc), $sformatf("%0d", credit.vc));
     end
@@ -374,6 +445,30 @@ module tb_inbuf_env #(
     else report("occupancy", $sformatf("%0d", occupancy_ref), $sformatf("%0d", occupancy));
 
     for (int vc = 0; vc < NumVcs; vc++) begin
+      logic      [Ports-1:0] pick_set;
+      flit_rec_t             next_rec;
+      if (is_mcast_vc(vc)) begin
+        pick_set = mc_pick(vc);
+        check_bit($sformatf("ready vc %0d", vc), mc_ready(vc), vc_ready[vc]);
+        if (vc_branch[vc] === live[vc]) passed++;
+        else
+          report($sformatf("branches vc %0d", vc), $sformatf("%b", live[vc]), $sformatf(
+                 "%b", vc_branch[vc]));
+        if (vc_pick[vc] === pick_set) passed++;
+        else
+          report($sformatf("pick vc %0d", vc), $sformatf("%b", pick_set), $sformatf(
+                 "%b", vc_pick[vc]));
+        if (live[vc] != '0) begin
+          next_rec = region[vc][(pick_set=='0)?0 : mc_pick_pos(vc, pick_set)];
+          check_bit($sformatf("head vc %0d", vc), next_rec.head, vc_head[vc]);
+          check_bit($sformatf("tail vc %0d", vc), next_rec.tail, vc_tail[vc]);
+          if (vc_info[vc] === region[vc][0].info) passed++;
+          else
+            report($sformatf("info vc %0d", vc), $sformatf("%h", region[vc][0].info), $sformatf(
+                   "%h", vc_info[vc]));
+        end
+        continue;
+      end
       check_bit($sformatf("ready vc %0d", vc), buffered[vc].size() != 0, vc_ready[vc]);
       if (buffered[vc].size() != 0) begin
         check_bit($sformatf("head vc %0d", vc), buffered[vc][0].head, vc_head[vc]);
@@ -402,8 +497,46 @@ module tb_inbuf_env #(
     if (credit_seen.valid) return_credit(int'(credit_seen.vc));
 
     // Read of a flit buffered before this edge
-    expect_s2 = 0;
-    if (rd_valid) begin
+    expect_s2     = 0;
+    expect_credit = 0;
+    if (rd_valid && is_mcast_vc(int'(rd_vc))) begin
+      logic [Ports-1:0] lowest;
+      logic [Ports-1:0] was_held;
+      int               low;
+      int               pos;
+      vc       = int'(rd_vc);
+      was_held = vc_held[vc] & rd_branch;
+      pos      = mc_pick_pos(vc, rd_branch);
+      rec      = region[vc][pos];
+      low      = MaxPkt;
+      for (int o = 0; o < Ports; o++) if (live[vc][o] && cursor[vc][o] < low) low = cursor[vc][o];
+      for (int o = 0; o < Ports; o++) lowest[o] = live[vc][o] && cursor[vc][o] == low;
+      if (rec.sent_cycle == cycle - 1) stat_bypass++;
+      expect_s2     = 1;
+      expect_vc     = rd_vc;
+      expect_flit   = rec;
+      // Flit pos is released when the last branch reads it
+      expect_credit = (lowest & ~rd_branch) == '0;
+      if (expect_credit) occupancy_ref--;
+      else stat_mc_kept++;
+      stat_mc_reads++;
+      for (int o = 0; o < Ports; o++) begin
+        if (!rd_branch[o]) continue;
+        if (rec.tail) begin
+          live[vc][o]    = 1'b0;
+          cursor[vc][o]  = 0;
+          vc_held[vc][o] = 1'b0;
+        end else begin
+          cursor[vc][o]  = cursor[vc][o] + 1;
+          vc_held[vc][o] = 1'b1;
+        end
+      end
+      if (was_held != rd_branch && was_held != '0) begin
+        report("multicast read", "held or speculative branches", $sformatf("%b", rd_branch));
+      end
+      if (live[vc] == '0) region[vc].delete();
+      stat_flits++;
+    end else if (rd_valid) begin
       vc  = int'(rd_vc);
       rec = buffered[vc].pop_front();
       if (rec.sent_cycle == cycle - 1) stat_bypass++;
@@ -414,11 +547,18 @@ module tb_inbuf_env #(
       end else if (rec.tail) begin
         read_open[vc] = 0;
       end
-      expect_s2   = 1;
-      expect_vc   = rd_vc;
-      expect_flit = rec;
+      expect_s2     = 1;
+      expect_credit = 1;
+      expect_vc     = rd_vc;
+      expect_flit   = rec;
       occupancy_ref--;
       stat_flits++;
+    end
+
+    // Branches granted a downstream VC, as the VC allocator would
+    for (int v = 0; v < NumVcs; v++) begin
+      if (is_mcast_vc(v) && chance(30))
+        vc_held[v] = vc_held[v] | random_subset(live[v] & ~vc_held[v]);
     end
 
     // Flit taken into the input register
@@ -426,7 +566,15 @@ module tb_inbuf_env #(
       vc             = int'(in_flit.vc);
       rec            = pending[vc].pop_front();
       rec.sent_cycle = cycle;
-      buffered[vc].push_back(rec);
+      if (is_mcast_vc(vc)) begin
+        if (rec.head && (live[vc] != '0 || region[vc].size() != 0)) begin
+          report("multicast header", "empty region", "packet in progress");
+        end
+        if (rec.head) live[vc] = rec.info.route.cand;
+        region[vc].push_back(rec);
+      end else begin
+        buffered[vc].push_back(rec);
+      end
       occupancy_ref++;
     end
 
@@ -439,10 +587,11 @@ module tb_inbuf_env #(
   // --------------------------------------------------------------------------
 
   task automatic reset_dut(input int unsigned length);
-    rst_n    = 1'b0;
-    in_flit  = '0;
-    rd_valid = 1'b0;
-    rd_vc    = '0;
+    rst_n     = 1'b0;
+    in_flit   = '0;
+    rd_valid  = 1'b0;
+    rd_vc     = '0;
+    rd_branch = '0;
     clear_reference();
     repeat (length) @(negedge clk_i);
     rst_n             = 1'b1;
@@ -454,6 +603,8 @@ module tb_inbuf_env #(
     in_flit            = '0;
     rd_valid           = 1'b0;
     rd_vc              = '0;
+    rd_branch          = '0;
+    vc_held            = '0;
     done_o             = 1'b0;
     passed             = 0;
     failed             = 0;
@@ -464,6 +615,8 @@ module tb_inbuf_env #(
     stat_long_wait     = 0;
     stat_full          = 0;
     stat_max_occupancy = 0;
+    stat_mc_reads      = 0;
+    stat_mc_kept       = 0;
     new_phase();
 
     @(negedge clk_i);
@@ -490,7 +643,9 @@ module tb_inbuf_env #(
     // Everything sent was read and every credit came back
     check_outputs();
     for (int vc = 0; vc < NumVcs; vc++) begin
-      if (buffered[vc].size() == 0 && pending[vc].size() == 0) passed++;
+      if (buffered[vc].size() == 0 && pending[vc].size() == 0 && region[vc].size() == 0 &&
+          live[vc] == '0)
+        passed++;
       else report($sformatf("drain vc %0d", vc), "empty", "flits left");
       if (res_used[vc] == 0 && shared_charge[vc] == 0) passed++;
       else
@@ -502,6 +657,8 @@ module tb_inbuf_env #(
              FlitWidth, NumVcs, Depth, stat_flits, stat_bypass, stat_long_wait);
     $display("inbuf fw%0d vcs%0d depth%0d: %0d cycles full, peak occupancy %0d", FlitWidth, NumVcs,
              Depth, stat_full, stat_max_occupancy);
+    $display("inbuf fw%0d vcs%0d depth%0d: %0d multicast reads, %0d left a branch behind",
+             FlitWidth, NumVcs, Depth, stat_mc_reads, stat_mc_kept);
     done_o = 1'b1;
   end
 
