@@ -18,26 +18,38 @@ package tb_router_pkg;
   // --------------------------------------------------------------------------
 
   typedef struct {
-    int unsigned  src_x;
-    int unsigned  src_y;
-    int unsigned  dst_x;
-    int unsigned  dst_y;
-    int unsigned  len;
-    bit           qos;
-    wn_pkt_type_e ptype;
-    int           vc_hint;
-    int           hold_at;
-    bit           hold;
-    int unsigned  hops;
-    int unsigned  escape_hops;
-    longint       t_head_in;
-    longint       t_tail_in;
-    longint       t_head_out;
-    longint       t_tail_out;
-    int           out_port;
-    bit           started;
-    bit           delivered;
-    bit           lost;
+    int unsigned            src_x;
+    int unsigned            src_y;
+    int unsigned            dst_x;
+    int unsigned            dst_y;
+    int unsigned            len;
+    bit                     qos;
+    wn_pkt_type_e           ptype;
+    int                     vc_hint;
+    int                     hold_at;
+    bit                     hold;
+    int unsigned            hops;
+    int unsigned            escape_hops;
+    longint                 t_head_in;
+    longint                 t_tail_in;
+    longint                 t_head_out;
+    longint                 t_tail_out;
+    int                     out_port;
+    bit                     started;
+    bit                     delivered;
+    bit                     lost;
+    // Multicast: hand-made route and the progress of each branch
+    bit                     mcast;
+    wn_route_t              mc_route;
+    bit [4:0]               branch_started;
+    bit [4:0]               branch_done;
+    // Multicast in a torus: copy header, destination tiles and tree links
+    wn_mc_t                 mc;
+    logic [WnMcMapBits-1:0] mc_map;
+    bit [WnMaxTiles-1:0]    mc_dests;
+    bit [WnMaxTiles-1:0]    mc_ejected;
+    bit [WnMaxTiles-1:0]    mc_finished;
+    int unsigned            mc_links;
   } pkt_t;
 
   pkt_t db[int unsigned];
@@ -278,29 +290,51 @@ package tb_router_pkg;
     pkt_t         pkt;
     int unsigned  id;
     wn_pkt_type_e types[4] = '{WnPktReadReq, WnPktWriteReq, WnPktReadResp, WnPktWriteAck};
-    id              = next_id++;
-    pkt.src_x       = sx;
-    pkt.src_y       = sy;
-    pkt.dst_x       = dx;
-    pkt.dst_y       = dy;
-    pkt.len         = len;
-    pkt.qos         = qos;
-    pkt.ptype       = types[rnd_below(4)];
-    pkt.vc_hint     = -1;
-    pkt.hold_at     = -1;
-    pkt.hold        = 1'b0;
-    pkt.hops        = 0;
-    pkt.escape_hops = 0;
-    pkt.t_head_in   = -1;
-    pkt.t_tail_in   = -1;
-    pkt.t_head_out  = -1;
-    pkt.t_tail_out  = -1;
-    pkt.out_port    = -1;
-    pkt.started     = 1'b0;
-    pkt.delivered   = 1'b0;
-    pkt.lost        = 1'b0;
-    db[id]          = pkt;
+    id                 = next_id++;
+    pkt.src_x          = sx;
+    pkt.src_y          = sy;
+    pkt.dst_x          = dx;
+    pkt.dst_y          = dy;
+    pkt.len            = len;
+    pkt.qos            = qos;
+    pkt.ptype          = types[rnd_below(4)];
+    pkt.vc_hint        = -1;
+    pkt.hold_at        = -1;
+    pkt.hold           = 1'b0;
+    pkt.hops           = 0;
+    pkt.escape_hops    = 0;
+    pkt.t_head_in      = -1;
+    pkt.t_tail_in      = -1;
+    pkt.t_head_out     = -1;
+    pkt.t_tail_out     = -1;
+    pkt.out_port       = -1;
+    pkt.started        = 1'b0;
+    pkt.delivered      = 1'b0;
+    pkt.lost           = 1'b0;
+    pkt.mcast          = 1'b0;
+    pkt.mc_route       = '0;
+    pkt.branch_started = '0;
+    pkt.branch_done    = '0;
+    pkt.mc             = '0;
+    pkt.mc_map         = '0;
+    pkt.mc_dests       = '0;
+    pkt.mc_ejected     = '0;
+    pkt.mc_finished    = '0;
+    pkt.mc_links       = 0;
+    db[id]             = pkt;
     outstanding++;
+    return id;
+  endfunction
+
+  // Multicast copy into one router with its branches given by route.cand
+  function automatic int unsigned new_mc_packet(input int unsigned sx, input int unsigned sy,
+                                                input wn_route_t route, input int unsigned len,
+                                                input bit qos);
+    int unsigned id;
+    id              = new_packet(sx, sy, sx, sy, len, qos);
+    db[id].ptype    = WnPktMcastWrite;
+    db[id].mcast    = 1'b1;
+    db[id].mc_route = route;
     return id;
   endfunction
 
@@ -405,6 +439,97 @@ package tb_router_pkg;
       db[id].started    = 1'b1;
       db[id].out_port   = port;
       db[id].t_head_out = cycle;
+    end
+  endfunction
+
+  // Header of a multicast branch leaves router (x, y) on port
+  int unsigned mc_branch_heads = 0;
+
+  function automatic void mc_head(input wn_cfg_t cfg, input int unsigned id, input int unsigned x,
+                                  input int unsigned y, input int unsigned port,
+                                  input int unsigned vc);
+    string       where;
+    int unsigned mc_base;
+    where = $sformatf("router (%0d,%0d) port %0d multicast packet %0d", x, y, port, id);
+    if (!known(id, where)) return;
+    if (!db[id].mc_route.cand[port]) begin
+      tb_error($sformatf("%s: not a branch (branches %b)", where, db[id].mc_route.cand));
+    end
+    if (db[id].branch_started[port]) tb_error({where, ": second copy on the branch"});
+    mc_base = cfg.vc_adaptive + 2 * cfg.vc_escape;
+    if (port != WnPortLocal) begin
+      if (vc < mc_base || vc >= num_vcs(cfg)) begin
+        tb_error($sformatf("%s: VC %0d is not a multicast VC", where, vc));
+      end else if ((vc - mc_base) % 2 != db[id].mc_route.mc_vc[port]) begin
+        tb_error($sformatf(
+                 "%s: VC %0d, route gives parity %0d", where, vc, db[id].mc_route.mc_vc[port]));
+      end
+    end
+    db[id].branch_started[port] = 1'b1;
+    mc_branch_heads++;
+    if (!db[id].started) begin
+      db[id].started    = 1'b1;
+      db[id].t_head_out = cycle;
+    end
+  endfunction
+
+  function automatic void mc_tail(input int unsigned id, input int unsigned port);
+    if (!db.exists(id) || db[id].lost) return;
+    if (db[id].branch_done[port])
+      tb_error($sformatf("packet %0d branch %0d ended twice", id, port));
+    db[id].branch_done[port] = 1'b1;
+    if (db[id].branch_done == db[id].mc_route.cand) finish_packet(id, port);
+  endfunction
+
+  // Multicast copy in a torus: a link header, and the header and tail at an
+  // ejection port
+  function automatic void mc_link_head(input wn_cfg_t cfg, input int unsigned id,
+                                       input int unsigned x, input int unsigned y,
+                                       input int unsigned port, input int unsigned vc);
+    string where;
+    where = $sformatf("router (%0d,%0d) port %0d multicast packet %0d", x, y, port, id);
+    if (!known(id, where)) return;
+    if (vc < cfg.vc_adaptive + 2 * cfg.vc_escape || vc >= num_vcs(cfg)) begin
+      tb_error($sformatf("%s: VC %0d is not a multicast VC", where, vc));
+    end
+    db[id].hops++;
+    mc_branch_heads++;
+  endfunction
+
+  function automatic void mc_eject_head(input wn_cfg_t cfg, input int unsigned id,
+                                        input int unsigned x, input int unsigned y);
+    string       where;
+    int unsigned tile;
+    where = $sformatf("ejection (%0d,%0d) multicast packet %0d", x, y, id);
+    if (!known(id, where)) return;
+    tile = y * cfg.num_x + x;
+    if (!db[id].mc_dests[tile]) tb_error({where, ": tile not in the set"});
+    if (db[id].mc_ejected[tile]) tb_error({where, ": second copy"});
+    db[id].mc_ejected[tile] = 1'b1;
+    if (!db[id].started) begin
+      db[id].started    = 1'b1;
+      db[id].t_head_out = cycle;
+    end
+  endfunction
+
+  function automatic void mc_eject_tail(input wn_cfg_t cfg, input int unsigned id,
+                                        input int unsigned x, input int unsigned y);
+    int unsigned tile;
+    if (!db.exists(id) || db[id].lost) return;
+    tile                     = y * cfg.num_x + x;
+    db[id].mc_finished[tile] = 1'b1;
+    if (db[id].mc_finished == db[id].mc_dests) begin
+      if (db[id].hops != db[id].mc_links) begin
+        tb_error($sformatf(
+                 "multicast packet %0d from (%0d,%0d) crossed %0d links, its tree has %0d",
+                 id,
+                 db[id].src_x,
+                 db[id].src_y,
+                 db[id].hops,
+                 db[id].mc_links
+                 ));
+      end
+      finish_packet(id, WnPortLocal);
     end
   endfunction
 
