@@ -5,6 +5,7 @@
 module wn_fifo #(
     parameter  int unsigned Depth     = 2,
     parameter  type         data_t    = logic,
+    parameter  bit          HoldCheck = 1'b1,
     localparam int unsigned CountBits = $clog2(Depth + 1)
 ) (
     input  logic                  clk_i,
@@ -72,9 +73,11 @@ module wn_fifo #(
 `ifndef SYNTHESIS
   a_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountBits'(Depth));
-  a_in_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-                   in_valid_i && !in_ready_o |=> in_valid_i);
+  if (HoldCheck) begin : g_hold_check
+    a_in_hold :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+                     in_valid_i && !in_ready_o |=> in_valid_i);
+  end
 `endif
 
 endmodule
