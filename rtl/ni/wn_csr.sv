@@ -369,6 +369,32 @@ module wn_csr
     end
   end
 
+  // A rectangle is expanded to its tiles here, so the port sees every entry
+  // as a set. Columns and rows past the torus are never part of it.
+  function automatic logic [WnMaxTiles-1:0] rect_set(input logic [RectBits-1:0] coords);
+    logic [WnCoordBits-1:0] x0;
+    logic [WnCoordBits-1:0] y0;
+    logic [WnCoordBits-1:0] x1;
+    logic [WnCoordBits-1:0] y1;
+    logic [   WnMaxDim-1:0] columns;
+    logic [   WnMaxDim-1:0] rows;
+    logic [ WnMaxTiles-1:0] result;
+
+    {y1, x1, y0, x0} = coords;
+    for (int i = 0; i < WnMaxDim; i++) begin
+      columns[i] = (x0 <= x1) ? (4'(i) >= x0 && 4'(i) <= x1) : (4'(i) >= x0 || 4'(i) <= x1);
+      rows[i]    = (y0 <= y1) ? (4'(i) >= y0 && 4'(i) <= y1) : (4'(i) >= y0 || 4'(i) <= y1);
+    end
+
+    result = '0;
+    for (int y = 0; y < int'(Cfg.num_y); y++) begin
+      for (int x = 0; x < int'(Cfg.num_x); x++) begin
+        result[y*Cfg.num_x+x] = columns[x] && rows[y];
+      end
+    end
+    return result;
+  endfunction
+
   always_comb begin
     for (int n = 0; n < WnMcEntries; n++) begin
       mc_table_o[n].enable = mc_enable_q[n];
@@ -379,7 +405,7 @@ module wn_csr
       mc_table_o[n].y0     = mc_coords_q[n][1*WnCoordBits+:WnCoordBits];
       mc_table_o[n].x1     = mc_coords_q[n][2*WnCoordBits+:WnCoordBits];
       mc_table_o[n].y1     = mc_coords_q[n][3*WnCoordBits+:WnCoordBits];
-      mc_table_o[n].map    = WnMaxTiles'(mc_map_q[n]);
+      mc_table_o[n].map    = mc_rect_q[n] ? rect_set(mc_coords_q[n]) : WnMaxTiles'(mc_map_q[n]);
     end
   end
 
@@ -395,7 +421,7 @@ module wn_csr
 
   assign mc_base_sel = mc_table_o[mc_index].base;
   assign mc_mask_sel = mc_table_o[mc_index].mask;
-  assign mc_map_sel  = mc_table_o[mc_index].map;
+  assign mc_map_sel  = WnMaxTiles'(mc_map_q[mc_index]);
 
   always_comb begin
     mc_read = '0;

@@ -346,6 +346,30 @@ module tb_csr;
       end
     end
 
+    // A rectangle covers columns X0 to X1 and rows Y0 to Y1 of the torus,
+    // wrapping past its edge where the first bound is above the second
+    function automatic bit in_span(input int value, input int low, input int high);
+      return (low <= high) ? (value >= low && value <= high) : (value >= low || value <= high);
+    endfunction
+
+    function automatic logic [WnMaxTiles-1:0] model_rect(input logic [31:0] rect);
+      logic [WnMaxTiles-1:0] tiles;
+      tiles = '0;
+      for (int y = 0; y < Cfg.num_y; y++) begin
+        for (int x = 0; x < Cfg.num_x; x++) begin
+          if (in_span(
+                  x, int'(rect[3:0]), int'(rect[11:8])
+              ) && in_span(
+                  y, int'(rect[7:4]), int'(rect[15:12])
+              )) begin
+            tiles[y*Cfg.num_x+x] = 1'b1;
+          end
+        end
+      end
+      return tiles;
+    endfunction
+
+    // The table hands each entry to the initiator port as its set of tiles
     function automatic wn_mc_entry_t model_entry(input int n);
       wn_mc_entry_t entry;
       int           base = 'h400 + McStride * n;
@@ -358,6 +382,7 @@ module tb_csr;
       entry.x1     = rw_regs[base+'h14][11:8];
       entry.y1     = rw_regs[base+'h14][15:12];
       for (int w = 0; w < 8; w++) entry.map[32*w+:32] = rw_regs[base+'h20+4*w];
+      if (entry.rect) entry.map = model_rect(rw_regs[base+'h14]);
       return entry;
     endfunction
 
@@ -395,6 +420,7 @@ module tb_csr;
     wn_qos_cfg_t last_req;
     wn_qos_cfg_t last_rsp;
     int          still_cycles = 0;
+    bit          noc_reset_seen = 0;
 
     always @(negedge clk_noc) begin
       if (checking) begin
@@ -411,7 +437,9 @@ module tb_csr;
         else if (rst_noc_n) still_cycles++;
         last_req = want_req;
         last_rsp = want_rsp;
-        if (!rst_noc_n || still_cycles >= 3) begin
+        // A reset that falls on this very edge may not have reached the
+        // flops yet, so a reset is checked from the next edge on
+        if ((!rst_noc_n && noc_reset_seen) || still_cycles >= 3) begin
           check(qos_req_noc === want_req && qos_rsp_noc === want_rsp, $sformatf(
                 "cfg %0d: network QoS %h/%h, expected %h/%h",
                 c,
@@ -421,6 +449,7 @@ module tb_csr;
                 want_rsp
                 ));
         end
+        noc_reset_seen = !rst_noc_n;
       end
     end
 
@@ -583,6 +612,64 @@ module tb_csr;
     endtask
 
     // ------------------------------------------------------------------------
+    // Multicast sets
+    // ------------------------------------------------------------------------
+
+    function automatic logic [WnMaxTiles-1:0] tiles_of(input int columns[$], input int rows[$]);
+      logic [WnMaxTiles-1:0] tiles;
+      tiles = '0;
+      foreach (rows[r]) foreach (columns[k]) tiles[rows[r]*Cfg.num_x+columns[k]] = 1'b1;
+      return tiles;
+    endfunction
+
+    task automatic check_set(input int n, input logic [WnMaxTiles-1:0] want, input string what);
+      @(negedge clk);
+      check(mc_table[n].map === want, $sformatf(
+            "cfg %0d: %s set %h, expected %h", c, what, mc_table[n].map, want));
+    endtask
+
+    // Expected sets are listed tile by tile, apart from the register model
+    task automatic set_sequence();
+      logic [WnMaxTiles-1:0] map;
+      logic [WnMaxTiles-1:0] tile_mask;
+      int                    last_x;
+      int                    last_y;
+      last_x    = Cfg.num_x - 1;
+      last_y    = Cfg.num_y - 1;
+      tile_mask = (NumTiles == WnMaxTiles) ? '1 : ((WnMaxTiles'(1) << NumTiles) - 1);
+
+      // Bitmap: absent tiles never appear, and the map reads back as written
+      map       = {8{32'hA5C3_0F69}};
+      for (int w = 0; w < 8; w++) apb_write(12'h420 + 12'(4 * w), map[32*w+:32]);
+      apb_write(12'h410, 32'h1);
+      check_set(0, map & tile_mask, "bitmap");
+      apb_read(12'h420);
+
+      // Rectangle wrapping in both dimensions: the last column and column 0,
+      // the last row and rows 0 and 1
+      apb_write(12'h414, {16'h0, 4'd1, 4'd0, 4'(last_y), 4'(last_x)});
+      apb_write(12'h410, 32'h3);
+      if (Cfg.num_y > 2) check_set(0, tiles_of('{last_x, 0}, '{last_y, 0, 1}), "wrapped rectangle");
+      apb_read(12'h420);
+
+      // Rectangle without wrap, clipped at the torus edge
+      apb_write(12'h414, {16'h0, 4'd15, 4'd15, 4'(last_y), 4'(last_x)});
+      check_set(0, tiles_of('{last_x}, '{last_y}), "clipped rectangle");
+
+      // Empty sets: a zero bitmap, and a rectangle beyond the torus
+      for (int w = 0; w < 8; w++) apb_write(12'h460 + 12'(4 * w), 32'h0);
+      apb_write(12'h450, 32'h1);
+      check_set(1, '0, "zero bitmap");
+      if (Cfg.num_x < 16) begin
+        apb_write(12'h454, {16'h0, 4'd0, 4'd15, 4'd0, 4'(Cfg.num_x)});
+        apb_write(12'h450, 32'h3);
+        check_set(1, '0, "rectangle beyond the torus");
+      end
+      apb_write(12'h410, 32'h0);
+      apb_write(12'h450, 32'h0);
+    endtask
+
+    // ------------------------------------------------------------------------
     // Sequence
     // ------------------------------------------------------------------------
 
@@ -627,6 +714,7 @@ module tb_csr;
       apb_write(RegIrqEn, 32'h0);
 
       error_sequence();
+      set_sequence();
 
       // Network reset alone, then tile reset alone in mid-access
       apb_write(RegQosCtrl, 32'h0000_0503);
