@@ -6,6 +6,7 @@ rtl/common/wn_rr_arb.sv
 rtl/common/wn_matrix_arb.sv
 rtl/common/wn_ram_1r1w.sv
 rtl/router/wn_route.sv
+rtl/router/wn_mc_route.sv
 rtl/router/wn_link.sv
 rtl/router/wn_xbar.sv
 rtl/router/wn_inbuf.sv
@@ -17,11 +18,13 @@ rtl/ni/wn_qos.sv
 rtl/ni/wn_csr.sv
 rtl/ni/wn_rob_pkg.sv
 rtl/ni/wn_rob_list.sv
+rtl/ni/wn_rob_pick.sv
 rtl/ni/wn_rob_rd.sv
 rtl/ni/wn_rob_wr.sv
 rtl/ni/wn_rob.sv
 rtl/ni/wn_ni_init_decode.sv
 rtl/ni/wn_ni_init_geom.sv
+rtl/ni/wn_mc_split.sv
 rtl/ni/wn_ni_init_rd.sv
 rtl/ni/wn_ni_init_wr.sv
 rtl/ni/wn_ni_init.sv

@@ -17,6 +17,7 @@ module wn_ni_init
     input  logic          [WnCoordBits-1:0] tile_x_i,
     input  logic          [WnCoordBits-1:0] tile_y_i,
     input  logic                            net_ready_i,
+    input  logic                            net_up_i,
     input  ini_req_t                        axi_req_i,
     output ini_resp_t                       axi_resp_o,
     input  wn_mc_entry_t  [WnMcEntries-1:0] mc_table_i,
@@ -62,6 +63,7 @@ module wn_ni_init
   rob_alloc_t                     rd_alloc;
   logic                           rd_hazard;
   wn_err_event_t                  rd_event;
+  logic                           rd_cut;
 
   wn_ni_init_rd #(
       .Cfg(Cfg)
@@ -69,6 +71,7 @@ module wn_ni_init
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .net_ready_i  (net_ready_i),
+      .net_up_i     (net_up_i),
       .ar_valid_i   (axi_req_i.ar_valid),
       .ar_ready_o   (axi_resp_o.ar_ready),
       .ar_id_i      (axi_req_i.ar.id),
@@ -88,30 +91,36 @@ module wn_ni_init
       .alloc_id_o   (rd_alloc_id),
       .alloc_o      (rd_alloc),
       .hazard_i     (rd_hazard),
-      .event_o      (rd_event)
+      .event_o      (rd_event),
+      .cut_o        (rd_cut)
   );
 
   // --------------------------------------------------------------------------
   // Write requests
   // --------------------------------------------------------------------------
 
-  logic                           wr_pkt_valid;
-  logic                           wr_pkt_ready;
-  wn_hdr_t                        wr_hdr;
-  logic                           wr_alloc_valid;
-  logic                           wr_alloc_ready;
-  logic          [WnSlotBits-1:0] wr_alloc_slot;
-  logic          [    IdBits-1:0] wr_alloc_id;
-  rob_alloc_t                     wr_alloc;
-  logic                           wr_hazard;
-  wn_err_event_t                  wr_event;
+  logic                            wr_pkt_valid;
+  logic                            wr_pkt_ready;
+  wn_hdr_t                         wr_hdr;
+  logic          [WnMcMapBits-1:0] wr_mc_map;
+  logic                            wr_alloc_valid;
+  logic                            wr_alloc_ready;
+  logic          [ WnSlotBits-1:0] wr_alloc_slot;
+  logic          [     IdBits-1:0] wr_alloc_id;
+  rob_alloc_t                      wr_alloc;
+  logic                            wr_hazard;
+  wn_err_event_t                   wr_event;
+  logic                            wr_cut;
 
   wn_ni_init_wr #(
       .Cfg(Cfg)
   ) u_wr (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .tile_x_i     (tile_x_i),
+      .tile_y_i     (tile_y_i),
       .net_ready_i  (net_ready_i),
+      .net_up_i     (net_up_i),
       .aw_valid_i   (axi_req_i.aw_valid),
       .aw_ready_o   (axi_resp_o.aw_ready),
       .aw_id_i      (axi_req_i.aw.id),
@@ -131,6 +140,7 @@ module wn_ni_init
       .pkt_valid_o  (wr_pkt_valid),
       .pkt_ready_i  (wr_pkt_ready),
       .hdr_o        (wr_hdr),
+      .mc_map_o     (wr_mc_map),
       .data_valid_o (req_data_valid_o),
       .data_ready_i (req_data_ready_i),
       .data_o       (req_data_o),
@@ -138,10 +148,12 @@ module wn_ni_init
       .last_o       (req_last_o),
       .alloc_valid_o(wr_alloc_valid),
       .alloc_ready_i(wr_alloc_ready),
+      .alloc_slot_i (wr_alloc_slot),
       .alloc_id_o   (wr_alloc_id),
       .alloc_o      (wr_alloc),
       .hazard_i     (wr_hazard),
-      .event_o      (wr_event)
+      .event_o      (wr_event),
+      .cut_o        (wr_cut)
   );
 
   // --------------------------------------------------------------------------
@@ -194,13 +206,18 @@ module wn_ni_init
     hdr.src_y        = tile_y_i;
     hdr.tag.epoch    = '0;
     hdr.tag.is_write = pick_write;
-    hdr.tag.slot     = pick_write ? wr_alloc_slot : rd_alloc_slot;
+    hdr.tag.slot     = pick_write ? wr_hdr.tag.slot : rd_alloc_slot;
   end
 
+  // A multicast copy brings the route of its trunk from the split
   always_comb begin
-    req_hdr_o           = '0;
-    req_hdr_o.hdr       = hdr;
-    req_hdr_o.hdr.route = route;
+    req_hdr_o     = '0;
+    req_hdr_o.hdr = hdr;
+    if (hdr.ptype == WnPktMcastWrite) begin
+      req_hdr_o.mc_map = wr_mc_map;
+    end else begin
+      req_hdr_o.hdr.route = route;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -216,11 +233,14 @@ module wn_ni_init
   wn_resp_e                r_resp;
   logic                    r_last;
 
+  logic                    rob_cut;
+
   wn_rob #(
       .Cfg(Cfg)
   ) u_rob (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .flush_i         (!net_up_i),
       .rd_alloc_valid_i(rd_alloc_valid),
       .rd_alloc_ready_o(rd_alloc_ready),
       .rd_alloc_slot_o (rd_alloc_slot),
@@ -254,7 +274,8 @@ module wn_ni_init
       .r_data_o        (r_data),
       .r_resp_o        (r_resp),
       .r_last_o        (r_last),
-      .err_event_o     (err_event_o[1])
+      .err_event_o     (err_event_o[1]),
+      .cut_o           (rob_cut)
   );
 
   assign axi_resp_o.b_valid = b_valid;
@@ -267,15 +288,33 @@ module wn_ni_init
   assign axi_resp_o.r.last  = r_last;
 
   // --------------------------------------------------------------------------
-  // Decode errors
+  // Decode errors and network reset
   // --------------------------------------------------------------------------
 
+  // A network reset is reported once, and only when it ended a transaction
+  logic          net_reported_q;
+  wn_err_event_t net_event_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      net_reported_q <= 1'b0;
+      net_event_q    <= '0;
+    end else begin
+      net_event_q.valid <= !net_reported_q && (rd_cut || wr_cut || rob_cut);
+      net_event_q.kind  <= WnErrBits'(1) << WnErrNetReset;
+      net_event_q.resp  <= WnRespSlverr;
+      if (net_up_i) net_reported_q <= 1'b0;
+      else if (rd_cut || wr_cut || rob_cut) net_reported_q <= 1'b1;
+    end
+  end
+
   // Both kinds are kept when both directions report in one cycle; the
-  // address and ID are those of the read.
+  // address and ID are those of the read, then of the write.
   always_comb begin
-    err_event_o[0] = rd_event.valid ? rd_event : wr_event;
+    err_event_o[0] = rd_event.valid ? rd_event : wr_event.valid ? wr_event : net_event_q;
     err_event_o[0].kind = (rd_event.valid ? rd_event.kind : '0) |
-        (wr_event.valid ? wr_event.kind : '0);
+        (wr_event.valid ? wr_event.kind : '0) | (net_event_q.valid ? net_event_q.kind : '0);
+    err_event_o[0].valid = rd_event.valid || wr_event.valid || net_event_q.valid;
   end
 
   // --------------------------------------------------------------------------
@@ -284,13 +323,13 @@ module wn_ni_init
 
 `ifndef SYNTHESIS
   a_hdr_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !net_up_i)
                    req_hdr_valid_o && !req_hdr_ready_i |=> req_hdr_valid_o && $stable(
       req_hdr_o
   ));
   a_closed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !net_ready_i |-> !axi_resp_o.aw_ready && !axi_resp_o.w_ready &&
+                   !net_ready_i || !net_up_i |-> !axi_resp_o.aw_ready && !axi_resp_o.w_ready &&
                    !axi_resp_o.ar_ready);
   a_b_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

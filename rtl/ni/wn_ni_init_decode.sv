@@ -12,6 +12,7 @@ module wn_ni_init_decode
     input  logic         [   AddrBits-1:0] addr_i,
     input  wn_mc_entry_t [WnMcEntries-1:0] mc_table_i,
     output logic                           mcast_o,
+    output logic         [ WnMaxTiles-1:0] set_o,
     output logic                           error_o,
     output logic         [WnCoordBits-1:0] x_o,
     output logic         [WnCoordBits-1:0] y_o,
@@ -37,6 +38,18 @@ module wn_ni_init_decode
   end
 
   assign mcast_o = |window_hit;
+
+  // The lowest window that matches gives the set, selected one-hot
+  logic [WnMcEntries-1:0] window_first;
+
+  assign window_first = window_hit & ~(window_hit - WnMcEntries'(1));
+
+  always_comb begin
+    set_o = '0;
+    for (int n = 0; n < WnMcEntries; n++) begin
+      set_o = set_o | (mc_table_i[n].map & {WnMaxTiles{window_first[n]}});
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Network region

@@ -14,6 +14,7 @@ module wn_ni_init_rd
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            net_ready_i,
+    input  logic                            net_up_i,
     input  logic                            ar_valid_i,
     output logic                            ar_ready_o,
     input  logic          [     IdBits-1:0] ar_id_i,
@@ -33,7 +34,8 @@ module wn_ni_init_rd
     output logic          [     IdBits-1:0] alloc_id_o,
     output rob_alloc_t                      alloc_o,
     input  logic                            hazard_i,
-    output wn_err_event_t                   event_o
+    output wn_err_event_t                   event_o,
+    output logic                            cut_o
 );
 
   // --------------------------------------------------------------------------
@@ -68,25 +70,29 @@ module wn_ni_init_rd
           prot: ar_prot_i,
           qos: ar_qos_i
       };
-  assign ar_ready_o = net_ready_i && ar_fifo_ready;
+  logic       open;
+  logic [1:0] ar_count;
 
+  assign open       = net_ready_i && net_up_i;
+  assign ar_ready_o = open && ar_fifo_ready;
+
+  // The queue input closes with the port, which can drop a waiting AR
+  // from it, so the hold rule is checked on the port instead
   wn_fifo #(
-      .Depth (2),
-      .data_t(ar_t)
+      .Depth    (2),
+      .data_t   (ar_t),
+      .HoldCheck(1'b0)
   ) u_ar_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (ar_valid_i && net_ready_i && !ar_bypass),
+      .in_valid_i (ar_valid_i && open && !ar_bypass),
       .in_ready_o (ar_fifo_ready),
       .in_data_i  (ar_in),
       .out_valid_o(ar_head_valid),
       .out_ready_i(ar_pop),
       .out_data_o (ar_head),
-      // Only the ready side of the queue is used
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count_o    (ar_count)
   );
 
   // --------------------------------------------------------------------------
@@ -105,6 +111,10 @@ module wn_ni_init_rd
       .addr_i    (ar_next.addr),
       .mc_table_i(mc_table_i),
       .mcast_o   (decode_mcast),
+      // Reads of a window send nothing, so they need no set
+      /* verilator lint_off PINCONNECTEMPTY */
+      .set_o     (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .error_o   (decode_error),
       .x_o       (decode_x),
       .y_o       (decode_y),
@@ -161,19 +171,44 @@ module wn_ni_init_rd
   );
 
   assign pkt_last = (pkt_beats == left_q);
-  assign place = '{x: x_q, y: y_q, block: RobBlockBits'(addr_q >> 8)};
+  assign place = '{all_tiles: 1'b0, x: x_q, y: y_q, block: RobBlockBits'(addr_q >> 8)};
 
   // A local answer needs only its slot; a packet also waits for the hazard
   // check and the header channel.
   assign fire_local = active_q && local_q && alloc_ready_i;
-  assign pkt_valid_o = active_q && !local_q && !hazard_i && alloc_ready_i;
+  assign pkt_valid_o = active_q && !local_q && !hazard_i && alloc_ready_i && net_up_i;
   assign advance = fire_local || (pkt_valid_o && pkt_ready_i);
   // An AR that finds the queue empty goes straight to the burst register
   assign ar_next = ar_head_valid ? ar_head : ar_in;
-  assign ar_load   = (ar_head_valid || (ar_valid_i && net_ready_i)) &&
-      (!active_q || (advance && pkt_last));
+  assign ar_load = ((ar_head_valid && net_up_i) || (ar_valid_i && open)) && (!active_q || (advance && pkt_last));
   assign ar_pop = ar_load && ar_head_valid;
   assign ar_bypass = ar_load && !ar_head_valid;
+
+  // --------------------------------------------------------------------------
+  // Network reset
+  // --------------------------------------------------------------------------
+
+  // Every burst accepted before a network reset is answered locally with
+  // SLVERR from the packet it had reached, and sends nothing into the new
+  // network. Queue entries are counted, because the queue cannot mark them,
+  // and wait in the queue until the network is back.
+  logic [1:0] stale_q;
+  logic       kill;
+  logic       cut_burst;
+
+  assign kill      = ar_head_valid && stale_q != '0;
+  assign cut_burst = !net_up_i && active_q && !local_q;
+  assign cut_o     = cut_burst || (!net_up_i && ar_count != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= '0;
+    end else if (!net_up_i) begin
+      stale_q <= ar_count;
+    end else if (ar_pop && stale_q != '0) begin
+      stale_q <= stale_q - 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,14 +217,19 @@ module wn_ni_init_rd
       left_q   <= '0;
     end else if (ar_load) begin
       active_q <= 1'b1;
-      local_q  <= decode_mcast || decode_error;
+      local_q  <= decode_mcast || decode_error || kill;
       left_q   <= {1'b0, ar_next.len} + 9'd1;
-    end else if (advance) begin
-      if (pkt_last) active_q <= 1'b0;
-      left_q <= left_q - pkt_beats;
+    end else begin
+      if (advance) begin
+        if (pkt_last) active_q <= 1'b0;
+        left_q <= left_q - pkt_beats;
+      end
+      if (cut_burst) local_q <= 1'b1;
     end
   end
 
+  // A burst cut short keeps its decode status, which is SLVERR for a burst
+  // that had packets to send
   always_ff @(posedge clk_i) begin
     if (ar_load) begin
       status_q   <= decode_error ? WnRespDecerr : WnRespSlverr;

@@ -15,7 +15,10 @@ module wn_ni_init_wr
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  logic          [WnCoordBits-1:0] tile_x_i,
+    input  logic          [WnCoordBits-1:0] tile_y_i,
     input  logic                            net_ready_i,
+    input  logic                            net_up_i,
     input  logic                            aw_valid_i,
     output logic                            aw_ready_o,
     input  logic          [     IdBits-1:0] aw_id_i,
@@ -35,6 +38,7 @@ module wn_ni_init_wr
     output logic                            pkt_valid_o,
     input  logic                            pkt_ready_i,
     output wn_hdr_t                         hdr_o,
+    output logic          [WnMcMapBits-1:0] mc_map_o,
     output logic                            data_valid_o,
     input  logic                            data_ready_i,
     output logic          [   DataBits-1:0] data_o,
@@ -42,10 +46,12 @@ module wn_ni_init_wr
     output logic                            last_o,
     output logic                            alloc_valid_o,
     input  logic                            alloc_ready_i,
+    input  logic          [ WnSlotBits-1:0] alloc_slot_i,
     output logic          [     IdBits-1:0] alloc_id_o,
     output rob_alloc_t                      alloc_o,
     input  logic                            hazard_i,
-    output wn_err_event_t                   event_o
+    output wn_err_event_t                   event_o,
+    output logic                            cut_o
 );
 
   localparam int unsigned WordBytes = StrbBits;
@@ -53,6 +59,8 @@ module wn_ni_init_wr
   localparam int unsigned SlotWords = WnPktBytes / WordBytes;
   localparam int unsigned WordBits = $clog2(SlotWords);
   localparam int unsigned NumBufs = 2;
+  localparam int unsigned NumTiles = num_tiles(Cfg);
+  localparam int unsigned CopyBits = $clog2(WnMaxDim + 1);
 
   function automatic logic [DataBits-1:0] rotate_data(input logic [DataBits-1:0] word,
                                                       input logic [LaneBits-1:0] lanes);
@@ -96,25 +104,29 @@ module wn_ni_init_wr
           prot: aw_prot_i,
           qos: aw_qos_i
       };
-  assign aw_ready_o = net_ready_i && aw_fifo_ready;
+  logic       open;
+  logic [1:0] aw_count;
 
+  assign open       = net_ready_i && net_up_i;
+  assign aw_ready_o = open && aw_fifo_ready;
+
+  // The queue input closes with the port, which can drop a waiting AW
+  // from it, so the hold rule is checked on the port instead
   wn_fifo #(
-      .Depth (2),
-      .data_t(aw_t)
+      .Depth    (2),
+      .data_t   (aw_t),
+      .HoldCheck(1'b0)
   ) u_aw_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (aw_valid_i && net_ready_i && !aw_bypass),
+      .in_valid_i (aw_valid_i && open && !aw_bypass),
       .in_ready_o (aw_fifo_ready),
       .in_data_i  (aw_in),
       .out_valid_o(aw_head_valid),
       .out_ready_i(aw_pop),
       .out_data_o (aw_head),
-      // Only the ready side of the queue is used
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count_o    (aw_count)
   );
 
   // --------------------------------------------------------------------------
@@ -122,23 +134,28 @@ module wn_ni_init_wr
   // --------------------------------------------------------------------------
 
   logic                   decode_mcast;
+  logic [ WnMaxTiles-1:0] decode_set;
+  logic                   decode_empty;
   logic                   decode_error;
   logic [WnCoordBits-1:0] decode_x;
   logic [WnCoordBits-1:0] decode_y;
   logic [  LocalBits-1:0] decode_local;
 
-  // A write to a multicast window is answered locally with SLVERR
   wn_ni_init_decode #(
       .Cfg(Cfg)
   ) u_decode (
       .addr_i    (aw_next.addr),
       .mc_table_i(mc_table_i),
       .mcast_o   (decode_mcast),
+      .set_o     (decode_set),
       .error_o   (decode_error),
       .x_o       (decode_x),
       .y_o       (decode_y),
       .local_o   (decode_local)
   );
+
+  // A window whose set is empty is answered locally with SLVERR
+  assign decode_empty = decode_mcast && (decode_set == '0);
 
   // --------------------------------------------------------------------------
   // Burst in progress
@@ -146,6 +163,8 @@ module wn_ni_init_wr
 
   logic                        active_q;
   logic                        local_q;
+  logic                        mcast_q;
+  logic      [   NumTiles-1:0] set_q;
   wn_resp_e                    status_q;
   logic      [     IdBits-1:0] id_q;
   logic      [WnCoordBits-1:0] x_q;
@@ -215,7 +234,7 @@ module wn_ni_init_wr
   logic [ StrbBits-1:0]               lane_next;
   logic [SlotWords-1:0][StrbBits-1:0] lane_we;
 
-  assign w_ready_o     = net_ready_i && active_q && !full_q[fill_buf_q];
+  assign w_ready_o     = open && active_q && !full_q[fill_buf_q];
   assign w_fire        = w_valid_i && w_ready_o;
   assign beat_last     = (beat_count_q == pkt_beats - 9'd1);
   assign step          = 8'((9'd1 << size_q) - 9'd1);
@@ -267,50 +286,67 @@ module wn_ni_init_wr
   // --------------------------------------------------------------------------
 
   typedef struct packed {
-    wn_hdr_t           hdr;
-    logic [IdBits-1:0] id;
-    rob_alloc_t        alloc;
-    logic [5:0]        words;
+    wn_hdr_t             hdr;
+    logic [IdBits-1:0]   id;
+    rob_alloc_t          alloc;
+    logic [5:0]          words;
+    logic                mcast;
+    logic [NumTiles-1:0] set;
   } meta_t;
 
   logic  [DataBits-1:0] buf_data_q   [NumBufs] [SlotWords];
   logic  [StrbBits-1:0] buf_strb_q   [NumBufs] [SlotWords];
   meta_t                meta_q       [NumBufs];
   meta_t                meta_next;
+  logic                 pkt_mcast;
   logic  [ NumBufs-1:0] sent_q;
   logic  [ NumBufs-1:0] drained_q;
+  logic  [ NumBufs-1:0] dead_q;
+  logic  [CopyBits-1:0] copies_q     [NumBufs];
+  logic  [ NumBufs-1:0] sent_now;
   logic  [ NumBufs-1:0] release_bufs;
   logic                 send_buf_q;
   logic                 drain_buf_q;
   logic  [         5:0] word_q;
+  logic  [CopyBits-1:0] replay_q;
+
+  // A multicast burst cut short by a network reset finishes as a local answer
+  assign pkt_mcast = mcast_q && !local_q;
 
   always_comb begin
-    meta_next                  = '0;
-    meta_next.hdr.ptype        = WnPktWriteReq;
-    meta_next.hdr.dst_x        = x_q;
-    meta_next.hdr.dst_y        = y_q;
-    meta_next.hdr.qos_high     = qos_high_q;
-    meta_next.hdr.len          = pkt_flits + WnLenBits'(1);
-    meta_next.hdr.resp_count   = WnRespCntBits'(1);
-    meta_next.hdr.last         = pkt_last;
-    meta_next.hdr.addr         = WnLocalAddrMax'(addr_q);
-    meta_next.hdr.beats        = 8'(pkt_beats - 9'd1);
-    meta_next.hdr.size         = size_q;
-    meta_next.hdr.burst        = pkt_burst;
-    meta_next.hdr.bytes        = pkt_bytes;
-    meta_next.hdr.prot         = prot_q;
-    meta_next.hdr.resp         = WnRespOkay;
-    meta_next.id               = id_q;
-    meta_next.alloc.place      = '{x: x_q, y: y_q, block: RobBlockBits'(addr_q >> 8)};
+    meta_next = '0;
+    meta_next.hdr.ptype = pkt_mcast ? WnPktMcastWrite : WnPktWriteReq;
+    meta_next.hdr.dst_x = x_q;
+    meta_next.hdr.dst_y = y_q;
+    meta_next.hdr.qos_high = qos_high_q;
+    meta_next.hdr.len = pkt_flits + WnLenBits'(1);
+    meta_next.hdr.resp_count = WnRespCntBits'(1);
+    meta_next.hdr.last = pkt_last;
+    meta_next.hdr.addr = WnLocalAddrMax'(addr_q);
+    meta_next.hdr.beats = 8'(pkt_beats - 9'd1);
+    meta_next.hdr.size = size_q;
+    meta_next.hdr.burst = pkt_burst;
+    meta_next.hdr.bytes = pkt_bytes;
+    meta_next.hdr.prot = prot_q;
+    meta_next.hdr.resp = WnRespOkay;
+    meta_next.id = id_q;
+    meta_next.alloc.place = '{
+        all_tiles: pkt_mcast,
+        x: x_q,
+        y: y_q,
+        block: RobBlockBits'(addr_q >> 8)
+    };
     meta_next.alloc.local_resp = local_q;
-    meta_next.alloc.status     = status_q;
-    meta_next.alloc.last       = pkt_last;
-    meta_next.alloc.offset     = addr_q[7:0];
-    meta_next.alloc.size       = size_q;
-    meta_next.alloc.beats      = 8'(pkt_beats - 9'd1);
-    meta_next.alloc.burst      = pkt_burst;
-    meta_next.alloc.expected   = WnRespCntBits'(1);
-    meta_next.words            = local_q ? 6'd0 : pkt_words;
+    meta_next.alloc.status = status_q;
+    meta_next.alloc.last = pkt_last;
+    meta_next.alloc.offset = addr_q[7:0];
+    meta_next.alloc.size = size_q;
+    meta_next.alloc.beats = 8'(pkt_beats - 9'd1);
+    meta_next.alloc.burst = pkt_burst;
+    meta_next.alloc.expected = WnRespCntBits'(1);
+    meta_next.words = local_q ? 6'd0 : pkt_words;
+    meta_next.mcast = pkt_mcast;
+    meta_next.set = set_q;
   end
 
   always_ff @(posedge clk_i) begin
@@ -347,9 +383,30 @@ module wn_ni_init_wr
   // Burst and beat state
   // --------------------------------------------------------------------------
 
+  // Every burst accepted before a network reset ends as a local SLVERR
+  // answer from the packet it had reached, and sends nothing into the new
+  // network. Queue entries are counted, because the queue cannot mark them,
+  // and wait in the queue until the network is back.
+  logic [1:0] stale_q;
+  logic       kill;
+  logic       cut_burst;
+
+  assign kill      = aw_head_valid && stale_q != '0;
+  assign cut_burst = !net_up_i && active_q && !local_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= '0;
+    end else if (!net_up_i) begin
+      stale_q <= aw_count;
+    end else if (aw_pop && stale_q != '0) begin
+      stale_q <= stale_q - 1'b1;
+    end
+  end
+
   // An AW that finds the queue empty goes straight to the burst register
   assign aw_next = aw_head_valid ? aw_head : aw_in;
-  assign aw_load   = (aw_head_valid || (aw_valid_i && net_ready_i)) &&
+  assign aw_load   = ((aw_head_valid && net_up_i) || (aw_valid_i && open)) &&
       (!active_q || (w_fire && beat_last && pkt_last));
   assign aw_pop = aw_load && aw_head_valid;
   assign aw_bypass = aw_load && !aw_head_valid;
@@ -358,13 +415,15 @@ module wn_ni_init_wr
     if (!rst_ni) begin
       active_q     <= 1'b0;
       local_q      <= 1'b0;
+      mcast_q      <= 1'b0;
       left_q       <= '0;
       beat_count_q <= '0;
       fill_buf_q   <= 1'b0;
     end else begin
       if (aw_load) begin
         active_q     <= 1'b1;
-        local_q      <= decode_mcast || decode_error;
+        local_q      <= decode_error || decode_empty || kill;
+        mcast_q      <= decode_mcast;
         left_q       <= {1'b0, aw_next.len} + 9'd1;
         beat_count_q <= '0;
       end else if (w_fire && beat_last) begin
@@ -375,6 +434,9 @@ module wn_ni_init_wr
         beat_count_q <= beat_count_q + 1'b1;
       end
 
+      // The rest of the burst becomes one packet that takes its W beats
+      if (cut_burst) local_q <= 1'b1;
+
       if (w_fire && beat_last) fill_buf_q <= !fill_buf_q;
     end
   end
@@ -382,6 +444,7 @@ module wn_ni_init_wr
   always_ff @(posedge clk_i) begin
     if (aw_load) begin
       status_q      <= decode_error ? WnRespDecerr : WnRespSlverr;
+      set_q         <= NumTiles'(decode_set);
       id_q          <= aw_next.id;
       x_q           <= decode_x;
       y_q           <= decode_y;
@@ -404,54 +467,172 @@ module wn_ni_init_wr
   end
 
   // --------------------------------------------------------------------------
+  // Multicast copies
+  // --------------------------------------------------------------------------
+
+  // The send buffer of a multicast packet runs the split once and sends one
+  // copy per band, all with the tag of the slot taken by the first copy.
+  logic                          split_start;
+  logic                          split_busy;
+  logic                          split_started_q;
+  logic                          split_drop;
+  logic                          copy_valid;
+  logic                          copy_ready;
+  wn_mc_t                        copy_mc;
+  logic      [  WnMcMapBits-1:0] copy_map;
+  logic      [WnRespCntBits-1:0] copy_count;
+  logic      [  WnCoordBits-1:0] copy_dst_x;
+  logic      [  WnCoordBits-1:0] copy_dst_y;
+  wn_route_t                     copy_route;
+  logic                          copy_last;
+  logic      [WnRespCntBits-1:0] copy_total;
+  logic      [   WnSlotBits-1:0] copy_slot_q;
+
+  wn_mc_split #(
+      .Cfg(Cfg)
+  ) u_split (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (split_start),
+      .set_i       (WnMaxTiles'(meta_q[send_buf_q].set)),
+      .src_x_i     (tile_x_i),
+      .src_y_i     (tile_y_i),
+      .busy_o      (split_busy),
+      .copy_valid_o(copy_valid),
+      .copy_ready_i(copy_ready),
+      .copy_mc_o   (copy_mc),
+      .copy_map_o  (copy_map),
+      .copy_count_o(copy_count),
+      .copy_dst_x_o(copy_dst_x),
+      .copy_dst_y_o(copy_dst_y),
+      .copy_route_o(copy_route),
+      .copy_last_o (copy_last),
+      .total_o     (copy_total)
+  );
+
+  // --------------------------------------------------------------------------
   // Header and slot
   // --------------------------------------------------------------------------
 
   // Buffers are filled, sent and drained in turn. Header and words of a
   // packet go out independently, and the buffer is freed once both are gone.
-  logic send_early;
-  logic send_held;
-  logic send_pending;
-  logic send_fire;
+  logic                 send_early;
+  logic                 send_held;
+  logic                 send_pending;
+  logic                 send_mcast;
+  logic                 send_dead;
+  logic                 send_fire;
+  logic                 hdr_fire;
+  logic                 first_copy;
+  logic                 local_fire;
+  logic                 dead_done;
+  // Words and set are read straight from the buffer by the drain and split
+  /* verilator lint_off UNUSEDSIGNAL */
+  meta_t                send_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [CopyBits-1:0] send_copies;
 
   // The crossing takes a header ahead of its words and lets it into the
   // network with the last word, so the header of the buffer being filled is
   // offered with its last W beat. It is not offered earlier, because a manager
   // that held back W would then stall the crossing and every read behind it.
-  assign send_early = w_fire && beat_last && (send_buf_q == fill_buf_q);
-  assign send_held = full_q[send_buf_q];
+  // A multicast packet starts its split only once the buffer is full.
+  assign send_early   = w_fire && beat_last && (send_buf_q == fill_buf_q) && !pkt_mcast;
+  assign send_held    = full_q[send_buf_q];
   assign send_pending = (send_held && !sent_q[send_buf_q]) || send_early;
+  assign send_meta    = send_held ? meta_q[send_buf_q] : meta_next;
+  assign send_mcast   = send_held && send_meta.mcast;
+  assign send_dead    = send_held && dead_q[send_buf_q];
+  assign send_copies  = copies_q[send_buf_q];
+  assign first_copy   = (send_copies == '0);
 
-  assign hdr_o = send_held ? meta_q[send_buf_q].hdr : meta_next.hdr;
-  assign alloc_id_o = send_held ? meta_q[send_buf_q].id : meta_next.id;
-  assign alloc_o = send_held ? meta_q[send_buf_q].alloc : meta_next.alloc;
+  // A packet cut off by a network reset before it left becomes a local
+  // SLVERR answer. One whose first copy left already only waits for its split.
+  always_comb begin
+    hdr_o          = send_meta.hdr;
+    hdr_o.tag      = '0;
+    alloc_id_o     = send_meta.id;
+    alloc_o        = send_meta.alloc;
+    mc_map_o       = '0;
+    hdr_o.tag.slot = alloc_slot_i;
+    if (send_mcast) begin
+      hdr_o.dst_x      = copy_dst_x;
+      hdr_o.dst_y      = copy_dst_y;
+      hdr_o.resp_count = copy_count;
+      hdr_o.mc         = copy_mc;
+      hdr_o.route      = copy_route;
+      mc_map_o         = copy_map;
+      alloc_o.expected = copy_total;
+      if (!first_copy) hdr_o.tag.slot = copy_slot_q;
+    end
+    if (send_dead) begin
+      alloc_o.local_resp = 1'b1;
+      alloc_o.status     = send_meta.alloc.local_resp ? send_meta.alloc.status : WnRespSlverr;
+    end
+  end
 
-  assign pkt_valid_o = send_pending && !alloc_o.local_resp && !hazard_i && alloc_ready_i;
-  assign send_fire = (pkt_valid_o && pkt_ready_i) ||
-      (send_pending && alloc_o.local_resp && alloc_ready_i);
-  assign alloc_valid_o = send_fire;
+  assign split_start = send_mcast && !send_dead && !sent_q[send_buf_q] && !split_started_q &&
+      !split_busy && net_up_i;
+  assign split_drop = split_busy && (!net_up_i || send_dead);
+
+  always_comb begin
+    pkt_valid_o = 1'b0;
+    if (send_pending && net_up_i && !send_dead) begin
+      if (send_mcast) pkt_valid_o = copy_valid && (!first_copy || (!hazard_i && alloc_ready_i));
+      else pkt_valid_o = !alloc_o.local_resp && !hazard_i && alloc_ready_i;
+    end
+  end
+
+  assign hdr_fire = pkt_valid_o && pkt_ready_i;
+  assign copy_ready = (hdr_fire && send_mcast) || split_drop;
+  assign local_fire = send_pending && alloc_o.local_resp && alloc_ready_i &&
+      !(send_dead && (!first_copy || split_busy));
+  assign dead_done = send_pending && send_dead && !first_copy && !split_busy;
+  assign send_fire = (hdr_fire && (!send_mcast || copy_last)) || local_fire || dead_done;
+  assign alloc_valid_o = (hdr_fire && (!send_mcast || first_copy)) || local_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_started_q <= 1'b0;
+    end else if (send_fire) begin
+      split_started_q <= 1'b0;
+    end else if (split_start) begin
+      split_started_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hdr_fire && send_mcast && first_copy) copy_slot_q <= alloc_slot_i;
+  end
 
   // --------------------------------------------------------------------------
   // Data words
   // --------------------------------------------------------------------------
 
-  logic [5:0] drain_words;
-  logic       drain_pending;
-  logic       drain_done;
+  // A multicast payload is replayed from its buffer once per copy. The first
+  // replay may go ahead of its header, each further one waits for its copy.
+  logic [         5:0] drain_words;
+  logic                drain_pending;
+  logic                replay_end;
+  logic                drain_done;
+  logic [CopyBits-1:0] drain_copies;
 
-  assign drain_words = meta_q[drain_buf_q].words;
+  assign drain_words = dead_q[drain_buf_q] ? 6'd0 : meta_q[drain_buf_q].words;
   assign drain_pending = full_q[drain_buf_q] && !drained_q[drain_buf_q];
-  assign data_valid_o = drain_pending && (drain_words != '0);
+  assign data_valid_o = drain_pending && (drain_words != '0) && net_up_i &&
+      (replay_q == '0 || replay_q < copies_q[drain_buf_q]);
   assign data_o = buf_data_q[drain_buf_q][WordBits'(word_q)];
   assign be_o = buf_strb_q[drain_buf_q][WordBits'(word_q)];
   assign last_o = (word_q == drain_words - 6'd1);
-  assign drain_done    = drain_pending &&
-      ((drain_words == '0) || (data_valid_o && data_ready_i && last_o));
+  assign replay_end = data_valid_o && data_ready_i && last_o;
+  assign drain_copies = copies_q[drain_buf_q] + CopyBits'(hdr_fire && send_buf_q == drain_buf_q);
+  assign drain_done = drain_pending && ((drain_words == '0) ||
+      (sent_now[drain_buf_q] && replay_q + CopyBits'(replay_end) == drain_copies));
 
   always_comb begin
     for (int index = 0; index < NumBufs; index++) begin
-      release_bufs[index] = full_q[index] &&
-          (sent_q[index] || (send_fire && send_buf_q == 1'(index))) &&
+      sent_now[index] = sent_q[index] || (send_fire && send_buf_q == 1'(index));
+      release_bufs[index] = full_q[index] && sent_now[index] &&
           (drained_q[index] || (drain_done && drain_buf_q == 1'(index)));
     end
   end
@@ -461,11 +642,16 @@ module wn_ni_init_wr
       full_q      <= '0;
       sent_q      <= '0;
       drained_q   <= '0;
+      dead_q      <= '0;
+      copies_q    <= '{default: '0};
       send_buf_q  <= 1'b0;
       drain_buf_q <= 1'b0;
       word_q      <= '0;
+      replay_q    <= '0;
     end else begin
       if (w_fire && beat_last) full_q[fill_buf_q] <= 1'b1;
+
+      if (hdr_fire) copies_q[send_buf_q] <= send_copies + 1'b1;
 
       if (send_fire) begin
         sent_q[send_buf_q] <= 1'b1;
@@ -476,34 +662,52 @@ module wn_ni_init_wr
         drained_q[drain_buf_q] <= 1'b1;
         drain_buf_q            <= !drain_buf_q;
         word_q                 <= '0;
+        replay_q               <= '0;
+      end else if (replay_end) begin
+        word_q   <= '0;
+        replay_q <= replay_q + 1'b1;
       end else if (data_valid_o && data_ready_i) begin
         word_q <= word_q + 1'b1;
       end
 
       for (int index = 0; index < NumBufs; index++) begin
+        if (!net_up_i && full_q[index]) dead_q[index] <= 1'b1;
         if (release_bufs[index]) begin
           full_q[index]    <= 1'b0;
           sent_q[index]    <= 1'b0;
           drained_q[index] <= 1'b0;
+          dead_q[index]    <= 1'b0;
+          copies_q[index]  <= '0;
         end
       end
     end
   end
 
   // --------------------------------------------------------------------------
-  // Decode errors
+  // Decode errors and network reset
   // --------------------------------------------------------------------------
 
+  logic [NumBufs-1:0] cut_bufs;
+
+  always_comb begin
+    for (int index = 0; index < NumBufs; index++) begin
+      cut_bufs[index] = full_q[index] && !dead_q[index] && !meta_q[index].alloc.local_resp;
+    end
+  end
+
+  assign cut_o = !net_up_i && (cut_burst || aw_count != '0 || cut_bufs != '0);
+
+  // An empty multicast set is reported as a refused multicast access
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       event_o <= '0;
     end else begin
-      event_o.valid <= aw_load && decode_error;
-      event_o.kind  <= WnErrBits'(1) << WnErrDecode;
+      event_o.valid <= aw_load && (decode_error || decode_empty);
+      event_o.kind  <= WnErrBits'(1) << (decode_error ? WnErrDecode : WnErrMcastRead);
       event_o.addr  <= 64'(aw_next.addr);
       event_o.id    <= 16'(aw_next.id);
       event_o.write <= 1'b1;
-      event_o.resp  <= WnRespDecerr;
+      event_o.resp  <= decode_error ? WnRespDecerr : WnRespSlverr;
     end
   end
 
@@ -538,12 +742,14 @@ module wn_ni_init_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    w_fire |-> w_last_i == (beat_last && pkt_last));
   a_pkt_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !net_up_i)
                    pkt_valid_o && !pkt_ready_i |=> pkt_valid_o && $stable(
       hdr_o
+  ) && $stable(
+      mc_map_o
   ));
   a_data_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !net_up_i)
                    data_valid_o && !data_ready_i |=> data_valid_o && $stable(
       data_o
   ) && $stable(
@@ -572,6 +778,19 @@ module wn_ni_init_wr
   a_drain_behind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    full_q[drain_buf_q] || (drain_buf_q == fill_buf_q));
+  a_net_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !net_up_i |-> !pkt_valid_o && !data_valid_o);
+  // The split only ever works for the buffer being sent
+  a_split_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   split_busy |-> full_q[send_buf_q] && meta_q[send_buf_q].mcast);
+  a_one_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc_valid_o && send_mcast |-> first_copy);
+  a_replay_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   drain_pending |-> replay_q <= copies_q[drain_buf_q] || replay_q == CopyBits'(1));
 `endif
 
 endmodule

@@ -12,6 +12,7 @@ module wn_rob
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
+    input  logic                           flush_i,
     input  logic                           rd_alloc_valid_i,
     output logic                           rd_alloc_ready_o,
     output logic          [WnSlotBits-1:0] rd_alloc_slot_o,
@@ -45,7 +46,8 @@ module wn_rob
     output logic          [  DataBits-1:0] r_data_o,
     output wn_resp_e                       r_resp_o,
     output logic                           r_last_o,
-    output wn_err_event_t                  err_event_o
+    output wn_err_event_t                  err_event_o,
+    output logic                           cut_o
 );
 
   localparam int unsigned LocalBits = Cfg.local_addr_width;
@@ -57,6 +59,7 @@ module wn_rob
 
   // A read response header waits while the data of the one before is still
   // being stored, so headers and data words stay paired. Acks never wait.
+  // While the network is in reset everything that arrives is dropped.
   logic                    hdr_fire;
   logic                    hdr_is_read;
   logic                    rd_hdr_ready;
@@ -68,10 +71,16 @@ module wn_rob
   logic       [       7:0] rd_err_offset;
   logic       [       7:0] wr_err_offset;
 
-  assign hdr_is_read     = (rsp_hdr_i.ptype == WnPktReadResp);
-  assign rsp_hdr_ready_o = hdr_is_read ? rd_hdr_ready : 1'b1;
-  assign hdr_fire        = rsp_hdr_valid_i && rsp_hdr_ready_o;
-  assign ack_valid       = hdr_fire && !hdr_is_read;
+  logic                    rd_data_ready;
+  logic                    rd_cut;
+  logic                    wr_cut;
+
+  assign hdr_is_read      = (rsp_hdr_i.ptype == WnPktReadResp);
+  assign rsp_hdr_ready_o  = (hdr_is_read && !flush_i) ? rd_hdr_ready : 1'b1;
+  assign hdr_fire         = rsp_hdr_valid_i && rsp_hdr_ready_o && !flush_i;
+  assign ack_valid        = hdr_fire && !hdr_is_read;
+  assign rsp_data_ready_o = rd_data_ready || flush_i;
+  assign cut_o            = rd_cut || wr_cut;
 
   // --------------------------------------------------------------------------
   // Read and write sides
@@ -83,6 +92,7 @@ module wn_rob
   ) u_rd (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
       .alloc_valid_i(rd_alloc_valid_i),
       .alloc_ready_o(rd_alloc_ready_o),
       .alloc_slot_o (rd_alloc_slot_o),
@@ -91,7 +101,7 @@ module wn_rob
       .query_id_i   (rd_query_id_i),
       .query_place_i(rd_query_i),
       .hazard_o     (rd_hazard_o),
-      .hdr_valid_i  (rsp_hdr_valid_i && hdr_is_read),
+      .hdr_valid_i  (rsp_hdr_valid_i && hdr_is_read && !flush_i),
       .hdr_ready_o  (rd_hdr_ready),
       .hdr_slot_i   (rsp_hdr_i.tag.slot),
       .hdr_resp_i   (rsp_hdr_i.resp),
@@ -99,8 +109,8 @@ module wn_rob
       .hdr_id_o     (rd_err_id),
       .hdr_place_o  (rd_err_place),
       .hdr_offset_o (rd_err_offset),
-      .data_valid_i (rsp_data_valid_i),
-      .data_ready_o (rsp_data_ready_o),
+      .data_valid_i (rsp_data_valid_i && !flush_i),
+      .data_ready_o (rd_data_ready),
       .data_i       (rsp_data_i),
       .data_last_i  (rsp_last_i),
       .r_valid_o    (r_valid_o),
@@ -108,7 +118,8 @@ module wn_rob
       .r_id_o       (r_id_o),
       .r_data_o     (r_data_o),
       .r_resp_o     (r_resp_o),
-      .r_last_o     (r_last_o)
+      .r_last_o     (r_last_o),
+      .cut_o        (rd_cut)
   );
 
   wn_rob_wr #(
@@ -116,6 +127,7 @@ module wn_rob
   ) u_wr (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
       .alloc_valid_i(wr_alloc_valid_i),
       .alloc_ready_o(wr_alloc_ready_o),
       .alloc_slot_o (wr_alloc_slot_o),
@@ -133,7 +145,8 @@ module wn_rob
       .b_valid_o    (b_valid_o),
       .b_ready_i    (b_ready_i),
       .b_id_o       (b_id_o),
-      .b_resp_o     (b_resp_o)
+      .b_resp_o     (b_resp_o),
+      .cut_o        (wr_cut)
   );
 
   // --------------------------------------------------------------------------
@@ -154,8 +167,14 @@ module wn_rob
   localparam logic [63:0] TileMask = (64'd1 << (LocalBits + 8)) - 64'd1;
   localparam logic [63:0] AddrMask = (AddrBits >= 64) ? '1 : ((64'd1 << AddrBits) - 64'd1);
 
+  // A multicast ack names the tile that answered instead
+  logic [WnCoordBits-1:0] err_x;
+  logic [WnCoordBits-1:0] err_y;
+
+  assign err_x = err_place.all_tiles ? rsp_hdr_i.src_x : err_place.x;
+  assign err_y = err_place.all_tiles ? rsp_hdr_i.src_y : err_place.y;
   assign err_addr = (Cfg.net_base & ~TileMask & AddrMask) |
-      64'({err_place.y, err_place.x, err_place.block[LocalBits-9:0], err_offset});
+      64'({err_y, err_x, err_place.block[LocalBits-9:0], err_offset});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -184,12 +203,12 @@ module wn_rob
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rsp_hdr_valid_i |-> rsp_hdr_i.tag.is_write == !hdr_is_read);
   a_hdr_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
                    rsp_hdr_valid_i && !rsp_hdr_ready_o |=> rsp_hdr_valid_i && $stable(
       rsp_hdr_i
   ));
   a_data_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
                    rsp_data_valid_i && !rsp_data_ready_o |=> rsp_data_valid_i &&
                    $stable(
       rsp_data_i

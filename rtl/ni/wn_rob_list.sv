@@ -150,7 +150,9 @@ module wn_rob_list
   always_comb begin
     for (int s = 0; s < RobSlots; s++) begin
       hazard_match[s] = valid_q[s] && !done_i[s] && !local_q[s] &&
-          (id_q[s] == query_id_i) && (place_q[s] == query_place_i);
+          (id_q[s] == query_id_i) && (place_q[s].block == query_place_i.block) &&
+          (place_q[s].all_tiles || query_place_i.all_tiles ||
+           (place_q[s].x == query_place_i.x && place_q[s].y == query_place_i.y));
     end
   end
 

@@ -17,8 +17,10 @@ package wn_rob_pkg;
   // Slot descriptors
   // --------------------------------------------------------------------------
 
-  // Destination of a packet, as compared by the hazard check
+  // Destination of a packet, as compared by the hazard check. A multicast
+  // packet meets every tile.
   typedef struct packed {
+    logic                    all_tiles;
     logic [WnCoordBits-1:0]  x;
     logic [WnCoordBits-1:0]  y;
     logic [RobBlockBits-1:0] block;

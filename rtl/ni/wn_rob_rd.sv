@@ -12,6 +12,7 @@ module wn_rob_rd
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
+    input  logic                        flush_i,
     input  logic                        alloc_valid_i,
     output logic                        alloc_ready_o,
     output logic       [WnSlotBits-1:0] alloc_slot_o,
@@ -40,7 +41,8 @@ module wn_rob_rd
     output logic       [    IdBits-1:0] r_id_o,
     output logic       [  DataBits-1:0] r_data_o,
     output wn_resp_e                    r_resp_o,
-    output logic                        r_last_o
+    output logic                        r_last_o,
+    output logic                        cut_o
 );
 
   localparam int unsigned WordBytes = DataBits / 8;
@@ -246,6 +248,12 @@ module wn_rob_rd
           pending_q       <= hdr_context;
         end
       end
+
+      if (flush_i) begin
+        ctx_active_q    <= 1'b0;
+        ctx_flush_q     <= 1'b0;
+        pending_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -270,6 +278,15 @@ module wn_rob_rd
 
       if (ctx_done) complete_q[ctx_q.slot] <= 1'b1;
 
+      // Packets that the network still owes end with SLVERR and no data
+      for (int s = 0; s < RobSlots; s++) begin
+        if (flush_i && valid[s] && !complete_q[s]) begin
+          status_q[s]   <= WnRespSlverr;
+          done_q[s]     <= 1'b1;
+          complete_q[s] <= 1'b1;
+        end
+      end
+
       if (hdr_fire) begin
         status_q[hdr_slot_i] <= resp_clean(hdr_resp_i);
         done_q[hdr_slot_i]   <= 1'b1;
@@ -284,18 +301,73 @@ module wn_rob_rd
     end
   end
 
+  assign cut_o = flush_i && |(valid & ~complete_q);
+
+  // --------------------------------------------------------------------------
+  // Next slot
+  // --------------------------------------------------------------------------
+
+  // The next slot and its descriptor are registered a cycle ahead, so the
+  // slot arbiter never shares a cycle with the beat counters
+  typedef struct packed {
+    logic [IdBits-1:0]      id;
+    logic [7:0]             offset;
+    logic [2:0]             size;
+    logic [RobBeatBits-1:0] beats;
+    wn_burst_e              burst;
+    logic                   last;
+    logic                   zero;
+    wn_resp_e               resp;
+  } desc_t;
+
+  desc_t [  RobSlots-1:0] slot_desc;
+  desc_t                  pick;
+  logic                   pick_valid;
+  logic  [  RobSlots-1:0] pick_hot;
+  logic  [WnSlotBits-1:0] pick_slot;
+  logic  [  RobSlots-1:0] stream_hot_q;
+  logic                   load;
+  logic                   issue;
+  logic                   issue_last;
+  logic                   credit;
+
+  always_comb begin
+    for (int s = 0; s < RobSlots; s++) begin
+      slot_desc[s] = '{
+          id: slot_id[s],
+          offset: offset_q[s],
+          size: size_q[s],
+          beats: beats_q[s],
+          burst: burst_q[s],
+          last: last_q[s],
+          zero: local_q[s] || (status_q[s] != WnRespOkay),
+          resp: status_q[s]
+      };
+    end
+  end
+
+  wn_rob_pick #(
+      .desc_t(desc_t)
+  ) u_pick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (valid),
+      .head_i      (head),
+      .tail_i      (tail),
+      .complete_i  (complete_q),
+      .next_i      (slot_next),
+      .desc_i      (slot_desc),
+      .stream_hot_i(stream_hot_q),
+      .take_i      (load),
+      .pick_valid_o(pick_valid),
+      .pick_hot_o  (pick_hot),
+      .pick_slot_o (pick_slot),
+      .pick_o      (pick)
+  );
+
   // --------------------------------------------------------------------------
   // Beat streamer
   // --------------------------------------------------------------------------
-
-  logic     [   RobSlots-1:0] candidates;
-  logic     [   RobSlots-1:0] successor;
-  logic     [   RobSlots-1:0] grant;
-  logic     [ WnSlotBits-1:0] grant_slot;
-  logic                       load;
-  logic                       issue;
-  logic                       issue_last;
-  logic                       credit;
 
   logic                       stream_active_q;
   logic     [ WnSlotBits-1:0] stream_slot_q;
@@ -336,40 +408,16 @@ module wn_rob_rd
   logic     [$clog2(RDepth+1)-1:0] fifo_count;
   logic     [        DataBits-1:0] ram_rdata;
 
-  // The next slot of the same ID may start right after the last beat of
-  // the slot ahead of it, a cycle before it becomes the head.
-  assign successor = (issue_last && !tail[stream_slot_q] && complete_q[slot_next[stream_slot_q]]) ?
-      (RobSlots'(1) << slot_next[stream_slot_q]) : RobSlots'(0);
-  assign candidates = (valid & head & complete_q &
-                 ~(stream_active_q ? (RobSlots'(1) << stream_slot_q) : RobSlots'(0))) | successor;
-
-  wn_rr_arb #(
-      .N(RobSlots)
-  ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (candidates),
-      .advance_i(load),
-      .gnt_o    (grant)
-  );
-
-  always_comb begin
-    grant_slot = '0;
-    for (int s = 0; s < RobSlots; s++) begin
-      if (grant[s]) grant_slot = WnSlotBits'(s);
-    end
-  end
-
   // Room for the beat in flight from the RAM and the one being issued
   assign credit = (32'(fifo_count) + 32'(pipe_valid_q)) < RDepth;
   assign issue = stream_active_q && credit;
   assign issue_last = issue && (stream_beat_q == stream_beats_q);
-  assign load = (!stream_active_q || issue_last) && (|candidates);
+  assign load = pick_valid && (!stream_active_q || issue_last);
   assign retire = issue_last;
   assign retire_slot = stream_slot_q;
 
-  assign load_step = 8'((9'd1 << size_q[grant_slot]) - 9'd1);
-  assign load_window = 8'((({1'b0, beats_q[grant_slot]} + 9'd1) << size_q[grant_slot]) - 9'd1);
+  assign load_step = 8'((9'd1 << pick.size) - 9'd1);
+  assign load_window = 8'((({1'b0, pick.beats} + 9'd1) << pick.size) - 9'd1);
 
   // INCR steps through the block; a WRAP sent whole wraps in its window
   assign next_addr = (stream_addr_q & ~stream_wrap_q) | (((stream_addr_q | stream_step_q) + 8'd1) & stream_wrap_q);
@@ -377,14 +425,17 @@ module wn_rob_rd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stream_active_q <= 1'b0;
+      stream_hot_q    <= '0;
       stream_slot_q   <= '0;
       stream_beat_q   <= '0;
     end else if (load) begin
       stream_active_q <= 1'b1;
-      stream_slot_q   <= grant_slot;
+      stream_hot_q    <= pick_hot;
+      stream_slot_q   <= pick_slot;
       stream_beat_q   <= '0;
     end else if (issue_last) begin
       stream_active_q <= 1'b0;
+      stream_hot_q    <= '0;
     end else if (issue) begin
       stream_beat_q <= stream_beat_q + 1'b1;
     end
@@ -392,17 +443,17 @@ module wn_rob_rd
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      stream_beats_q <= beats_q[grant_slot];
-      stream_addr_q  <= offset_q[grant_slot];
+      stream_beats_q <= pick.beats;
+      stream_addr_q  <= pick.offset;
       stream_pos_q   <= '0;
       stream_step_q  <= load_step;
-      stream_wrap_q  <= (burst_q[grant_slot] == WnBurstWrap) ? load_window : 8'hff;
-      stream_fixed_q <= (burst_q[grant_slot] == WnBurstFixed);
-      stream_lane_q  <= LaneBits'(offset_q[grant_slot] & ~load_step);
-      stream_last_q  <= last_q[grant_slot];
-      stream_zero_q  <= local_q[grant_slot] || (status_q[grant_slot] != WnRespOkay);
-      stream_resp_q  <= status_q[grant_slot];
-      stream_id_q    <= slot_id[grant_slot];
+      stream_wrap_q  <= (pick.burst == WnBurstWrap) ? load_window : 8'hff;
+      stream_fixed_q <= (pick.burst == WnBurstFixed);
+      stream_lane_q  <= LaneBits'(pick.offset & ~load_step);
+      stream_last_q  <= pick.last;
+      stream_zero_q  <= pick.zero;
+      stream_resp_q  <= pick.resp;
+      stream_id_q    <= pick.id;
     end else if (issue) begin
       stream_addr_q <= next_addr;
       stream_pos_q  <= stream_pos_q + stream_step_q + 8'd1;

@@ -10,6 +10,7 @@ module wn_rob_wr
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
+    input  logic                        flush_i,
     input  logic                        alloc_valid_i,
     output logic                        alloc_ready_o,
     output logic       [WnSlotBits-1:0] alloc_slot_o,
@@ -30,7 +31,8 @@ module wn_rob_wr
     output logic                        b_valid_o,
     input  logic                        b_ready_i,
     output logic       [    IdBits-1:0] b_id_o,
-    output wn_resp_e                    b_resp_o
+    output wn_resp_e                    b_resp_o,
+    output logic                        cut_o
 );
 
   // --------------------------------------------------------------------------
@@ -149,6 +151,14 @@ module wn_rob_wr
         end
       end
 
+      // Packets that the network still owes end with SLVERR
+      for (int s = 0; s < RobSlots; s++) begin
+        if (flush_i && valid[s] && !complete_q[s]) begin
+          status_q[s]   <= resp_max(status_q[s], WnRespSlverr);
+          complete_q[s] <= 1'b1;
+        end
+      end
+
       if (ack_valid_i) begin
         count_q[ack_slot_i]  <= ack_count;
         status_q[ack_slot_i] <= resp_max(status_q[ack_slot_i], ack_resp);
@@ -189,6 +199,7 @@ module wn_rob_wr
   assign b_valid_o = b_valid_q;
   assign b_id_o    = b_id_q;
   assign b_resp_o  = b_resp_q;
+  assign cut_o     = flush_i && |(valid & ~complete_q);
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -198,6 +209,8 @@ module wn_rob_wr
   a_ack_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ack_valid_i |-> valid[ack_slot_i] && !complete_q[ack_slot_i]);
+  a_flush_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> !ack_valid_i);
   a_ack_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ack_valid_i |-> ack_count <= expected_q[ack_slot_i]);

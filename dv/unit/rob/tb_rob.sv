@@ -24,6 +24,8 @@ module tb_rob;
   localparam int WritePageBase = 2048;
   localparam logic [63:0] McastBase = 64'hC0_0000_0000;
   localparam logic [63:0] McastMask = 64'hFF_0000_0000;
+  localparam int McastWindows = 3;
+  localparam int NumTiles = Cfg.num_x * Cfg.num_y;
   localparam logic [3:0] OwnX = 4'(Cfg.num_x / 2);
   localparam logic [3:0] OwnY = 4'(Cfg.num_y - 1);
   localparam int Timeout = 400000;
@@ -32,6 +34,7 @@ module tb_rob;
   int          num_bursts = 1500;
   bit          perf = 0;
   int          write_percent = 50;
+  int          net_resets = 2;
   int          passed = 0;
   int          failed = 0;
   int          cycle = 0;
@@ -132,10 +135,15 @@ module tb_rob;
     KindMcast
   } kind_e;
 
+  // Window 0 holds a random set, window 1 every tile and window 2 none
+  logic [WnMaxTiles-1:0] window_set[McastWindows];
+
   typedef struct {
+    int          seq;
     bit          write;
     int          id;
     kind_e       kind;
+    int          window;
     int          tile;
     logic [63:0] addr;
     longint      local_addr;
@@ -144,13 +152,23 @@ module tb_rob;
     int          burst;
   } burst_t;
 
+  // A relaxed response belongs to a burst cut by a network reset, and may
+  // also be SLVERR (with zero data)
   typedef struct {
     logic [DataBits-1:0] data;
     logic [StrbBits-1:0] mask;
     wn_resp_e            resp;
     bit                  last;
     bit                  packet_end;
+    int                  seq;
+    bit                  relaxed;
   } r_exp_t;
+
+  typedef struct {
+    wn_resp_e resp;
+    int       seq;
+    bit       relaxed;
+  } b_exp_t;
 
   typedef struct {
     logic [DataBits-1:0] data;
@@ -159,23 +177,35 @@ module tb_rob;
   } w_beat_t;
 
   typedef struct {
-    longint addr;
-    int     tile;
-    int     beats;
-    int     size;
-    int     burst;
-    bit     last;
+    longint                addr;
+    int                    tile;
+    int                    beats;
+    int                    size;
+    int                    burst;
+    bit                    last;
+    int                    seq;
+    bit                    mcast;
+    logic [WnMaxTiles-1:0] left;
+    int                    total;
   } pkt_exp_t;
 
-  pkt_exp_t pkt_expect            [     2] [$];
+  pkt_exp_t pkt_expect            [     2]  [$];
   burst_t   ar_queue              [     $];
   burst_t   aw_queue              [     $];
   w_beat_t  w_queue               [     $];
-  r_exp_t   r_expect              [NumIds] [$];
-  wn_resp_e b_expect              [NumIds] [$];
+  r_exp_t   r_expect              [NumIds]  [$];
+  b_exp_t   b_expect              [NumIds]  [$];
   int       expect_decode = 0;
   int       expect_mcast_read = 0;
   int       sent_errors = 0;
+  int       next_seq = 0;
+  bit       accepted              [int];
+
+  // Writer of each byte's final value, and the bytes left unknown because the
+  // burst that would write them last was cut by a network reset
+  int       last_writer           [longint];
+  bit       unknown               [longint];
+  longint   written               [int]     [$];
 
   function automatic int tile_index(input int x, input int y);
     return y * Cfg.num_x + x;
@@ -192,12 +222,14 @@ module tb_rob;
     int y;
     int choice;
 
-    item.write = write;
-    item.id    = urange(0, NumIds - 1);
-    item.size  = urange(0, MaxSize);
-    step       = 1 << item.size;
-    choice     = urange(0, 99);
-    item.burst = (choice < 55) ? WnBurstIncr : (choice < 78) ? WnBurstWrap : WnBurstFixed;
+    item.seq    = next_seq++;
+    item.write  = write;
+    item.window = 0;
+    item.id     = urange(0, NumIds - 1);
+    item.size   = urange(0, MaxSize);
+    step        = 1 << item.size;
+    choice      = urange(0, 99);
+    item.burst  = (choice < 55) ? WnBurstIncr : (choice < 78) ? WnBurstWrap : WnBurstFixed;
 
     if (item.burst == WnBurstWrap) begin
       item.len = (1 << urange(1, 4)) - 1;
@@ -253,9 +285,10 @@ module tb_rob;
     if (choice < 3) begin
       item.kind = KindOutside;
       item.addr = item.addr | (64'(urange(1, 'h3f)) << 32);
-    end else if (choice < 6) begin
-      item.kind = KindMcast;
-      item.addr = (item.addr & ~McastMask) | McastBase;
+    end else if (choice < 7) begin
+      item.kind   = KindMcast;
+      item.window = (choice == 6) ? 2 : urange(0, 1);
+      item.addr   = (item.addr & ~McastMask) | McastBase | (64'(item.window) << 32);
     end else if (choice < 9 && Cfg.num_x < 16) begin
       item.kind               = KindDecode;
       item.addr[LocalBits+:4] = 4'(urange(Cfg.num_x, 15));
@@ -265,13 +298,19 @@ module tb_rob;
   // Packets of one burst, cut as the specification gives: INCR and large WRAP
   // windows at block edges in beat order, small WRAP windows whole, FIXED
   // every 256 bytes of beat data. A local answer is one piece.
+  // A write to a window with tiles goes to the network like a unicast write
+  function automatic bit is_network(input burst_t item);
+    if (item.kind == KindNet) return 1'b1;
+    return item.kind == KindMcast && item.write && window_set[item.window] != '0;
+  endfunction
+
   function automatic bit starts_packet(input burst_t item, input int beat);
     int     step;
     longint addr;
     longint previous;
     step = 1 << item.size;
     if (beat == 0) return 1'b1;
-    if (item.kind != KindNet) return 1'b0;
+    if (!is_network(item)) return 1'b0;
     if (item.burst == WnBurstFixed) return (beat % (256 / step)) == 0;
     if (item.burst == WnBurstWrap && step * (item.len + 1) <= 256) return 1'b0;
     addr     = beat_addr(item.local_addr, item.size, item.len, item.burst, beat);
@@ -286,6 +325,10 @@ module tb_rob;
     pkt.tile  = item.tile;
     pkt.size  = item.size;
     pkt.beats = 0;
+    pkt.seq   = item.seq;
+    pkt.mcast = (item.kind == KindMcast);
+    pkt.left  = pkt.mcast ? window_set[item.window] : '0;
+    pkt.total = $countones(pkt.left);
     for (int k = 0; k <= item.len; k++) begin
       if (starts_packet(item, k)) begin
         if (k != 0) pkt_expect[item.write].push_back(pkt);
@@ -313,15 +356,22 @@ module tb_rob;
     local_status = (item.kind == KindMcast) ? WnRespSlverr : WnRespDecerr;
     status       = WnRespOkay;
     if (item.kind == KindDecode || item.kind == KindOutside) expect_decode++;
-    if (item.kind == KindMcast && !item.write) expect_mcast_read++;
-    if (item.kind == KindNet) expect_packets(item);
+    if (item.kind == KindMcast && !is_network(item)) expect_mcast_read++;
+    if (is_network(item)) expect_packets(item);
 
     for (int k = 0; k <= item.len; k++) begin
       wn_resp_e beat_status;
       addr        = beat_addr(item.local_addr, item.size, item.len, item.burst, k);
       top         = addr | ((longint'(1) << item.size) - 1);
-      beat_status = (item.kind == KindNet) ? poison(item.tile, addr) : local_status;
-      status      = worse(status, beat_status);
+      beat_status = local_status;
+      if (item.kind == KindNet) beat_status = poison(item.tile, addr);
+      if (is_network(item) && item.kind == KindMcast) begin
+        beat_status = WnRespOkay;
+        for (int t = 0; t < NumTiles; t++) begin
+          if (window_set[item.window][t]) beat_status = worse(beat_status, poison(t, addr));
+        end
+      end
+      status = worse(status, beat_status);
       if (item.write) begin
         beat.data = '0;
         beat.strb = '0;
@@ -331,8 +381,20 @@ module tb_rob;
           lane                 = int'(b % WordBytes);
           beat.data[lane*8+:8] = 8'(rnd());
           beat.strb[lane]      = chance(75);
-          if (beat.strb[lane] && item.kind == KindNet && beat_status == WnRespOkay) begin
-            model_mem[mem_key(item.tile, b)] = beat.data[lane*8+:8];
+          if (beat.strb[lane] && is_network(item)) begin
+            int first;
+            int stop;
+            first = (item.kind == KindNet) ? item.tile : 0;
+            stop  = (item.kind == KindNet) ? item.tile + 1 : NumTiles;
+            for (int t = first; t < stop; t++) begin
+              bit dest;
+              dest = (item.kind == KindNet) || window_set[item.window][t];
+              if (dest && poison(t, addr) == WnRespOkay) begin
+                model_mem[mem_key(t, b)]   = beat.data[lane*8+:8];
+                last_writer[mem_key(t, b)] = item.seq;
+                written[item.seq].push_back(mem_key(t, b));
+              end
+            end
           end
         end
         w_queue.push_back(beat);
@@ -341,6 +403,8 @@ module tb_rob;
         r_beat.mask       = '0;
         r_beat.resp       = beat_status;
         r_beat.last       = (k == item.len);
+        r_beat.seq        = item.seq;
+        r_beat.relaxed    = 1'b0;
         r_beat.packet_end = (k == item.len) || starts_packet(item, k + 1);
         for (longint b = addr; b <= top; b++) begin
           int lane;
@@ -351,7 +415,7 @@ module tb_rob;
         r_expect[item.id].push_back(r_beat);
       end
     end
-    if (item.write) b_expect[item.id].push_back(status);
+    if (item.write) b_expect[item.id].push_back('{resp: status, seq: item.seq, relaxed: 1'b0});
   endfunction
 
   // --------------------------------------------------------------------------
@@ -361,6 +425,7 @@ module tb_rob;
   logic                            clk = 1'b0;
   logic                            rst_n = 1'b0;
   logic                            net_ready = 1'b0;
+  logic                            net_up = 1'b0;
   ini_req_t                        axi_req;
   ini_resp_t                       axi_resp;
   wn_mc_entry_t  [WnMcEntries-1:0] mc_table;
@@ -389,11 +454,15 @@ module tb_rob;
 
   always @(posedge clk) tick <= tick + 1;
 
+  // The register block hands over each entry as its set of tiles
   always_comb begin
-    mc_table           = '0;
-    mc_table[3].enable = 1'b1;
-    mc_table[3].base   = McastBase;
-    mc_table[3].mask   = McastMask;
+    mc_table = '0;
+    for (int w = 0; w < McastWindows; w++) begin
+      mc_table[3+w].enable = 1'b1;
+      mc_table[3+w].base   = McastBase | (64'(w) << 32);
+      mc_table[3+w].mask   = McastMask;
+      mc_table[3+w].map    = window_set[w];
+    end
   end
 
   wn_ni_init #(
@@ -406,6 +475,7 @@ module tb_rob;
       .tile_x_i        (OwnX),
       .tile_y_i        (OwnY),
       .net_ready_i     (net_ready),
+      .net_up_i        (net_up),
       .axi_req_i       (axi_req),
       .axi_resp_o      (axi_resp),
       .mc_table_i      (mc_table),
@@ -439,6 +509,9 @@ module tb_rob;
   int serve_percent = 60;
   int delay_max = 80;
 
+  int ar_seq = -1;
+  int aw_seq = -1;
+
   initial begin
     axi_req = '0;
   end
@@ -447,14 +520,16 @@ module tb_rob;
     if (rst_n) begin
       // AR
       if (axi_req.ar_valid && axi_resp.ar_ready) begin
-        check(net_ready, "AR accepted while the network is in reset");
+        check(net_ready && net_up, "AR accepted while the network is in reset");
+        accepted[ar_seq] = 1'b1;
         axi_req.ar_valid <= 1'b0;
       end
       if ((!axi_req.ar_valid || axi_resp.ar_ready) && ar_queue.size() != 0 && chance(
               valid_percent
           )) begin
         burst_t item;
-        item = ar_queue.pop_front();
+        item   = ar_queue.pop_front();
+        ar_seq = item.seq;
         axi_req.ar_valid <= 1'b1;
         axi_req.ar.id    <= 6'(item.id);
         axi_req.ar.addr  <= 40'(item.addr);
@@ -468,12 +543,20 @@ module tb_rob;
       end
 
       // AW
-      if (axi_req.aw_valid && axi_resp.aw_ready) axi_req.aw_valid <= 1'b0;
+      if (axi_req.aw_valid && axi_resp.aw_ready) begin
+        check(net_ready && net_up, "AW accepted while the network is in reset");
+        accepted[aw_seq] = 1'b1;
+        axi_req.aw_valid <= 1'b0;
+      end
+      if (axi_req.w_valid && axi_resp.w_ready) begin
+        check(net_ready && net_up, "W accepted while the network is in reset");
+      end
       if ((!axi_req.aw_valid || axi_resp.aw_ready) && aw_queue.size() != 0 && chance(
               valid_percent
           )) begin
         burst_t item;
-        item = aw_queue.pop_front();
+        item   = aw_queue.pop_front();
+        aw_seq = item.seq;
         axi_req.aw_valid <= 1'b1;
         axi_req.aw.id    <= 6'(item.id);
         axi_req.aw.addr  <= 40'(item.addr);
@@ -515,6 +598,9 @@ module tb_rob;
   int decode_events = 0;
   int mcast_events = 0;
   int resp_events = 0;
+  int net_events = 0;
+  int cut_beats = 0;
+  int cut_bursts = 0;
 
   always @(posedge clk) begin
     if (rst_n && axi_resp.r_valid && axi_req.r_ready) begin
@@ -535,6 +621,11 @@ module tb_rob;
         if (want.resp != WnRespOkay) ok &= (axi_resp.r.data == '0);
         for (int lane = 0; lane < WordBytes; lane++) begin
           if (want.mask[lane] && axi_resp.r.data[lane*8+:8] != want.data[lane*8+:8]) ok = 1'b0;
+        end
+        if (want.relaxed && axi_resp.r.resp == WnRespSlverr && axi_resp.r.data == '0 &&
+            axi_resp.r.last == want.last) begin
+          ok = 1'b1;
+          cut_beats++;
         end
         check(ok, $sformatf(
               "R ID %0d: resp %0d last %0d data %h, expected resp %0d last %0d data %h mask %h",
@@ -557,16 +648,18 @@ module tb_rob;
       if (id >= NumIds || b_expect[id].size() == 0) begin
         check(1'b0, $sformatf("B for ID %0d with nothing outstanding", id));
       end else begin
-        wn_resp_e want;
+        b_exp_t want;
         want = b_expect[id].pop_front();
-        check(axi_resp.b.resp == want, $sformatf(
-              "B ID %0d: resp %0d, expected %0d", id, axi_resp.b.resp, want));
+        if (want.relaxed && axi_resp.b.resp == WnRespSlverr) cut_bursts++;
+        check(axi_resp.b.resp == want.resp || (want.relaxed && axi_resp.b.resp == WnRespSlverr),
+              $sformatf("B ID %0d: resp %0d, expected %0d", id, axi_resp.b.resp, want.resp));
       end
     end
 
     if (rst_n && err_event[0].valid) begin
       if (err_event[0].kind[WnErrDecode]) decode_events++;
       if (err_event[0].kind[WnErrMcastRead]) mcast_events++;
+      if (err_event[0].kind[WnErrNetReset]) net_events++;
     end
     if (rst_n && err_event[1].valid) begin
       resp_events++;
@@ -586,6 +679,10 @@ module tb_rob;
     logic [MaxWords-1:0][StrbBits-1:0] be;
     int                                due;
     int                                id;
+    bit                                mcast;
+    bit                                first;
+    int                                total;
+    logic [WnMaxTiles-1:0]             tiles;
   } packet_t;
 
   packet_t write_hdrs            [$];
@@ -601,12 +698,50 @@ module tb_rob;
   packet_t data_queue            [$];
   int      outstanding_reads = 0;
 
-  // Outstanding packets per direction, ID, tile and block, for the hazard rule
+  // Outstanding packets per direction, ID, tile and block, for the hazard
+  // rule. A multicast packet meets every tile, so packets are also counted
+  // per block, and multicast packets per block on their own, until the last
+  // ack of every copy has been sent.
   int      in_flight             [string];
+  int      in_flight_block       [string];
+  int      in_flight_mc          [string];
+  int      mc_open               [int];
 
   function automatic string hazard_key(input wn_hdr_t hdr, input int id);
     return
         $sformatf("%0d/%0d/%0d/%0d/%0h", hdr.tag.is_write, id, hdr.dst_x, hdr.dst_y, hdr.addr >> 8);
+  endfunction
+
+  function automatic string block_key(input wn_hdr_t hdr, input int id);
+    return $sformatf("%0d/%0d/%0h", hdr.tag.is_write, id, hdr.addr >> 8);
+  endfunction
+
+  function automatic void count_key(ref int counts[string], input string key, input int step);
+    if (!counts.exists(key)) counts[key] = 0;
+    counts[key] += step;
+  endfunction
+
+  function automatic int key_count(ref int counts[string], input string key);
+    return counts.exists(key) ? counts[key] : 0;
+  endfunction
+
+  // Tiles of one multicast copy, from its band and row map as the interface
+  // specification places them: north copies count rows up from the source
+  // row, south copies down, and row j of the map holds columns 0 to X - 1.
+  function automatic logic [WnMaxTiles-1:0] copy_tiles(input wn_pkt_hdr_t pkt);
+    logic [WnMaxTiles-1:0] tiles;
+    int                    row;
+    bit                    north;
+    tiles = '0;
+    north = (pkt.hdr.mc.kind == WnMcTrunkPlus);
+    for (int j = 0; j < int'(pkt.hdr.mc.rows); j++) begin
+      if (north) row = (int'(OwnY) + int'(pkt.hdr.mc.band) + j) % Cfg.num_y;
+      else row = ((int'(OwnY) - int'(pkt.hdr.mc.band) - j) % Cfg.num_y + Cfg.num_y) % Cfg.num_y;
+      for (int x = 0; x < Cfg.num_x; x++) begin
+        if (pkt.mc_map[j*Cfg.num_x+x]) tiles[row*Cfg.num_x+x] = 1'b1;
+      end
+    end
+    return tiles;
   endfunction
 
   // Byte layout of a packet's payload, from the header alone
@@ -671,14 +806,52 @@ module tb_rob;
     return hdr.tag.is_write ? int'(dut.wr_alloc_id) : int'(dut.rd_alloc_id);
   endfunction
 
-  function automatic void compare_packet(input wn_hdr_t hdr);
+  // Copies of one multicast packet follow each other and together reach its
+  // set exactly once
+  function automatic void compare_packet(input wn_pkt_hdr_t pkt, ref packet_t item);
     pkt_exp_t want;
+    wn_hdr_t  hdr;
     bit       ok;
+    hdr = pkt.hdr;
     if (pkt_expect[hdr.tag.is_write].size() == 0) begin
       check(1'b0, "request packet that no burst asked for");
       return;
     end
-    want = pkt_expect[hdr.tag.is_write].pop_front();
+    want       = pkt_expect[hdr.tag.is_write][0];
+    item.mcast = (hdr.ptype == WnPktMcastWrite);
+    item.first = 1'b1;
+    item.total = 1;
+    item.tiles = '0;
+    if (item.mcast || want.mcast) begin
+      check(item.mcast && want.mcast, "multicast packet where a unicast one was expected, or back");
+      check(
+          hdr.mc.kind inside {WnMcTrunkPlus, WnMcTrunkMinus} && hdr.mc.rows != '0 &&
+            int'(hdr.dst_x) == int'(OwnX) && (pkt.mc_map >> (int'(hdr.mc.rows) * Cfg.num_x)) == '0,
+          $sformatf(
+          "copy kind %0d band %0d rows %0d dst %0d,%0d",
+          hdr.mc.kind,
+          hdr.mc.band,
+          hdr.mc.rows,
+          hdr.dst_x,
+          hdr.dst_y
+          ));
+      item.tiles = copy_tiles(pkt);
+      item.first = ($countones(want.left) == want.total);
+      item.total = want.total;
+      check(item.tiles != '0 && (item.tiles & ~want.left) == '0, $sformatf(
+            "copy tiles %h outside the tiles still due %h", item.tiles, want.left));
+      check(int'(hdr.resp_count) == $countones(item.tiles), $sformatf(
+            "copy resp_count %0d for %0d tiles", hdr.resp_count, $countones(item.tiles)));
+      check(
+          int'(hdr.dst_y) == (int'(OwnY) + (Cfg.num_y + 1) / 2 -
+                                (hdr.mc.kind == WnMcTrunkPlus ? 1 : 0)) % Cfg.num_y,
+          $sformatf("copy dst_y %0d is not the end of its half", hdr.dst_y));
+      pkt_expect[hdr.tag.is_write][0].left = want.left & ~item.tiles;
+      want.tile                            = tile_index(int'(hdr.dst_x), int'(hdr.dst_y));
+    end
+    if (!want.mcast || pkt_expect[hdr.tag.is_write][0].left == '0) begin
+      void'(pkt_expect[hdr.tag.is_write].pop_front());
+    end
     ok = (longint'(hdr.addr) == want.addr) && (tile_index(int'(hdr.dst_x), int'(hdr.dst_y)) ==
                                                want.tile) && (int'(hdr.beats) + 1 == want.beats) &&
         (int'(hdr.size) == want.size) && (int'(hdr.burst) == want.burst) && (hdr.last == want.last);
@@ -703,9 +876,9 @@ module tb_rob;
   // Fields that a request does not use
   function automatic void check_unused(input wn_hdr_t hdr);
     bit ok;
-    ok = hdr.ptype inside {WnPktReadReq, WnPktWriteReq};
-    ok &= hdr.resp == WnRespOkay && hdr.resp_count == 1;
-    ok &= hdr.mc == '0 && hdr.reserved == '0;
+    ok = hdr.ptype inside {WnPktReadReq, WnPktWriteReq, WnPktMcastWrite};
+    ok &= hdr.resp == WnRespOkay && hdr.reserved == '0;
+    if (hdr.ptype != WnPktMcastWrite) ok &= hdr.resp_count == 1 && hdr.mc == '0;
     check(ok, $sformatf(
           "request ptype %0d resp %0d resp_count %0d mc %h reserved %h",
           hdr.ptype,
@@ -718,13 +891,42 @@ module tb_rob;
 
   function automatic void accept_packet(input packet_t item);
     string key;
-    key = hazard_key(item.hdr, item.id);
-    check(!in_flight.exists(key) || in_flight[key] == 0, $sformatf(
-          "packet %s issued while an older one is outstanding", key));
-    if (in_flight.exists(key)) in_flight[key]++;
-    else in_flight[key] = 1;
+    string block;
+    key   = hazard_key(item.hdr, item.id);
+    block = block_key(item.hdr, item.id);
+    if (item.mcast) begin
+      if (item.first) begin
+        check(key_count(in_flight_block, block) == 0, $sformatf(
+              "multicast packet %s issued while an older one is outstanding", block));
+        count_key(in_flight_block, block, 1);
+        count_key(in_flight_mc, block, 1);
+        mc_open[int'(item.hdr.tag.slot)] = item.total;
+      end
+    end else begin
+      check(key_count(in_flight, key) == 0 && key_count(in_flight_mc, block) == 0, $sformatf(
+            "packet %s issued while an older one is outstanding", key));
+      count_key(in_flight, key, 1);
+      count_key(in_flight_block, block, 1);
+    end
     item.due = tick + (perf ? delay_max : urange(2, delay_max));
     pool.push_back(item);
+  endfunction
+
+  // The hazard hold of a packet ends with its last response
+  function automatic void release_packet(input packet_t item);
+    string block;
+    block = block_key(item.hdr, item.id);
+    if (item.mcast) begin
+      mc_open[int'(item.hdr.tag.slot)]--;
+      if (mc_open[int'(item.hdr.tag.slot)] == 0) begin
+        mc_open.delete(int'(item.hdr.tag.slot));
+        count_key(in_flight_block, block, -1);
+        count_key(in_flight_mc, block, -1);
+      end
+    end else begin
+      count_key(in_flight, hazard_key(item.hdr, item.id), -1);
+      count_key(in_flight_block, block, -1);
+    end
   endfunction
 
   // A write lands in the tile memory unless its block answers an error
@@ -740,8 +942,10 @@ module tb_rob;
     tile   = tile_index(int'(item.hdr.dst_x), int'(item.hdr.dst_y));
     status = poison(tile, longint'(item.hdr.addr));
     payload_layout(item.hdr, map, flits, span_bytes);
-    check(item.hdr.src_x == OwnX && item.hdr.src_y == OwnY && item.hdr.resp_count == 1,
-          "request source fields");
+    check(
+        item.hdr.src_x == OwnX && item.hdr.src_y == OwnY &&
+          (item.mcast || item.hdr.resp_count == 1),
+        "request source fields");
     if (item.hdr.burst != WnBurstFixed) begin
       check(int'(item.hdr.bytes) == span_bytes, $sformatf(
             "bytes %0d, expected %0d", item.hdr.bytes, span_bytes));
@@ -751,6 +955,11 @@ module tb_rob;
     answer.data     = '0;
     answer.be       = '0;
     answer.hdr.resp = status;
+
+    if (item.mcast) begin
+      serve_copy(item, map, flits);
+      return;
+    end
 
     if (item.hdr.tag.is_write) begin
       check(item.hdr.ptype == WnPktWriteReq, "write packet type");
@@ -792,8 +1001,44 @@ module tb_rob;
         answer.words   = 0;
       end
     end
-    if (status != WnRespOkay) sent_errors++;
     responses.push_back(answer);
+  endfunction
+
+  // Every tile of a copy performs the write and acks on its own
+  function automatic void serve_copy(input packet_t item, input layout_t map, input int flits);
+    logic [MaxWords-1:0][StrbBits-1:0] covered;
+    check(int'(item.hdr.len) == flits + 1 && item.words == words_of(flits), $sformatf(
+          "copy len %0d words %0d for %0d flits", item.hdr.len, item.words, flits));
+    covered = '0;
+    for (int i = 0; i < map.count; i++) begin
+      covered[map.offset[i]/WordBytes][map.offset[i]%WordBytes] = 1'b1;
+    end
+    check((item.be & ~covered) == '0, "copy enables outside the packet's bytes");
+    for (int t = 0; t < NumTiles; t++) begin
+      packet_t  answer;
+      wn_resp_e status;
+      if (!item.tiles[t]) continue;
+      status = poison(t, longint'(item.hdr.addr));
+      for (int i = 0; i < map.count; i++) begin
+        int word;
+        int lane;
+        word = map.offset[i] / WordBytes;
+        lane = map.offset[i] % WordBytes;
+        if (item.be[word][lane] && status == WnRespOkay) begin
+          target_mem[mem_key(t, map.addr[i])] = item.data[word][lane*8+:8];
+        end
+      end
+      answer           = item;
+      answer.data      = '0;
+      answer.be        = '0;
+      answer.words     = 0;
+      answer.hdr.ptype = WnPktWriteAck;
+      answer.hdr.len   = 1;
+      answer.hdr.resp  = status;
+      answer.hdr.src_x = WnCoordBits'(t % Cfg.num_x);
+      answer.hdr.src_y = WnCoordBits'(t / Cfg.num_x);
+      responses.push_back(answer);
+    end
   endfunction
 
   initial begin
@@ -810,16 +1055,87 @@ module tb_rob;
     collecting.be    = '0;
   end
 
+  // Every burst accepted before a network reset and not yet answered in full
+  // may end with SLVERR, sends no further packet, and leaves the bytes it
+  // would have written last unknown
+  int net_resets_seen = 0;
+  int net_expect = 0;
+  int cut_count = 0;
+
+  function automatic void cut_outstanding();
+    bit cut[int];
+    for (int id = 0; id < NumIds; id++) begin
+      foreach (r_expect[id][i]) begin
+        if (accepted.exists(r_expect[id][i].seq)) begin
+          r_expect[id][i].relaxed  = 1'b1;
+          cut[r_expect[id][i].seq] = 1'b1;
+        end
+      end
+      foreach (b_expect[id][i]) begin
+        if (accepted.exists(b_expect[id][i].seq)) begin
+          b_expect[id][i].relaxed  = 1'b1;
+          cut[b_expect[id][i].seq] = 1'b1;
+        end
+      end
+    end
+    for (int dir = 0; dir < 2; dir++) begin
+      pkt_exp_t kept[$];
+      foreach (pkt_expect[dir][i]) begin
+        if (!cut.exists(pkt_expect[dir][i].seq)) kept.push_back(pkt_expect[dir][i]);
+      end
+      pkt_expect[dir] = kept;
+    end
+    foreach (cut[seq]) begin
+      foreach (written[seq][k]) begin
+        if (last_writer[written[seq][k]] == seq) unknown[written[seq][k]] = 1'b1;
+      end
+    end
+    if (pool.size() != 0 || responses.size() != 0 || sending_hdr) net_expect++;
+    net_resets_seen++;
+    cut_count += cut.size();
+  endfunction
+
+  bit net_was_up = 1'b0;
+  int mc_packets = 0;
+  int mc_copies = 0;
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    // A network reset loses every packet in the network
+    if (rst_n && !net_up) begin
+      check(!req_hdr_valid && !req_data_valid, "request offered while the network is in reset");
+      if (net_was_up) cut_outstanding();
+      pool.delete();
+      responses.delete();
+      data_queue.delete();
+      write_hdrs.delete();
+      write_data.delete();
+      in_flight.delete();
+      in_flight_block.delete();
+      in_flight_mc.delete();
+      mc_open.delete();
+      collecting.words = 0;
+      collecting.data  = '0;
+      collecting.be    = '0;
+      sending_hdr      = 1'b0;
+      sending_data     = 1'b0;
+      rsp_hdr_valid  <= 1'b0;
+      rsp_data_valid <= 1'b0;
+    end
+    net_was_up = net_up;
+
+    if (rst_n && net_up) begin
       // Request headers and write data
       if (req_hdr_valid && req_hdr_ready) begin
         packet_t item;
         item.hdr   = req_hdr.hdr;
         item.words = 0;
         item.id    = slot_id(req_hdr.hdr);
-        compare_packet(req_hdr.hdr);
+        compare_packet(req_hdr, item);
         check_unused(req_hdr.hdr);
+        if (item.mcast) begin
+          mc_copies++;
+          if (item.first) mc_packets++;
+        end
         if (req_hdr.hdr.tag.is_write) write_hdrs.push_back(item);
         else accept_packet(item);
       end
@@ -861,9 +1177,8 @@ module tb_rob;
       // Response headers, with the data words following on their own channel.
       // The next header may be offered while earlier words are still going.
       if (rsp_hdr_valid && rsp_hdr_ready) begin
-        string key;
-        key = hazard_key(sending.hdr, sending.id);
-        in_flight[key]--;
+        release_packet(sending);
+        if (sending.hdr.resp != WnRespOkay) sent_errors++;
         rsp_hdr_valid <= 1'b0;
         if (sending.words != 0) data_queue.push_back(sending);
         sending_hdr = 1'b0;
@@ -990,6 +1305,7 @@ module tb_rob;
   task automatic reset_all();
     rst_n     <= 1'b0;
     net_ready <= 1'b0;
+    net_up    <= 1'b0;
     @(posedge clk);
     axi_req = '0;
     ar_queue.delete();
@@ -1007,6 +1323,13 @@ module tb_rob;
     responses.delete();
     data_queue.delete();
     in_flight.delete();
+    in_flight_block.delete();
+    in_flight_mc.delete();
+    mc_open.delete();
+    accepted.delete();
+    last_writer.delete();
+    unknown.delete();
+    written.delete();
     target_mem.delete();
     model_mem.delete();
     collecting.words  = 0;
@@ -1032,7 +1355,16 @@ module tb_rob;
     void'($value$plusargs("bursts=%d", num_bursts));
     void'($value$plusargs("perf=%d", perf));
     void'($value$plusargs("writes=%d", write_percent));
-    rng_state = seed * 32'h9E37_79B9 + 32'd1;
+    void'($value$plusargs("net_resets=%d", net_resets));
+    rng_state     = seed * 32'h9E37_79B9 + 32'd1;
+    window_set[0] = '0;
+    window_set[1] = '0;
+    for (int t = 0; t < NumTiles; t++) begin
+      window_set[0][t] = chance(50);
+      window_set[1][t] = 1'b1;
+    end
+    window_set[0][urange(0, NumTiles-1)] = 1'b1;
+    window_set[2]                        = '0;
     if (perf) begin
       ready_percent = 100;
       valid_percent = 100;
@@ -1051,6 +1383,7 @@ module tb_rob;
     if (!perf) begin
       queue_bursts(num_bursts / 8);
       net_ready <= 1'b1;
+      net_up    <= 1'b1;
       repeat (400) @(posedge clk);
       reset_all();
     end
@@ -1059,6 +1392,7 @@ module tb_rob;
     queue_bursts(num_bursts);
     if (!perf) begin
       item             = ar_queue.pop_front();
+      ar_seq           = item.seq;
       axi_req.ar_valid = 1'b1;
       axi_req.ar.id    = 6'(item.id);
       axi_req.ar.addr  = 40'(item.addr);
@@ -1066,6 +1400,7 @@ module tb_rob;
       axi_req.ar.size  = 3'(item.size);
       axi_req.ar.burst = 2'(item.burst);
       item             = aw_queue.pop_front();
+      aw_seq           = item.seq;
       axi_req.aw_valid = 1'b1;
       axi_req.aw.id    = 6'(item.id);
       axi_req.aw.addr  = 40'(item.addr);
@@ -1075,11 +1410,24 @@ module tb_rob;
     end
     rst_n     <= 1'b1;
     net_ready <= 1'b1;
+    net_up    <= 1'b1;
 
+    // Network resets alone in mid-traffic, with requests waiting at the port
+    // for the first cycle after each
     while (!all_done() && cycle < Timeout) begin
       @(posedge clk);
       cycle++;
       if (cycle == Timeout / 4) ready_percent = 95;
+      if (!perf && net_resets_seen < net_resets && cycle == 700 + 2500 * net_resets_seen) begin
+        net_up <= 1'b0;
+        repeat (urange(
+            4, 40
+        )) begin
+          @(posedge clk);
+          cycle++;
+        end
+        net_up <= 1'b1;
+      end
     end
     repeat (20) @(posedge clk);
 
@@ -1088,12 +1436,27 @@ module tb_rob;
         pool.size() == 0 && responses.size() == 0 && data_queue.size() == 0 &&
           !sending_hdr && !sending_data,
         "no packet left in the network");
-    foreach (model_mem[key]) begin
-      check(target_mem.exists(key) && target_mem[key] == model_mem[key], $sformatf(
-            "memory byte %h", key));
+    begin
+      int known_model;
+      int known_target;
+      known_model  = 0;
+      known_target = 0;
+      foreach (model_mem[key]) begin
+        if (unknown.exists(key)) continue;
+        known_model++;
+        check(target_mem.exists(key) && target_mem[key] == model_mem[key], $sformatf(
+              "memory byte %h", key));
+      end
+      foreach (target_mem[key]) if (!unknown.exists(key)) known_target++;
+      check(known_target == known_model, $sformatf(
+            "memory holds %0d bytes, expected %0d", known_target, known_model));
     end
-    check(target_mem.size() == model_mem.size(), $sformatf(
-          "memory holds %0d bytes, expected %0d", target_mem.size(), model_mem.size()));
+    check(net_events >= net_expect && net_events <= net_resets_seen, $sformatf(
+          "%0d network reset events for %0d resets, %0d with packets lost",
+          net_events,
+          net_resets_seen,
+          net_expect
+          ));
     check(resp_events == sent_errors, $sformatf(
           "%0d response error events, expected %0d", resp_events, sent_errors));
     check(decode_events <= expect_decode && (expect_decode == 0 || decode_events != 0), $sformatf(
@@ -1123,6 +1486,9 @@ module tb_rob;
              r_beats, b_count, cycle, sent_errors);
     $display("tb_rob: at most %0d read and %0d write slots in use", read_slots_max,
              write_slots_max);
+    $display("tb_rob: %0d network resets cut %0d bursts, %0d B and %0d R beats with SLVERR",
+             net_resets_seen, cut_count, cut_bursts, cut_beats);
+    $display("tb_rob: %0d multicast packets sent as %0d copies", mc_packets, mc_copies);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rob failed");
     $finish;

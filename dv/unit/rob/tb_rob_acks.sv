@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_rob_acks.sv : write slots with several acks per packet
+// tb_rob_acks.sv : write slots with many acks and network resets
 // ============================================================================
 
 module tb_rob_acks;
@@ -12,6 +12,7 @@ module tb_rob_acks;
   localparam int NumIds = 4;
   localparam int NumBursts = 600;
   localparam int Timeout = 200000;
+  localparam int FlushAt[2] = '{3000, 9000};
 
   int unsigned seed = 1;
   int          passed = 0;
@@ -69,6 +70,7 @@ module tb_rob_acks;
   localparam int MaxAcks = 300;
 
   typedef struct {
+    int       burst;
     int       id;
     bit       last;
     bit       local_resp;
@@ -78,51 +80,80 @@ module tb_rob_acks;
   } packet_t;
 
   typedef struct {
+    int       burst;
     int       slot;
     int       sent;
     int       acks;
     wn_resp_e resp[MaxAcks];
   } pending_t;
 
-  packet_t  issue_queue[     $];
-  pending_t pending    [     $];
-  wn_resp_e b_expect   [NumIds] [$];
+  packet_t  issue_queue  [        $];
+  pending_t pending      [        $];
+  int       b_order      [   NumIds] [$];
 
-  // One B per burst with the worst status over every ack of its packets
+  // A burst's B carries the worst status of the acks that reached the ROB,
+  // of its local answer, and SLVERR when a network reset cut it
+  wn_resp_e burst_worst  [NumBursts];
+  bit       burst_started[NumBursts];
+
   function automatic void make_bursts();
     for (int n = 0; n < NumBursts; n++) begin
-      int       id;
-      int       packets;
-      wn_resp_e worst;
-      id      = urange(0, NumIds - 1);
-      packets = urange(1, 4);
-      worst   = WnRespOkay;
+      int id;
+      int packets;
+      id             = urange(0, NumIds - 1);
+      packets        = urange(1, 4);
+      burst_worst[n] = WnRespOkay;
       if (chance(5)) begin
         packet_t item;
+        item.burst      = n;
         item.id         = id;
         item.last       = 1'b1;
         item.local_resp = 1'b1;
         item.status     = chance(50) ? WnRespDecerr : WnRespSlverr;
         item.acks       = 0;
         issue_queue.push_back(item);
-        worst = item.status;
+        burst_worst[n] = item.status;
       end else begin
         for (int p = 0; p < packets; p++) begin
           packet_t item;
+          item.burst      = n;
           item.id         = id;
           item.last       = (p == packets - 1);
           item.local_resp = 1'b0;
           item.status     = WnRespOkay;
           item.acks       = chance(30) ? urange(2, MaxAcks) : urange(1, 8);
-          for (int a = 0; a < item.acks; a++) begin
-            item.resp[a] = random_resp();
-            worst        = worse(worst, item.resp[a]);
-          end
+          for (int a = 0; a < item.acks; a++) item.resp[a] = random_resp();
           issue_queue.push_back(item);
         end
       end
-      b_expect[id].push_back(worst);
+      b_order[id].push_back(n);
     end
+  endfunction
+
+  // As the initiator port does, the rest of a started burst becomes one
+  // local SLVERR answer and every slot still owed acks ends with SLVERR
+  function automatic void cut_outstanding();
+    packet_t kept    [$];
+    bit      replaced[int];
+    foreach (pending[i])
+    burst_worst[pending[i].burst] = worse(burst_worst[pending[i].burst], WnRespSlverr);
+    pending.delete();
+    foreach (issue_queue[i]) begin
+      packet_t item;
+      item = issue_queue[i];
+      if (!burst_started[item.burst]) begin
+        kept.push_back(item);
+      end else if (!replaced.exists(item.burst)) begin
+        replaced[item.burst]    = 1'b1;
+        item.last               = 1'b1;
+        item.local_resp         = 1'b1;
+        item.status             = WnRespSlverr;
+        item.acks               = 0;
+        burst_worst[item.burst] = worse(burst_worst[item.burst], WnRespSlverr);
+        kept.push_back(item);
+      end
+    end
+    issue_queue = kept;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -131,6 +162,8 @@ module tb_rob_acks;
 
   logic                           clk = 1'b0;
   logic                           rst_n = 1'b0;
+  logic                           flush = 1'b0;
+  logic                           cut;
   logic                           alloc_valid = 1'b0;
   logic                           alloc_ready;
   logic          [WnSlotBits-1:0] alloc_slot;
@@ -162,6 +195,7 @@ module tb_rob_acks;
   ) dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
+      .flush_i         (flush),
       .rd_alloc_valid_i(1'b0),
       .rd_alloc_ready_o(rd_alloc_ready),
       .rd_alloc_slot_o (rd_alloc_slot),
@@ -195,7 +229,8 @@ module tb_rob_acks;
       .r_data_o        (r_data),
       .r_resp_o        (r_resp),
       .r_last_o        (r_last),
-      .err_event_o     (err_event)
+      .err_event_o     (err_event),
+      .cut_o           (cut)
   );
 
   // --------------------------------------------------------------------------
@@ -205,23 +240,40 @@ module tb_rob_acks;
   int b_count = 0;
   int error_acks = 0;
   int error_events = 0;
+  int cut_seen = 0;
+  int flush_bursts = 0;
+  bit flushed_q = 1'b0;
+  int ack_burst = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (alloc_valid && alloc_ready) begin
         packet_t  item;
         pending_t entry;
-        item = issue_queue.pop_front();
+        item                      = issue_queue.pop_front();
+        burst_started[item.burst] = 1'b1;
         if (!item.local_resp) begin
-          entry.slot = int'(alloc_slot);
-          entry.sent = 0;
-          entry.acks = item.acks;
-          entry.resp = item.resp;
+          entry.burst = item.burst;
+          entry.slot  = int'(alloc_slot);
+          entry.sent  = 0;
+          entry.acks  = item.acks;
+          entry.resp  = item.resp;
           pending.push_back(entry);
         end
       end
+
+      // Nothing arrives while the network is in reset, and the acks still
+      // owed are lost
+      if (flush) begin
+        if (cut) cut_seen++;
+        if (!flushed_q) flush_bursts += pending.size();
+        cut_outstanding();
+        rsp_hdr_valid <= 1'b0;
+      end
+      flushed_q = flush;
+
       alloc_valid <= 1'b0;
-      if (issue_queue.size() != 0 && chance(70)) begin
+      if (issue_queue.size() != 0 && chance(70) && (!flush || issue_queue[0].local_resp)) begin
         packet_t item;
         item = issue_queue[0];
         alloc_valid <= 1'b1;
@@ -239,15 +291,19 @@ module tb_rob_acks;
         };
       end
 
-      // Acks arrive in any order across slots
-      if (rsp_hdr_valid && rsp_hdr_ready) rsp_hdr_valid <= 1'b0;
-      if ((!rsp_hdr_valid || rsp_hdr_ready) && pending.size() != 0 && chance(80)) begin
+      // Acks arrive in any order across slots; each counts once it is taken
+      if (rsp_hdr_valid && rsp_hdr_ready && !flush) begin
+        rsp_hdr_valid <= 1'b0;
+        burst_worst[ack_burst] = worse(burst_worst[ack_burst], rsp_hdr.resp);
+        if (rsp_hdr.resp == WnRespSlverr || rsp_hdr.resp == WnRespDecerr) error_acks++;
+      end
+      if (!flush && (!rsp_hdr_valid || rsp_hdr_ready) && pending.size() != 0 && chance(80)) begin
         int       pick;
         wn_resp_e resp;
-        pick = urange(0, pending.size() - 1);
-        resp = pending[pick].resp[pending[pick].sent];
+        pick      = urange(0, pending.size() - 1);
+        resp      = pending[pick].resp[pending[pick].sent];
+        ack_burst = pending[pick].burst;
         pending[pick].sent++;
-        if (resp == WnRespSlverr || resp == WnRespDecerr) error_acks++;
         rsp_hdr_valid        <= 1'b1;
         rsp_hdr              <= '0;
         rsp_hdr.ptype        <= WnPktWriteAck;
@@ -262,11 +318,11 @@ module tb_rob_acks;
         int id;
         id = int'(b_id);
         b_count++;
-        if (id >= NumIds || b_expect[id].size() == 0) begin
+        if (id >= NumIds || b_order[id].size() == 0) begin
           check(1'b0, $sformatf("B for ID %0d with nothing outstanding", id));
         end else begin
           wn_resp_e want;
-          want = b_expect[id].pop_front();
+          want = burst_worst[b_order[id].pop_front()];
           check(b_resp == want, $sformatf("B ID %0d: resp %0d, expected %0d", id, b_resp, want));
         end
       end
@@ -282,7 +338,7 @@ module tb_rob_acks;
 
   function automatic bit all_done();
     if (issue_queue.size() != 0 || pending.size() != 0) return 0;
-    for (int id = 0; id < NumIds; id++) if (b_expect[id].size() != 0) return 0;
+    for (int id = 0; id < NumIds; id++) if (b_order[id].size() != 0) return 0;
     return 1;
   endfunction
 
@@ -297,11 +353,18 @@ module tb_rob_acks;
     while (!all_done() && cycle < Timeout) begin
       @(posedge clk);
       cycle++;
+      foreach (FlushAt[k]) begin
+        if (cycle == FlushAt[k]) flush <= 1'b1;
+        if (cycle == FlushAt[k] + 5 + 7 * k) flush <= 1'b0;
+      end
     end
     repeat (10) @(posedge clk);
     check(all_done(), "every burst answered");
     check(error_events == error_acks, $sformatf(
           "%0d error events for %0d error acks", error_events, error_acks));
+    check(flush_bursts != 0 && cut_seen != 0, $sformatf(
+          "network resets cut %0d slots and were reported in %0d cycles", flush_bursts, cut_seen));
+    $display("tb_rob_acks: network resets cut %0d slots", flush_bursts);
     $display("tb_rob_acks: %0d bursts, %0d B, %0d cycles", NumBursts, b_count, cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rob_acks failed");

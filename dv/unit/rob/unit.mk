@@ -10,19 +10,24 @@ ROB_RTL     := $(ROOT)/rtl/common/wn_pkg.sv \
                $(ROOT)/rtl/common/wn_rr_arb.sv \
                $(ROOT)/rtl/common/wn_ram_1r1w.sv \
                $(ROOT)/rtl/router/wn_route.sv \
+               $(ROOT)/rtl/router/wn_mc_route.sv \
                $(ROOT)/rtl/ni/wn_rob_list.sv \
+               $(ROOT)/rtl/ni/wn_rob_pick.sv \
                $(ROOT)/rtl/ni/wn_rob_rd.sv \
                $(ROOT)/rtl/ni/wn_rob_wr.sv \
                $(ROOT)/rtl/ni/wn_rob.sv \
                $(ROOT)/rtl/ni/wn_ni_init_decode.sv \
                $(ROOT)/rtl/ni/wn_ni_init_geom.sv \
+               $(ROOT)/rtl/ni/wn_mc_split.sv \
                $(ROOT)/rtl/ni/wn_ni_init_rd.sv \
                $(ROOT)/rtl/ni/wn_ni_init_wr.sv \
                $(ROOT)/rtl/ni/wn_ni_init.sv
 
-# Shipped builds, plus one with the word four flits wide
-ROB_CONFIGS      := default 1x7 3x5 16x16 2x2 1x1 wide
+# Shipped builds, plus one with the word four flits wide and one whose
+# multicast bands hold a single row, so a packet goes out in many copies
+ROB_CONFIGS      := default 1x7 3x5 16x16 2x2 1x1 wide bands
 CFG_ROB_wide     := -DWN_NUM_X=5 -DWN_NUM_Y=3 -DWN_FLIT_WIDTH=128 -DWN_AXI_DATA_WIDTH=512
+CFG_ROB_bands    := -DWN_NUM_X=16 -DWN_NUM_Y=7 -DWN_FLIT_WIDTH=128 -DWN_AXI_DATA_WIDTH=128
 ROB_SEED_default := 1
 ROB_SEED_1x7     := 2
 ROB_SEED_3x5     := 3
@@ -30,6 +35,7 @@ ROB_SEED_16x16   := 4
 ROB_SEED_2x2     := 5
 ROB_SEED_1x1     := 6
 ROB_SEED_wide    := 7
+ROB_SEED_bands   := 9
 
 .PHONY: test-rob test-rob-acks
 test-rob: $(addprefix test-rob-,$(ROB_CONFIGS)) test-rob-acks
