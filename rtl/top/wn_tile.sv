@@ -133,6 +133,7 @@ module wn_tile
       .tile_x_i        (tile_x_i),
       .tile_y_i        (tile_y_i),
       .net_ready_i     (net_ready),
+      .net_up_i        (net_ready),
       .axi_req_i       (ini_req_i),
       .axi_resp_o      (ini_resp_o),
       .mc_table_i      (mc_table),
