@@ -244,9 +244,9 @@ the cycle after its AR handshake. W beats are placed by byte address into one
 of two 256-byte packet buffers. A write packet's header is offered in the
 cycle of its last W beat and its words from the next cycle, because the
 injection crossing takes a header ahead of its words and lets it into the
-network with the last word. A packet takes its reorder slot
-when its header is sent, after the hazard check against the slots of that
-cycle. The figures at the default configuration are listed below.
+network with the last word. A packet takes its reorder slot when its header
+is sent, after the hazard check against the slots of that cycle. The figures
+at the default configuration are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -257,7 +257,7 @@ cycle. The figures at the default configuration are listed below.
    * - AR handshake to request header handshake
      - 1 cycle
    * - last W handshake to request header handshake
-     - same cycle
+     - same cycle (unicast), 3 cycles to the first copy (multicast)
    * - W and R beats
      - one per cycle each, both at once
    * - packet buffers
@@ -278,12 +278,88 @@ response header is accepted while one earlier response is still storing its
 data, and write acks are always accepted, so the response side never waits on
 R or B.
 
+The streamer takes its next slot from a pick register (``wn_rob_pick``),
+loaded one cycle ahead with the slot and its burst shape. A slot can be
+picked once it is complete and either heads its ID or follows the slot that
+is streaming or already picked, so a chain of one-beat packets of one ID
+still streams one beat per cycle. The slot arbiter, the slot multiplexers and
+the beat counters therefore never share a cycle, which keeps the streamer
+within the 300 MHz tile clock. The multiplexers use one-hot selects.
+
 A write slot counts acks up to the ``resp_count`` of its request. A slot that
 is not the last of its burst retires without a B once the next packet of the
 burst holds a slot, and hands on its most severe status. The last slot sends
-the B. A burst decoded as DECERR or to a multicast window takes one slot for
-the whole burst and sends no packet. A write drains its W beats first, and a
-read returns full beats of zero data with the error status.
+the B. A burst decoded as DECERR, a read of a multicast window and a write to
+a window whose set is empty take one slot for the whole burst and send no
+packet. A write drains its W beats first, and a read returns full beats of
+zero data with the error status.
+
+3.8.1 Multicast writes
+----------------------
+
+The register block hands every table entry to the port as a set of tiles
+(``wn_mc_entry_t.map``, bit ``y * num_x + x``), a rectangle already expanded.
+The decoder selects the set of the lowest matching window one-hot. The burst
+register keeps the set of its burst, and each packet buffer keeps the set of
+its packet, so a later burst or a register write never changes a packet that
+is already buffered.
+
+A multicast packet is cut and buffered like a unicast one. When its buffer is
+full and is the next to send, the port starts ``wn_mc_split`` with the set.
+The first copy is offered two cycles later and the others follow one per
+cycle while the crossing takes them. Each copy header carries ``ptype``
+multicast write, ``mc``, ``route``, ``dst_x``, ``dst_y`` and ``resp_count``
+from the split, and the band's row map travels in ``wn_pkt_hdr_t.mc_map``. The
+first copy takes the reorder slot with the popcount of the whole set as its
+expected ack count, and later copies reuse that slot's tag. The payload is
+replayed from the buffer once per copy. The first replay may run ahead of its
+header, and each further replay waits until its copy's header has been taken,
+so the crossing always pairs header *k* with replay *k*. The buffer is freed
+once the last copy and the last replay have left. The hazard check gives a
+multicast slot and a multicast query the flag ``all_tiles``, which matches
+every tile of the same ID and block.
+
+3.8.2 Network reset
+-------------------
+
+``net_up_i`` is the network out of reset, synchronized to the tile clock by
+``wn_cdc``. While it is low the port keeps AR, AW and W closed, offers no
+request header or word, and drops every response header and word it is
+given. Each side of the port then ends what the reset cut off:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - State at the reset
+     - Handling
+   * - slot waiting for its response or acks
+     - completed with SLVERR (``status`` raised to at least SLVERR); a read
+       slot that was storing data drops it and streams zero data
+   * - slot already complete
+     - kept as it is, including its stored data
+   * - burst in the burst register
+     - its local flag is set, so the rest of the burst is one local SLVERR
+       packet; a write keeps taking its W beats after the reset
+   * - request in the AR or AW queue
+     - stays queued and is counted (``stale_q``); it loads as a local SLVERR
+       burst after the reset
+   * - full packet buffer not yet sent
+     - marked dead; it takes a local SLVERR slot, or none when its first
+       multicast copy has left; its words are not replayed
+   * - multicast split in progress
+     - its remaining copies are taken and discarded
+
+The read data context and its pending header are cleared, so storage starts
+afresh with the first response after the reset. The port relies on the
+crossings for the rest: nothing that was in a crossing at the reset arrives
+after ``net_up_i`` rises, and the request crossing drops any part of a packet
+that it holds. The reorder buffer does not use the tag epoch, which belongs
+to the initiator guard.
+
+Every transaction therefore gets its full response: one B per write burst and
+every R beat, in ID order. ``wn_ni_init`` raises one NET_RESET event per
+reset, in the first cycle in which a side reports that it ended something.
 
 3.9 wn_cdc and wn_ni_targ
 -------------------------
@@ -506,7 +582,8 @@ settle the cases that a plain reset would get wrong.
   written into the crossing but not yet started by the network side, and
   answers every request that arrives during the reset with an error response.
 - A network reset alone loses every packet in the network. Each reorder buffer
-  completes its outstanding transactions with SLVERR in ID order, and each
+  completes its outstanding transactions with SLVERR in ID order (section
+  3.8.2), and each
   target port finishes the bursts it has started and accepts no new packet
   until they are complete.
 
@@ -644,7 +721,8 @@ A copy ejects at every tile of its band. The target port performs it as a
 write and returns one write ack, with the copy's tag, to the source. The
 reorder slot counts acks up to the popcount of the whole set, and the burst's
 single B carries the most severe status of all acks of all its packets. The
-hazard hold treats a multicast packet as going to every tile.
+hazard hold treats a multicast packet as going to every tile. The first copy
+takes the slot and the later copies carry its tag (section 3.8.1).
 
 8.5 Deadlock freedom and progress
 ---------------------------------

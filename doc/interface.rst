@@ -302,6 +302,15 @@ the table below.
 A network address whose X or Y field is at or above ``num_x`` or ``num_y``
 also returns DECERR. A tile may address itself.
 
+The set of a bitmap entry is its ``MC_MAP`` bits. The set of a rectangle
+entry holds the tiles with X from X0 to X1 and Y from Y0 to Y1, and a range
+wraps past the torus edge when its first bound is above the second. Bounds at
+or above ``num_x`` or ``num_y`` select no column or row, so only existing tiles
+are ever in a set. The window and its set are taken when the burst is
+decoded, and a later change to the table does not affect it. A write to a
+window whose set is empty returns SLVERR and sends no packet. A set may hold
+the writing tile itself.
+
 6. Initiator port
 =================
 
@@ -348,17 +357,45 @@ The status of a read beat is the status of its packet. A packet's status is
 the most severe status of the beats of its burst at the target (DECERR above
 SLVERR above OKAY, with EXOKAY read as OKAY). A beat with a status other than
 OKAY carries zero data. A write's B status is the most severe status over all
-of its packets. A burst decoded as DECERR or as a multicast read returns that
-status on every beat without sending a packet, and keeps its place in ID
-order.
+of its packets. A multicast write collects one ack per tile of its set for
+every packet, and its B status is the most severe status over all of them. A
+burst decoded as DECERR, a multicast read and a write to an empty multicast
+set return that status (SLVERR for both multicast cases) on every beat
+without sending a packet, and keep their place in ID order.
 
 6.4 Hazard hold
 ---------------
 
 A request is held at the port while an older request with the same AXI ID, in
 the same direction, is outstanding to the same tile and the same 256-byte
-block (any tile, for a multicast write). A held request blocks later requests
-of the same direction behind it.
+block. A multicast write counts as going to every tile, both as the older and
+as the newer request. A held request blocks later requests of the same
+direction behind it.
+
+6.5 Network reset
+-----------------
+
+While the network is in reset, and until ``net_up`` has reached the tile
+clock domain, AR, AW and W are not accepted. Responses already queued at the
+port (R beats of a packet whose return has begun, a B already offered) are
+returned as they are. For every transaction accepted before the reset and
+not yet answered in full, the outcome is as follows:
+
+- A packet whose response had arrived at the port before the reset keeps its
+  response, read data included.
+- A packet still waiting for its response or for any of its acks is completed
+  with SLVERR, and a read packet's beats carry zero data.
+- Packets of the burst not yet sent, and bursts still queued at the port, send
+  nothing and are answered with SLVERR. A write burst still takes its
+  remaining W beats after the reset, and its B follows its last W beat.
+- A burst answered at the port without a packet (DECERR, multicast read,
+  empty multicast set) keeps its own status.
+
+Every transaction therefore receives its full response, in ID order: one B per
+write burst, SLVERR unless every packet had been acknowledged before the reset,
+and every R beat with RLAST on the last beat only. A write cut by the reset may
+or may not have been performed at each target. ``ERR_STATUS.NET_RESET`` is set
+once per network reset that ends at least one transaction.
 
 7. Target port
 ==============
@@ -425,6 +462,13 @@ given in the table below.
        destinations
    * - beats of one FIXED write burst to one address
      - performed in beat order, so the last beat's strobed bytes remain
+   * - same initiator, same ID, a multicast write and another write to the
+       same 256-byte block
+     - performed at every tile that both reach in issue order (the later one
+       is held at the source until the earlier one has all its acks)
+   * - a network reset and the transactions in flight at one initiator
+     - each packet completes as usual or with SLVERR (section 6.5); no packet
+       of a transaction accepted before the reset is sent after it
 
 9. Network
 ==========
@@ -624,6 +668,40 @@ cycle, is zero. When both error sources report in one cycle, the initiator
 port's error is captured and the kinds of both are set. ``ERR_ADDR_HI`` holds
 bits 63:32 of the error address. ``irq_o`` is registered.
 
+The captured values of each kind are given in the table below. The address
+of an error response is the first byte of its packet in the network region,
+and for a multicast ack the X and Y fields name the tile that answered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 16 16 16
+
+   * - Kind
+     - ``ERR_ADDR``
+     - ID
+     - write
+     - status
+   * - DECODE
+     - AXI address of the burst
+     - AxID
+     - direction
+     - DECERR
+   * - MCAST_READ
+     - AXI address of the burst
+     - AxID
+     - direction
+     - SLVERR
+   * - RESP
+     - first byte of the packet
+     - AxID
+     - direction
+     - response status
+   * - NET_RESET
+     - 0
+     - 0
+     - 0
+     - SLVERR
+
 The map is given below.
 
 .. list-table::
@@ -661,8 +739,9 @@ The map is given below.
      - ``ERR_STATUS``
      - W1C
      - [0] DECODE: DECERR for an unmapped address; [1] MCAST_READ: read of a
-       multicast window; [2] RESP: error response from a target; [3]
-       NET_RESET: transactions ended by a network reset
+       multicast window, or write to a window whose set is empty; [2] RESP:
+       error response from a target; [3] NET_RESET: transactions ended by a
+       network reset
    * - 0x024
      - ``ERR_ADDR_LO``
      - RO
@@ -717,7 +796,7 @@ The map is given below.
      - ``MC_RECT``
      - RW
      - [3:0] X0, [7:4] Y0, [11:8] X1, [15:12] Y1 (inclusive; X0 > X1 or
-       Y0 > Y1 wraps around the torus)
+       Y0 > Y1 wraps around the torus; section 5)
    * - 0x420 + 0x40 n + 4 w
      - ``MC_MAP[w]``
      - RW
