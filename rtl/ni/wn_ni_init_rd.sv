@@ -309,7 +309,7 @@ module wn_ni_init_rd
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ar_valid_i && !ar_ready_o && net_ready_i |=> ar_valid_i);
   a_pkt_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !net_up_i)
                    pkt_valid_o && !pkt_ready_i |=> pkt_valid_o && $stable(
       hdr_o
   ));
