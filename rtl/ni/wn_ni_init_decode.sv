@@ -13,6 +13,7 @@ module wn_ni_init_decode
     input  wn_mc_entry_t [WnMcEntries-1:0] mc_table_i,
     output logic                           mcast_o,
     output logic         [ WnMaxTiles-1:0] set_o,
+    output logic                           empty_o,
     output logic                           error_o,
     output logic         [WnCoordBits-1:0] x_o,
     output logic         [WnCoordBits-1:0] y_o,
@@ -39,10 +40,19 @@ module wn_ni_init_decode
 
   assign mcast_o = |window_hit;
 
-  // The lowest window that matches gives the set, selected one-hot
+  // The lowest window that matches gives the set, selected one-hot. Whether
+  // a set is empty is known per entry ahead of the address compare, which
+  // keeps the wide set multiplexer off the path from the AXI port.
   logic [WnMcEntries-1:0] window_first;
+  logic [WnMcEntries-1:0] window_filled;
 
   assign window_first = window_hit & ~(window_hit - WnMcEntries'(1));
+
+  always_comb begin
+    for (int n = 0; n < WnMcEntries; n++) window_filled[n] = |mc_table_i[n].map;
+  end
+
+  assign empty_o = mcast_o && ((window_first & window_filled) == '0);
 
   always_comb begin
     set_o = '0;

@@ -114,6 +114,7 @@ module wn_ni_init_rd
       // Reads of a window send nothing, so they need no set
       /* verilator lint_off PINCONNECTEMPTY */
       .set_o     (),
+      .empty_o   (),
       /* verilator lint_on PINCONNECTEMPTY */
       .error_o   (decode_error),
       .x_o       (decode_x),

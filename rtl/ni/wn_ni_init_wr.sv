@@ -134,7 +134,10 @@ module wn_ni_init_wr
   // --------------------------------------------------------------------------
 
   logic                   decode_mcast;
+  // Bits of tiles past the torus are zero, and only the others are kept
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [ WnMaxTiles-1:0] decode_set;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                   decode_empty;
   logic                   decode_error;
   logic [WnCoordBits-1:0] decode_x;
@@ -148,14 +151,12 @@ module wn_ni_init_wr
       .mc_table_i(mc_table_i),
       .mcast_o   (decode_mcast),
       .set_o     (decode_set),
+      .empty_o   (decode_empty),
       .error_o   (decode_error),
       .x_o       (decode_x),
       .y_o       (decode_y),
       .local_o   (decode_local)
   );
-
-  // A window whose set is empty is answered locally with SLVERR
-  assign decode_empty = decode_mcast && (decode_set == '0);
 
   // --------------------------------------------------------------------------
   // Burst in progress
