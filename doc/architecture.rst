@@ -225,10 +225,15 @@ is above F, the bytes of the last word beyond the payload have zero enables.
 The interfaces (``wn_ni_init``, ``wn_ni_targ``, ``wn_rob``) place bytes by
 address; ``wn_cdc`` only regroups words into flits and back.
 
-Injection crossings are packet-mode: the network side sees a header only after
-the packet's last data word has been written. Ejection crossings are
-cut-through: the tile side sees the header and each data word as soon as they
-have crossed, so that the latency budget holds for writes.
+Injection crossings are packet-mode: the network side offers a header only
+after the packet's last data word has crossed. The one exception is a write
+request in a build with ``tile_sync`` set and W at least F. Its words leave
+the initiator's packet buffer one per cycle, and each carries at least one
+flit, so the link can never run dry once the first word has crossed. Such a
+header is offered as soon as the first data word of its packet is in the
+network domain. Ejection crossings are cut-through: the tile side sees the
+header and each data word as soon as they have crossed, so that the latency
+budget holds for writes.
 
 The two channels of a stream are independent. A header must not wait for its
 data to be accepted, and data may be offered before its header.
@@ -292,12 +297,21 @@ Each tile has four crossings: request injection, response injection, request
 ejection and response ejection. Packets cross as entries of
 ``max(axi_data_width, flit_width)`` bits, and the narrow side packs or unpacks
 words. Injection holds each packet in the network domain until its last entry
-has arrived, and only then offers the header. A multicast packet waits in a
-queue of its own. The injection port admits a packet to the first adaptive VC
-that can take it, else to escape VC0 of pair 0, and drives the header into
-the router's local input register in the next cycle. The input register of
-the local port is the injection port's output register. Ejection passes the header and each data word on as soon as they cross.
-The sizes are given in the table below.
+has arrived, and only then offers the header, except for the cut-through
+writes of section 3.7. A multicast packet waits in a queue of its own, so a
+copy that cannot be admitted never holds up unicast injection. The injection
+port admits a unicast packet to the first adaptive VC that can take it, else
+to escape VC0 of pair 0, and a multicast copy to multicast VC 0 of pair 0
+only when that VC's whole reservation is free (``can_max_o``), whatever the
+copy's length. It drives the header into the router's local input register in
+the next cycle. The input register of the local port is the injection port's
+output register. Ejection passes the header and each data word on as soon as
+they cross.
+
+Two guards in the network half of ``wn_cdc`` keep running while the tile is in
+reset (section 7). The initiator guard sits on the request injection and
+response ejection paths, and the target guard on the request ejection and
+response injection paths. The sizes are given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -313,6 +327,10 @@ The sizes are given in the table below.
      - ``2 * max_pkt`` flits, one registered credit per flit
    * - port opening, asynchronous mode
      - 2 tile cycles after both resets end
+   * - expected-response counters
+     - 4 (one per epoch), 16 bits each
+   * - target guard slots
+     - ``targ_outstanding``, one request header each
 
 Each request packet takes the lowest free target ID below
 ``targ_outstanding`` until its response has been handed over. AR and AW are
@@ -479,6 +497,11 @@ below. H is the number of links on the path.
    * - total
      - 3H + 6
 
+A write is counted from its last W handshake. Its header enters the network
+with the first data word of its packet (section 3.7), so a full 256-byte write
+has the same budget as a read. With ``tile_sync`` clear each crossing adds its
+synchronizer delay, and the figures are reported beside the target.
+
 7. Resets
 =========
 
@@ -486,29 +509,78 @@ Each domain has its own reset, asserted asynchronously and released through a
 synchronizer in ``wn_tile``. A reset of both domains together clears every
 buffer, list and counter, and the design starts empty.
 
-The reset of one domain alone is handled by a port guard in the network half
-of ``wn_cdc``, which keeps running while the tile is in reset. The rules below
-settle the cases that a plain reset would get wrong.
+7.1 Crossings
+-------------
 
-- Every request tag holds a 2-bit reset epoch. The initiator guard keeps one
-  expected-response count per epoch, adds a packet's ``resp_count`` at
-  injection and subtracts one per response ejected.
-- The epoch advances when the tile enters reset, not when it leaves. From then
-  on every arriving response of an older epoch is counted and discarded, also
-  while the tile is held in reset, so ejection stays a sink.
-- After a tile reset the initiator port accepts reads at once, but holds
-  writes until the counts of every older epoch are zero. An old write still in
-  the network can then never land after a newer write to the same address.
-- The target guard keeps the header of each request inside the tile domain
-  and retires it only when the network side has sent the tail of its response
-  into the response router. When the target tile enters reset, the guard sends
-  an error response for every kept header, including responses that were
-  written into the crossing but not yet started by the network side, and
-  answers every request that arrives during the reset with an error response.
-- A network reset alone loses every packet in the network. Each reorder buffer
-  completes its outstanding transactions with SLVERR in ID order, and each
-  target port finishes the bursts it has started and accepts no new packet
-  until they are complete.
+Each crossing FIFO is emptied on either reset. Its write and read pointers are
+reset by a link reset, which is asserted asynchronously by either domain's
+reset and released through a synchronizer in each domain, so no stale entry
+is replayed after either side returns. The tile halves of the crossings and
+their gearboxes are reset by the same link reset. While the network is in
+reset, the tile halves of both injection crossings accept and drop whole
+packets, so the target port can hand over its responses and finish.
+
+A packet cut off by a tile reset is handled in the network half as follows:
+
+- A request packet that has entered the injection queue is completed with
+  zero-enable entries. The target performs it as a write with zero strobes
+  for the missing bytes, and its ack is discarded by the epoch rule. This is
+  also the outcome for a cut-through write whose header has already entered
+  the network.
+- A response packet that has not been taken whole into the injection queue is
+  removed from it. The target guard then answers its request with SLVERR.
+- The rest of a packet being ejected into the tile is dropped.
+
+7.2 Initiator guard
+-------------------
+
+Every request tag holds a 2-bit reset epoch, written by the guard as the
+header enters the injection queue. The guard keeps one expected-response
+count per epoch. It adds a request's ``resp_count`` when the header enters the
+injection queue and subtracts one for every response ejected with that epoch.
+
+The epoch advances when the tile enters reset. From then on every response of
+an older epoch is counted and discarded, and so is every response that
+arrives while the tile is in reset, so the ejection port stays a sink.
+
+The initiator port reopens when the tile leaves reset, unless the current
+epoch still counts responses from four resets earlier. It then stays closed
+until that count is zero. After a tile reset, write requests are held at the
+crossing until the count of every older epoch is zero, so an old write still
+in the network can never land after a newer write to the same address. A
+held write also holds the reads queued behind it.
+
+7.3 Target guard
+----------------
+
+The target guard keeps the header of each request that it passes into the
+tile domain, in one of ``targ_outstanding`` slots, and passes a request only
+when a slot is free. A slot is retired when the whole response has been taken
+into the network half of the response injection crossing, where a tile reset
+can no longer reach it. The response is matched to its slot by source tile
+and tag, which are unique among the requests at one target.
+
+When the target tile enters reset, every kept slot is turned into an error
+response. A request that arrives while the tile is in reset takes a slot as
+an error response, and its payload is dropped. Error responses are header-only
+packets with status SLVERR (a write ack for a write or a multicast copy, a
+read response without data for a read), built in the network domain and
+injected between the tile's own responses. Requests are passed into the tile
+again only after every pending error response has been injected. Every
+initiator therefore gets exactly one response per request packet, and one
+ack per multicast copy ejected.
+
+7.4 Network reset
+-----------------
+
+A network reset alone loses every packet in the network and resets both
+guards. ``wn_cdc`` gives the tile domain the level ``net_up_o``, the network
+out of reset, synchronized to the tile clock. Each reorder buffer completes
+its outstanding transactions with SLVERR in ID order. Each target port
+finishes every burst it has accepted: a write whose payload was cut off is
+completed with zero-strobe W beats, and every response is handed to the
+crossing, which drops it. The target port accepts no new request until every
+target ID is free again.
 
 8. Multicast
 ============

@@ -264,11 +264,15 @@ The outcome of each reset is given in the table below.
        responses, and accepts no new request until those bursts are complete.
    * - one tile alone
      - The tile's ports close. Requests of other tiles to this tile are
-       answered with SLVERR without reaching its SRAM, and each receives
-       exactly one response. Responses for requests that the tile issued
-       before its reset are discarded by the network. The initiator port
-       reopens when the tile leaves reset; a write is held there until every
-       write of an older reset epoch has been acknowledged at its target.
+       answered with SLVERR without reaching its SRAM, and each request
+       packet receives exactly one response (one ack per multicast copy). A
+       request already performed, or whose response had fully left the tile,
+       keeps its own response. Responses for requests that the tile issued
+       before its reset are discarded by the network. A write of the tile cut
+       off by the reset may be performed at its target with zero strobes for
+       the missing bytes. The initiator port reopens when the tile leaves
+       reset; a write is held there, with any request behind it, until every
+       request of an older reset epoch has been answered.
 
 5. Address map
 ==============
