@@ -38,6 +38,8 @@ rtl/ni/wn_cdc_tile_ej.sv
 rtl/ni/wn_cdc_inj_queue.sv
 rtl/ni/wn_cdc_inj.sv
 rtl/ni/wn_cdc_ej.sv
+rtl/ni/wn_cdc_ini_guard.sv
+rtl/ni/wn_cdc_targ_guard.sv
 rtl/ni/wn_cdc.sv
 rtl/top/wn_tile.sv
 rtl/top/wn_build_pkg.sv

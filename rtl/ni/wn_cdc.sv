@@ -14,6 +14,9 @@ module wn_cdc
     input  logic                        rst_tile_ni,
     input  logic                        clk_noc_i,
     input  logic                        rst_noc_ni,
+    input  logic        [WnCoordBits-1:0] tile_x_i,
+    input  logic        [WnCoordBits-1:0] tile_y_i,
+    output logic                        net_up_o,
     output logic                        net_ready_o,
     input  logic                        ini_req_hdr_valid_i,
     output logic                        ini_req_hdr_ready_o,
@@ -81,25 +84,33 @@ module wn_cdc
   } entry_t;
 
   // --------------------------------------------------------------------------
-  // Port openings across the domains
+  // Link resets and port openings
   // --------------------------------------------------------------------------
 
-  // Each side opens only while the logic on the other side is out of reset.
-  // With one clock the synchronized resets already line up.
+  // Either reset empties every crossing. The link reset of each domain is
+  // asserted by either reset and released in that domain's clock, and it is
+  // also the level that tells each side that the other is up. The guards
+  // take the tile level through a synchronizer of their own, because the
+  // link reset falls asynchronously to the network clock.
   logic tile_open;
+  logic tile_up;
+  logic ini_guard_open;
+  logic ini_open;
 
   if (Sync) begin : g_open_sync
-    assign net_ready_o = rst_noc_ni;
-    assign tile_open   = rst_tile_ni;
+    assign net_up_o    = rst_noc_ni && rst_tile_ni;
+    assign tile_open   = rst_noc_ni && rst_tile_ni;
+    assign tile_up     = tile_open;
+    assign net_ready_o = ini_open;
   end else begin : g_open_async
     wn_sync #(
         .Width (1),
         .Stages(2)
-    ) u_net_ready_sync (
+    ) u_net_up_sync (
         .clk_i (clk_tile_i),
         .rst_ni(rst_tile_ni && rst_noc_ni),
         .d_i   (1'b1),
-        .q_o   (net_ready_o)
+        .q_o   (net_up_o)
     );
 
     wn_sync #(
@@ -111,25 +122,62 @@ module wn_cdc
         .d_i   (1'b1),
         .q_o   (tile_open)
     );
+
+    wn_sync #(
+        .Width (1),
+        .Stages(2)
+    ) u_tile_up_sync (
+        .clk_i (clk_noc_i),
+        .rst_ni(rst_noc_ni),
+        .d_i   (tile_open),
+        .q_o   (tile_up)
+    );
+
+    logic ini_open_tile;
+
+    wn_sync #(
+        .Width (1),
+        .Stages(2)
+    ) u_ini_open_sync (
+        .clk_i (clk_tile_i),
+        .rst_ni(net_up_o),
+        .d_i   (ini_open),
+        .q_o   (ini_open_tile)
+    );
+
+    assign net_ready_o = net_up_o && ini_open_tile;
   end
+
+  // The port closes at once on either reset, and reopens through the guard
+  assign ini_open = tile_open && ini_guard_open;
 
   // --------------------------------------------------------------------------
   // Request injection
   // --------------------------------------------------------------------------
 
   entry_t req_inj_tile;
+  entry_t req_inj_cross;
   entry_t req_inj_net;
   logic   req_inj_tile_valid;
   logic   req_inj_tile_ready;
+  logic   req_inj_cross_valid;
+  logic   req_inj_cross_ready;
   logic   req_inj_net_valid;
   logic   req_inj_net_ready;
+
+  entry_t rsp_ej_net;
+  entry_t rsp_ej_guard;
+  logic   rsp_ej_net_valid;
+  logic   rsp_ej_net_ready;
+  logic   rsp_ej_guard_valid;
+  logic   rsp_ej_guard_ready;
 
   wn_cdc_tile_inj #(
       .Cfg(Cfg)
   ) u_req_inj_tile (
       .clk_i       (clk_tile_i),
       .rst_ni      (rst_tile_ni),
-      .open_i      (net_ready_o),
+      .open_i      (net_up_o),
       .hdr_valid_i (ini_req_hdr_valid_i),
       .hdr_ready_o (ini_req_hdr_ready_o),
       .hdr_i       (ini_req_hdr_i),
@@ -152,20 +200,54 @@ module wn_cdc
       .Sync (Sync)
   ) u_req_inj_fifo (
       .clk_wr_i  (clk_tile_i),
-      .rst_wr_ni (rst_tile_ni),
+      .rst_wr_ni (net_up_o),
       .wr_valid_i(req_inj_tile_valid),
       .wr_ready_o(req_inj_tile_ready),
       .wr_data_i (req_inj_tile),
       .clk_rd_i  (clk_noc_i),
-      .rst_rd_ni (rst_noc_ni),
-      .rd_valid_o(req_inj_net_valid),
-      .rd_ready_i(req_inj_net_ready),
-      .rd_data_o (req_inj_net)
+      .rst_rd_ni (tile_open),
+      .rd_valid_o(req_inj_cross_valid),
+      .rd_ready_i(req_inj_cross_ready),
+      .rd_data_o (req_inj_cross)
+  );
+
+  wn_cdc_ini_guard #(
+      .Cfg(Cfg)
+  ) u_ini_guard (
+      .clk_i      (clk_noc_i),
+      .rst_ni     (rst_noc_ni),
+      .tile_up_i  (tile_up),
+      .open_o     (ini_guard_open),
+      .req_valid_i(req_inj_cross_valid),
+      .req_ready_o(req_inj_cross_ready),
+      .req_head_i (req_inj_cross.head),
+      .req_last_i (req_inj_cross.last),
+      .req_be_i   (req_inj_cross.be),
+      .req_data_i (req_inj_cross.data),
+      .req_valid_o(req_inj_net_valid),
+      .req_ready_i(req_inj_net_ready),
+      .req_head_o (req_inj_net.head),
+      .req_last_o (req_inj_net.last),
+      .req_be_o   (req_inj_net.be),
+      .req_data_o (req_inj_net.data),
+      .rsp_valid_i(rsp_ej_net_valid),
+      .rsp_ready_o(rsp_ej_net_ready),
+      .rsp_head_i (rsp_ej_net.head),
+      .rsp_last_i (rsp_ej_net.last),
+      .rsp_be_i   (rsp_ej_net.be),
+      .rsp_data_i (rsp_ej_net.data),
+      .rsp_valid_o(rsp_ej_guard_valid),
+      .rsp_ready_i(rsp_ej_guard_ready),
+      .rsp_head_o (rsp_ej_guard.head),
+      .rsp_last_o (rsp_ej_guard.last),
+      .rsp_be_o   (rsp_ej_guard.be),
+      .rsp_data_o (rsp_ej_guard.data)
   );
 
   wn_cdc_inj #(
-      .Cfg   (Cfg),
-      .flit_t(flit_t)
+      .Cfg       (Cfg),
+      .flit_t    (flit_t),
+      .CutThrough(Sync && (WordBytes >= FlitBytes))
   ) u_req_inj (
       .clk_i     (clk_noc_i),
       .rst_ni    (rst_noc_ni),
@@ -175,6 +257,7 @@ module wn_cdc
       .in_last_i (req_inj_net.last),
       .in_be_i   (req_inj_net.be),
       .in_data_i (req_inj_net.data),
+      .flush_i   (1'b0),
       .flit_o    (req_inj_flit_o),
       .credit_i  (req_inj_credit_i),
       .qos_cfg_i (qos_req_i),
@@ -186,18 +269,29 @@ module wn_cdc
   // --------------------------------------------------------------------------
 
   entry_t rsp_inj_tile;
+  entry_t rsp_inj_cross;
   entry_t rsp_inj_net;
   logic   rsp_inj_tile_valid;
   logic   rsp_inj_tile_ready;
+  logic   rsp_inj_cross_valid;
+  logic   rsp_inj_cross_ready;
   logic   rsp_inj_net_valid;
   logic   rsp_inj_net_ready;
+  logic   rsp_inj_flush;
+
+  entry_t req_ej_net;
+  entry_t req_ej_guard;
+  logic   req_ej_net_valid;
+  logic   req_ej_net_ready;
+  logic   req_ej_guard_valid;
+  logic   req_ej_guard_ready;
 
   wn_cdc_tile_inj #(
       .Cfg(Cfg)
   ) u_rsp_inj_tile (
       .clk_i       (clk_tile_i),
       .rst_ni      (rst_tile_ni),
-      .open_i      (net_ready_o),
+      .open_i      (net_up_o),
       .hdr_valid_i (targ_rsp_hdr_valid_i),
       .hdr_ready_o (targ_rsp_hdr_ready_o),
       .hdr_i       (targ_rsp_hdr_i),
@@ -220,15 +314,50 @@ module wn_cdc
       .Sync (Sync)
   ) u_rsp_inj_fifo (
       .clk_wr_i  (clk_tile_i),
-      .rst_wr_ni (rst_tile_ni),
+      .rst_wr_ni (net_up_o),
       .wr_valid_i(rsp_inj_tile_valid),
       .wr_ready_o(rsp_inj_tile_ready),
       .wr_data_i (rsp_inj_tile),
       .clk_rd_i  (clk_noc_i),
-      .rst_rd_ni (rst_noc_ni),
-      .rd_valid_o(rsp_inj_net_valid),
-      .rd_ready_i(rsp_inj_net_ready),
-      .rd_data_o (rsp_inj_net)
+      .rst_rd_ni (tile_open),
+      .rd_valid_o(rsp_inj_cross_valid),
+      .rd_ready_i(rsp_inj_cross_ready),
+      .rd_data_o (rsp_inj_cross)
+  );
+
+  wn_cdc_targ_guard #(
+      .Cfg(Cfg)
+  ) u_targ_guard (
+      .clk_i      (clk_noc_i),
+      .rst_ni     (rst_noc_ni),
+      .tile_up_i  (tile_up),
+      .tile_x_i   (tile_x_i),
+      .tile_y_i   (tile_y_i),
+      .req_valid_i(req_ej_net_valid),
+      .req_ready_o(req_ej_net_ready),
+      .req_head_i (req_ej_net.head),
+      .req_last_i (req_ej_net.last),
+      .req_be_i   (req_ej_net.be),
+      .req_data_i (req_ej_net.data),
+      .req_valid_o(req_ej_guard_valid),
+      .req_ready_i(req_ej_guard_ready),
+      .req_head_o (req_ej_guard.head),
+      .req_last_o (req_ej_guard.last),
+      .req_be_o   (req_ej_guard.be),
+      .req_data_o (req_ej_guard.data),
+      .rsp_valid_i(rsp_inj_cross_valid),
+      .rsp_ready_o(rsp_inj_cross_ready),
+      .rsp_head_i (rsp_inj_cross.head),
+      .rsp_last_i (rsp_inj_cross.last),
+      .rsp_be_i   (rsp_inj_cross.be),
+      .rsp_data_i (rsp_inj_cross.data),
+      .rsp_valid_o(rsp_inj_net_valid),
+      .rsp_ready_i(rsp_inj_net_ready),
+      .rsp_head_o (rsp_inj_net.head),
+      .rsp_last_o (rsp_inj_net.last),
+      .rsp_be_o   (rsp_inj_net.be),
+      .rsp_data_o (rsp_inj_net.data),
+      .rsp_flush_o(rsp_inj_flush)
   );
 
   wn_cdc_inj #(
@@ -243,6 +372,7 @@ module wn_cdc
       .in_last_i (rsp_inj_net.last),
       .in_be_i   (rsp_inj_net.be),
       .in_data_i (rsp_inj_net.data),
+      .flush_i   (rsp_inj_flush),
       .flit_o    (rsp_inj_flit_o),
       .credit_i  (rsp_inj_credit_i),
       .qos_cfg_i (qos_rsp_i),
@@ -253,10 +383,7 @@ module wn_cdc
   // Request ejection
   // --------------------------------------------------------------------------
 
-  entry_t req_ej_net;
   entry_t req_ej_tile;
-  logic   req_ej_net_valid;
-  logic   req_ej_net_ready;
   logic   req_ej_tile_valid;
   logic   req_ej_tile_ready;
 
@@ -269,7 +396,7 @@ module wn_cdc
       .flit_i     (req_ej_flit_i),
       .credit_o   (req_ej_credit_o),
       .occupancy_o(req_ej_occupancy_o),
-      .open_i     (tile_open),
+      .open_i     (1'b1),
       .out_valid_o(req_ej_net_valid),
       .out_ready_i(req_ej_net_ready),
       .out_head_o (req_ej_net.head),
@@ -284,12 +411,12 @@ module wn_cdc
       .Sync (Sync)
   ) u_req_ej_fifo (
       .clk_wr_i  (clk_noc_i),
-      .rst_wr_ni (rst_noc_ni),
-      .wr_valid_i(req_ej_net_valid),
-      .wr_ready_o(req_ej_net_ready),
-      .wr_data_i (req_ej_net),
+      .rst_wr_ni (tile_open),
+      .wr_valid_i(req_ej_guard_valid),
+      .wr_ready_o(req_ej_guard_ready),
+      .wr_data_i (req_ej_guard),
       .clk_rd_i  (clk_tile_i),
-      .rst_rd_ni (rst_tile_ni),
+      .rst_rd_ni (net_up_o),
       .rd_valid_o(req_ej_tile_valid),
       .rd_ready_i(req_ej_tile_ready),
       .rd_data_o (req_ej_tile)
@@ -299,7 +426,7 @@ module wn_cdc
       .Cfg(Cfg)
   ) u_req_ej_tile (
       .clk_i       (clk_tile_i),
-      .rst_ni      (rst_tile_ni),
+      .rst_ni      (net_up_o),
       .in_valid_i  (req_ej_tile_valid),
       .in_ready_o  (req_ej_tile_ready),
       .in_head_i   (req_ej_tile.head),
@@ -320,10 +447,7 @@ module wn_cdc
   // Response ejection
   // --------------------------------------------------------------------------
 
-  entry_t rsp_ej_net;
   entry_t rsp_ej_tile;
-  logic   rsp_ej_net_valid;
-  logic   rsp_ej_net_ready;
   logic   rsp_ej_tile_valid;
   logic   rsp_ej_tile_ready;
 
@@ -336,7 +460,7 @@ module wn_cdc
       .flit_i     (rsp_ej_flit_i),
       .credit_o   (rsp_ej_credit_o),
       .occupancy_o(rsp_ej_occupancy_o),
-      .open_i     (tile_open),
+      .open_i     (1'b1),
       .out_valid_o(rsp_ej_net_valid),
       .out_ready_i(rsp_ej_net_ready),
       .out_head_o (rsp_ej_net.head),
@@ -351,12 +475,12 @@ module wn_cdc
       .Sync (Sync)
   ) u_rsp_ej_fifo (
       .clk_wr_i  (clk_noc_i),
-      .rst_wr_ni (rst_noc_ni),
-      .wr_valid_i(rsp_ej_net_valid),
-      .wr_ready_o(rsp_ej_net_ready),
-      .wr_data_i (rsp_ej_net),
+      .rst_wr_ni (tile_open),
+      .wr_valid_i(rsp_ej_guard_valid),
+      .wr_ready_o(rsp_ej_guard_ready),
+      .wr_data_i (rsp_ej_guard),
       .clk_rd_i  (clk_tile_i),
-      .rst_rd_ni (rst_tile_ni),
+      .rst_rd_ni (net_up_o),
       .rd_valid_o(rsp_ej_tile_valid),
       .rd_ready_i(rsp_ej_tile_ready),
       .rd_data_o (rsp_ej_tile)
@@ -366,7 +490,7 @@ module wn_cdc
       .Cfg(Cfg)
   ) u_rsp_ej_tile (
       .clk_i       (clk_tile_i),
-      .rst_ni      (rst_tile_ni),
+      .rst_ni      (net_up_o),
       .in_valid_i  (rsp_ej_tile_valid),
       .in_ready_o  (rsp_ej_tile_ready),
       .in_head_i   (rsp_ej_tile.head),

@@ -59,6 +59,8 @@ module wn_cdc_ej
       .in_valid_i (flit_i.valid),
       .in_ready_o (in_ready),
       .in_data_i  (in_slot),
+      .drop_i     (1'b0),
+      .drop_count_i('0),
       .out_valid_o(front_valid),
       .out_ready_i(front_ready),
       .out_data_o (front),

@@ -7,6 +7,7 @@ module wn_cdc_inj
 #(
     parameter  wn_cfg_t     Cfg        = WnCfgDefault,
     parameter  type         flit_t     = logic,
+    parameter  bit          CutThrough = 1'b0,
     localparam int unsigned WordBytes  = Cfg.axi_data_width / 8,
     localparam int unsigned FlitBytes  = Cfg.flit_width / 8,
     localparam int unsigned EntryBytes = (WordBytes > FlitBytes) ? WordBytes : FlitBytes
@@ -19,6 +20,7 @@ module wn_cdc_inj
     input  logic                           in_last_i,
     input  logic        [  EntryBytes-1:0] in_be_i,
     input  logic        [EntryBytes*8-1:0] in_data_i,
+    input  logic                           flush_i,
     output flit_t                          flit_o,
     input  wn_credit_t                     credit_i,
     input  wn_qos_cfg_t                    qos_cfg_i,
@@ -74,7 +76,8 @@ module wn_cdc_inj
     assign q_select = (q == QueueMc) ? in_to_mc : !in_to_mc;
 
     wn_cdc_inj_queue #(
-        .Cfg(Cfg)
+        .Cfg       (Cfg),
+        .CutThrough(CutThrough)
     ) u_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -84,6 +87,7 @@ module wn_cdc_inj
         .in_last_i   (in_last_i),
         .in_be_i     (in_be_i),
         .in_data_i   (in_data_i),
+        .flush_i     (flush_i),
         .hdr_valid_o (q_hdr_valid[q]),
         .hdr_ready_i (q_hdr_ready[q]),
         .hdr_o       (q_hdr[q]),
@@ -161,7 +165,7 @@ module wn_cdc_inj
       q_fits[q] = 1'b0;
       q_vc[q]   = '0;
       if (q == QueueMc) begin
-        q_fits[q] = room[McastVc];
+        q_fits[q] = can_max[McastVc];
         q_vc[q]   = WnVcBits'(McastVc);
       end else begin
         if (room[EscapeVc]) begin
@@ -331,7 +335,7 @@ module wn_cdc_inj
 
 `ifndef SYNTHESIS
   a_body_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) body_q |-> body_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) body_q && !CutThrough |-> body_valid);
   a_one_flit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(stage_send && body_send));
   a_credits :

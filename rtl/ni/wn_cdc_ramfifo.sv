@@ -12,6 +12,8 @@ module wn_cdc_ramfifo #(
     input  logic                 in_valid_i,
     output logic                 in_ready_o,
     input  logic [    Width-1:0] in_data_i,
+    input  logic                 drop_i,
+    input  logic [CountBits-1:0] drop_count_i,
     output logic                 out_valid_o,
     input  logic                 out_ready_i,
     output logic [    Width-1:0] out_data_o,
@@ -20,6 +22,15 @@ module wn_cdc_ramfifo #(
 
   localparam int unsigned AddrBits = (Depth <= 2) ? 1 : $clog2(Depth);
   localparam logic [AddrBits-1:0] LastAddr = AddrBits'(Depth - 1);
+
+  function automatic logic [AddrBits-1:0] rewind(input logic [AddrBits-1:0] ptr,
+                                                 input logic [CountBits-1:0] count);
+    logic [AddrBits+CountBits:0] wide;
+    wide = (AddrBits + CountBits + 1)'(ptr) + (AddrBits + CountBits + 1)'(Depth) -
+        (AddrBits + CountBits + 1)'(count);
+    if (wide >= (AddrBits + CountBits + 1)'(Depth)) wide = wide - (AddrBits + CountBits + 1)'(Depth);
+    return AddrBits'(wide);
+  endfunction
 
   // --------------------------------------------------------------------------
   // Pointers and front word
@@ -39,16 +50,24 @@ module wn_cdc_ramfifo #(
   logic                 load_ram;
   logic                 load_bypass;
   logic                 write_ram;
+  logic                 drop_all;
+  logic [CountBits-1:0] kept;
 
   assign in_ready_o  = (stored_q != CountBits'(Depth));
   assign push        = in_valid_i && in_ready_o;
   assign out_valid_o = front_valid_q;
   assign pop         = front_valid_q && out_ready_i;
 
+  // A drop removes the newest entries. When it takes every entry, the front
+  // register goes too, and otherwise the front is kept and only the array
+  // tail is rewound. No entry is pushed in a cycle that drops.
+  assign drop_all    = drop_i && (drop_count_i == count_o);
+  assign kept        = drop_i ? stored_q - drop_count_i : stored_q;
+
   // The front word comes from the array, or straight from the input when the
   // array is empty, and an entry is readable from the edge after its write.
   assign load_front  = !front_valid_q || pop;
-  assign load_ram    = load_front && (stored_q != '0);
+  assign load_ram    = load_front && (kept != '0) && !drop_all;
   assign load_bypass = load_front && (stored_q == '0) && push;
   assign write_ram   = push && !load_bypass;
 
@@ -59,10 +78,15 @@ module wn_cdc_ramfifo #(
       stored_q      <= '0;
       front_valid_q <= 1'b0;
       bypass_sel_q  <= 1'b0;
+    end else if (drop_all) begin
+      wr_ptr_q      <= rd_ptr_q;
+      stored_q      <= '0;
+      front_valid_q <= 1'b0;
     end else begin
-      if (write_ram) wr_ptr_q <= (wr_ptr_q == LastAddr) ? '0 : wr_ptr_q + 1'b1;
+      if (drop_i) wr_ptr_q <= rewind(wr_ptr_q, drop_count_i);
+      else if (write_ram) wr_ptr_q <= (wr_ptr_q == LastAddr) ? '0 : wr_ptr_q + 1'b1;
       if (load_ram) rd_ptr_q <= (rd_ptr_q == LastAddr) ? '0 : rd_ptr_q + 1'b1;
-      stored_q <= stored_q + CountBits'(write_ram) - CountBits'(load_ram);
+      stored_q <= kept + CountBits'(write_ram) - CountBits'(load_ram);
       if (load_front) begin
         front_valid_q <= load_ram || load_bypass;
         bypass_sel_q  <= load_bypass;
@@ -101,9 +125,14 @@ module wn_cdc_ramfifo #(
   a_no_same_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    write_ram && load_ram |-> wr_ptr_q != rd_ptr_q);
+  a_drop_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_i |-> !push);
+  a_drop_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   drop_i |-> drop_count_i <= stored_q || drop_count_i == count_o);
   a_front_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+                   out_valid_o && !out_ready_i && !drop_all |=> out_valid_o && $stable(
       out_data_o
   ));
 `endif

@@ -53,7 +53,7 @@ module wn_cdc_tile_inj
   ) u_pack (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (data_valid_i && open_i),
+      .in_valid_i (data_valid_i),
       .in_ready_o (data_ready_raw),
       .in_head_i  (1'b0),
       .in_last_i  (last_i),
@@ -67,22 +67,28 @@ module wn_cdc_tile_inj
       .out_data_o (packed_data)
   );
 
-  assign data_ready_o = data_ready_raw && open_i;
+  assign data_ready_o = data_ready_raw;
 
   // --------------------------------------------------------------------------
   // Header first, then its data
   // --------------------------------------------------------------------------
 
+  // While the network is in reset every packet is accepted and dropped, and a
+  // packet that has started to drop is dropped to its end, so the crossing
+  // never sees part of a packet.
   logic                 in_data_q;
+  logic                 drop_q;
+  logic                 dropping;
   logic [ImageBits-1:0] image;
   logic                 header_only;
 
   assign image       = ImageBits'(PktHdrBits'(hdr_i));
   assign header_only = (hdr_i.hdr.len <= WnLenBits'(1));
+  assign dropping    = drop_q || !open_i;
 
   always_comb begin
     if (in_data_q) begin
-      out_valid_o = packed_valid;
+      out_valid_o = packed_valid && !dropping;
       out_head_o  = 1'b0;
       out_last_o  = packed_last;
       out_be_o    = packed_be;
@@ -96,16 +102,23 @@ module wn_cdc_tile_inj
     end
   end
 
-  assign hdr_ready_o  = !in_data_q && out_ready_i && open_i;
-  assign packed_ready = in_data_q && out_ready_i;
+  assign hdr_ready_o  = !in_data_q && (out_ready_i || !open_i);
+  assign packed_ready = in_data_q && (out_ready_i || dropping);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_data_q <= 1'b0;
+      drop_q    <= 1'b0;
     end else if (in_data_q) begin
-      if (packed_valid && packed_ready && packed_last) in_data_q <= 1'b0;
+      if (packed_valid && packed_ready && packed_last) begin
+        in_data_q <= 1'b0;
+        drop_q    <= 1'b0;
+      end else if (!open_i) begin
+        drop_q <= 1'b1;
+      end
     end else if (hdr_valid_i && hdr_ready_o && !header_only) begin
       in_data_q <= 1'b1;
+      drop_q    <= !open_i;
     end
   end
 

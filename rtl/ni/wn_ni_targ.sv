@@ -16,6 +16,7 @@ module wn_ni_targ
     input  logic                          rst_ni,
     input  logic        [WnCoordBits-1:0] tile_x_i,
     input  logic        [WnCoordBits-1:0] tile_y_i,
+    input  logic                          net_up_i,
     output targ_req_t                     axi_req_o,
     input  targ_resp_t                    axi_resp_i,
     input  logic                          req_hdr_valid_i,
@@ -106,6 +107,28 @@ module wn_ni_targ
   end
 
   // --------------------------------------------------------------------------
+  // Network reset
+  // --------------------------------------------------------------------------
+
+  // Requests held when the network goes down are finished on the port, and
+  // their responses are dropped. No new request is taken until they are done.
+  logic [NumIds-1:0] lost_q;
+  logic              lost_any;
+
+  assign lost_any = (lost_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= '0;
+    end else begin
+      for (int id = 0; id < NumIds; id++) begin
+        if (release_id && release_index == IdBits'(id)) lost_q[id] <= 1'b0;
+        else if (!net_up_i && busy_q[id]) lost_q[id] <= 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Request headers
   // --------------------------------------------------------------------------
 
@@ -136,7 +159,8 @@ module wn_ni_targ
   // payload, so a write's AW never waits for W data. Each queue holds two
   // requests so that its room comes from a register and not from AWREADY
   // or ARREADY, which arrive late at the tile port.
-  assign req_hdr_ready_o = running_q && id_free && (req_write ? (aw_room && slot_free) : ar_room);
+  assign req_hdr_ready_o = running_q && id_free && !lost_any &&
+      (req_write ? (aw_room && slot_free) : ar_room);
   assign req_fire        = req_hdr_valid_i && req_hdr_ready_o;
 
   assign ax_new.id       = WnTargIdBits'(free_id);
@@ -213,6 +237,9 @@ module wn_ni_targ
 
   logic                w_valid;
   logic                req_data_ready_raw;
+  logic                fill_open;
+  logic                fill_last;
+  logic                pad;
   logic [DataBits-1:0] w_data;
   logic [StrbBits-1:0] w_strb;
   logic                w_last;
@@ -226,11 +253,13 @@ module wn_ni_targ
       .alloc_hdr_i (req_hdr),
       .slot_free_o (slot_free),
       .aw_done_i   (aw_fire),
-      .data_valid_i(req_data_valid_i && running_q),
+      .data_valid_i(pad || (req_data_valid_i && running_q)),
       .data_ready_o(req_data_ready_raw),
-      .data_i      (req_data_i),
-      .be_i        (req_be_i),
-      .last_i      (req_last_i),
+      .data_i      (pad ? '0 : req_data_i),
+      .be_i        (pad ? '0 : req_be_i),
+      .last_i      (pad ? fill_last : req_last_i),
+      .fill_open_o (fill_open),
+      .fill_last_o (fill_last),
       .w_valid_o   (w_valid),
       .w_ready_i   (axi_resp_i.w_ready),
       .w_data_o    (w_data),
@@ -238,12 +267,18 @@ module wn_ni_targ
       .w_last_o    (w_last)
   );
 
-  assign req_data_ready_o = req_data_ready_raw && running_q;
+  // A write whose payload was cut off by a network reset is completed with
+  // zero-enable words, so its burst ends with zero strobes
+  assign pad              = lost_any && fill_open;
+  assign req_data_ready_o = req_data_ready_raw && running_q && !pad;
 
   // --------------------------------------------------------------------------
   // Read data and response payload
   // --------------------------------------------------------------------------
 
+  logic                        rsp_data_valid;
+  logic                        rsp_data_ready;
+  logic                        discard_q;
   logic                        rd_done_valid;
   logic                        rd_done_ready;
   logic     [WnTargIdBits-1:0] rd_done_id;
@@ -274,8 +309,8 @@ module wn_ni_targ
       .emit_i      (emit),
       .emit_id_i   (emit_id),
       .emit_busy_o (emit_busy),
-      .out_valid_o (rsp_data_valid_o),
-      .out_ready_i (rsp_data_ready_i),
+      .out_valid_o (rsp_data_valid),
+      .out_ready_i (rsp_data_ready),
       .out_data_o  (rsp_data_o),
       .out_be_o    (rsp_be_o),
       .out_last_o  (rsp_last_o)
@@ -357,8 +392,12 @@ module wn_ni_targ
   assign emit = pick_read && (rd_done_resp == WnRespOkay);
   assign emit_id = rd_done_id;
 
-  assign hdr_fire = rsp_hdr_valid_o && rsp_hdr_ready_i;
-  assign data_end = rsp_data_valid_o && rsp_data_ready_i && rsp_last_o;
+  // A response is dropped whole when its request was held across a network
+  // reset, and the choice is made as it is picked
+  assign hdr_fire = (state_q == EmitHdr) && (discard_q || rsp_hdr_ready_i);
+  assign data_end = rsp_data_valid && rsp_data_ready && rsp_last_o;
+  assign rsp_data_valid_o = rsp_data_valid && !discard_q;
+  assign rsp_data_ready = discard_q ? (state_q == EmitData) : rsp_data_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -367,7 +406,10 @@ module wn_ni_targ
       rsp_resp_q     <= WnRespOkay;
       rsp_data_q     <= 1'b0;
       prefer_write_q <= 1'b0;
+      discard_q      <= 1'b0;
     end else begin
+      if (pick_write) discard_q <= lost_q[wr_done.id] || !net_up_i;
+      else if (pick_read) discard_q <= lost_q[IdBits'(rd_done_id)] || !net_up_i;
       case (state_q)
         EmitIdle: begin
           if (pick_write) begin
@@ -443,7 +485,7 @@ module wn_ni_targ
     end
   end
 
-  assign rsp_hdr_valid_o = (state_q == EmitHdr);
+  assign rsp_hdr_valid_o = (state_q == EmitHdr) && !discard_q;
   assign rsp_hdr_o       = '{mc_map: '0, hdr: rsp_hdr};
 
   // --------------------------------------------------------------------------
@@ -510,7 +552,7 @@ module wn_ni_targ
                                                              WnPktMcastWrite});
   a_rsp_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rsp_hdr_valid_o && !rsp_hdr_ready_i |=> rsp_hdr_valid_o && $stable(
+                   rsp_hdr_valid_o && !rsp_hdr_ready_i && net_up_i |=> rsp_hdr_valid_o && $stable(
       rsp_hdr_o
   ));
   a_release_busy :

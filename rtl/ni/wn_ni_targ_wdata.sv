@@ -21,6 +21,8 @@ module wn_ni_targ_wdata
     input  logic    [ WordBits-1:0] data_i,
     input  logic    [WordBytes-1:0] be_i,
     input  logic                    last_i,
+    output logic                    fill_open_o,
+    output logic                    fill_last_o,
     output logic                    w_valid_o,
     input  logic                    w_ready_i,
     output logic    [ WordBits-1:0] w_data_o,
@@ -158,6 +160,8 @@ module wn_ni_targ_wdata
   assign fill_first   = (ChunkBits + 1)'(fill_q.base >> WordShift);
   assign data_ready_o = (used_q != 2'(full_q[0]) + 2'(full_q[1])) && !extra_q;
   assign take         = data_valid_i && data_ready_o;
+  assign fill_open_o  = (used_q != 2'(full_q[0]) + 2'(full_q[1]));
+  assign fill_last_o  = (word_q + 1'b1 == fill_q.words);
   assign rotated      = rotate_up('{be: be_i, data: data_i}, fill_rot);
   assign chunk_index  = fill_first + (ChunkBits + 1)'(word_q);
   assign need_extra   = (fill_rot != '0) && (chunk_index + 1'b1 < (ChunkBits + 1)'(Chunks));

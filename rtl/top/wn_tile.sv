@@ -104,6 +104,7 @@ module wn_tile
   // --------------------------------------------------------------------------
 
   logic                       net_ready;
+  logic                       net_up;
 
   logic                       ini_req_hdr_valid;
   logic                       ini_req_hdr_ready;
@@ -187,6 +188,7 @@ module wn_tile
       .rst_ni          (tile_rst_n),
       .tile_x_i        (tile_x_i),
       .tile_y_i        (tile_y_i),
+      .net_up_i        (net_up),
       .axi_req_o       (targ_req_o),
       .axi_resp_i      (targ_resp_i),
       .req_hdr_valid_i (targ_req_hdr_valid),
@@ -240,6 +242,9 @@ module wn_tile
       .rst_tile_ni          (tile_rst_n),
       .clk_noc_i            (clk_noc_i),
       .rst_noc_ni           (noc_rst_n),
+      .tile_x_i             (tile_x_i),
+      .tile_y_i             (tile_y_i),
+      .net_up_o             (net_up),
       .net_ready_o          (net_ready),
       .ini_req_hdr_valid_i  (ini_req_hdr_valid),
       .ini_req_hdr_ready_o  (ini_req_hdr_ready),

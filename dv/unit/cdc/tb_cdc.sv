@@ -47,6 +47,7 @@ module tb_cdc;
     wn_pkt_hdr_t  hdr;
     byte unsigned data           [];
     bit           be             [];
+    longint       first_word_time;
     longint       last_word_time;
     int           mark;
   endclass
@@ -59,6 +60,7 @@ module tb_cdc;
     localparam int MaxPkt = max_pkt(Cfg);
     localparam int ImageBits = Cfg.flit_width + F;
     localparam int PktHdrBits = $bits(wn_pkt_hdr_t);
+    localparam bit CutThrough = Cfg.tile_sync && (W >= F);
 
     `WN_TYPEDEF_FLIT(flit_t, Cfg.flit_width)
 
@@ -69,8 +71,8 @@ module tb_cdc;
     logic clk_noc = 1'b0;
     logic clk_tile_free = 1'b0;
     logic clk_tile;
-    logic rst_noc_n = 1'b0;
-    logic rst_tile_n = 1'b0;
+    logic rst_noc_n = 1'b1;
+    logic rst_tile_n = 1'b1;
     int   tile_half_ps = 1666;
     int   noc_half_ps = NocPeriodPs / 2;
     int   rng_seed = Seeds[c];
@@ -98,7 +100,12 @@ module tb_cdc;
       end
     end
 
+    // Resets fall after time zero, so that every asynchronous reset sees an
+    // edge from the random start state
     initial begin
+      #1ps;
+      rst_noc_n  = 1'b0;
+      rst_tile_n = 1'b0;
       repeat (8) @(posedge clk_tile);
       @(negedge clk_noc) rst_noc_n = 1'b1;
       @(negedge clk_tile) rst_tile_n = 1'b1;
@@ -109,6 +116,7 @@ module tb_cdc;
     // ------------------------------------------------------------------------
 
     logic                                 net_ready;
+    logic                                 net_up;
     logic                                 ini_req_hdr_valid = 1'b0;
     logic                                 ini_req_hdr_ready;
     wn_pkt_hdr_t                          ini_req_hdr;
@@ -165,6 +173,9 @@ module tb_cdc;
         .rst_tile_ni          (rst_tile_n),
         .clk_noc_i            (clk_noc),
         .rst_noc_ni           (rst_noc_n),
+        .tile_x_i             (4'd2),
+        .tile_y_i             (4'd1),
+        .net_up_o             (net_up),
         .net_ready_o          (net_ready),
         .ini_req_hdr_valid_i  (ini_req_hdr_valid),
         .ini_req_hdr_ready_o  (ini_req_hdr_ready),
@@ -233,6 +244,7 @@ module tb_cdc;
       len = $urandom_range(1, MaxPkt);
       if ($urandom_range(0, 3) == 0) len = MaxPkt;
       pkt.hdr.hdr.len = WnLenBits'(len);
+      pkt.hdr.hdr.tag.epoch = '0;
       if (response) begin
         pkt.hdr.hdr.ptype = ($urandom_range(0, 1) == 0) ? WnPktReadResp : WnPktWriteAck;
       end else begin
@@ -267,6 +279,13 @@ module tb_cdc;
     packet_c req_inj_words[$];
     packet_c rsp_inj_words[$];
 
+    // The tile answers each request it receives, so the target guard sees
+    // one response per kept header, in any order
+    packet_c targ_answer  [$];
+
+    // Responses outstanding at the initiator guard, as the model counts them
+    int      rsp_expect = 0;
+
     task automatic drive_words(input bit response, input packet_c pkt);
       for (int m = 0; m < num_words(pkt); m++) begin
         logic [Cfg.axi_data_width-1:0] word;
@@ -299,6 +318,7 @@ module tb_cdc;
           ini_req_last       <= (m == num_words(pkt) - 1);
           do @(posedge clk_tile); while (!ini_req_data_ready);
         end
+        if (m == 0) pkt.first_word_time = $time;
         if (m == num_words(pkt) - 1) pkt.last_word_time = $time;
       end
     endtask
@@ -307,13 +327,25 @@ module tb_cdc;
     // nonblocking writes to one signal in one time step, because Verilator
     // 5.052 keeps the first of them in a process that waits on a clock.
     task automatic produce(input bit response);
+      wait (!rst_tile_n);
       wait (rst_tile_n && net_ready);
       @(posedge clk_tile);
       fork
         begin : headers
           for (int i = 0; i < NumPackets; i++) begin
             packet_c pkt;
-            pkt                = make_packet(response);
+            if (response) begin
+              int pick;
+              while (targ_answer.size() == 0) begin
+                targ_rsp_hdr_valid <= 1'b0;
+                @(posedge clk_tile);
+              end
+              pick = $urandom_range(0, targ_answer.size() - 1);
+              pkt  = targ_answer[pick];
+              targ_answer.delete(pick);
+            end else begin
+              pkt = make_packet(response);
+            end
             pkt.last_word_time = $time;
             if (response) begin
               rsp_inj_sent.push_back(pkt);
@@ -389,6 +421,7 @@ module tb_cdc;
       received   = 0;
       flit_index = 0;
       vc_open    = '0;
+      wait (!rst_noc_n);
       wait (rst_noc_n);
       forever begin
         @(posedge clk_noc);
@@ -432,8 +465,14 @@ module tb_cdc;
                 flit.data == Cfg.flit_width'(ImageBits'(PktHdrBits'(expected.hdr))) &&
                   flit.be == F'(ImageBits'(PktHdrBits'(expected.hdr)) >> Cfg.flit_width),
                 $sformatf("cfg %0d %s header %0d", c, response ? "rsp" : "req", received));
-            check($time > expected.last_word_time, $sformatf(
-                  "cfg %0d header before its last word", c));
+            if (CutThrough && !response && expected.data.size() != 0) begin
+              check($time > expected.first_word_time, $sformatf(
+                    "cfg %0d header before its first word", c));
+            end else begin
+              check($time > expected.last_word_time, $sformatf(
+                    "cfg %0d header before its last word", c));
+            end
+            if (!response) rsp_expect += expected.hdr.hdr.resp_count;
             if (expected.data.size() == 0 && noc_cycle - expected.mark < inj_latency_min) begin
               inj_latency_min = noc_cycle - expected.mark;
             end
@@ -485,12 +524,24 @@ module tb_cdc;
       int depth;
       depth   = eject_depth(Cfg);
       credits = depth;
-      wait (rst_noc_n);
+      wait (!rst_noc_n);
+      wait (rst_noc_n && rst_tile_n);
+
+      // A request that arrives before the guard sees the tile up is answered
+      // with an error, which this test does not expect
+      repeat (8) @(posedge clk_noc);
       for (int i = 0; i < NumPackets; i++) begin
         packet_c pkt;
         int      len;
         pkt = make_packet(response);
         len = pkt.hdr.hdr.len;
+        if (!response) pkt.hdr.hdr.tag = 8'(i);
+        while (response && rsp_expect == 0) begin
+          @(posedge clk_noc);
+          credits += rsp_ej_credit.valid;
+          rsp_ej_flit <= '0;
+        end
+        if (response) rsp_expect--;
         if (response) rsp_ej_sent.push_back(pkt);
         else req_ej_sent.push_back(pkt);
         for (int k = 0; k < len; k++) begin
@@ -551,6 +602,7 @@ module tb_cdc;
       received   = 0;
       word_index = 0;
       in_packet  = 1'b0;
+      wait (!rst_tile_n);
       wait (rst_tile_n);
       while (received < NumPackets) begin
         logic                                 hdr_valid;
@@ -580,6 +632,14 @@ module tb_cdc;
           else expected = req_ej_sent.pop_front();
           check(hdr == carried(expected.hdr), $sformatf(
                 "cfg %0d %s ejected header %0d", c, response ? "rsp" : "req", received));
+          if (!response) begin
+            packet_c answer;
+            answer                 = make_packet(1'b1);
+            answer.hdr.hdr.dst_x   = hdr.hdr.src_x;
+            answer.hdr.hdr.dst_y   = hdr.hdr.src_y;
+            answer.hdr.hdr.tag     = hdr.hdr.tag;
+            targ_answer.push_back(answer);
+          end
           word_index = 0;
           if (expected.data.size() == 0) received++;
           else in_packet = 1'b1;

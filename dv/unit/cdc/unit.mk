@@ -17,6 +17,9 @@ CDC_SOURCES := $(ROOT)/rtl/common/wn_pkg.sv \
                $(ROOT)/rtl/ni/wn_cdc_inj_queue.sv \
                $(ROOT)/rtl/ni/wn_cdc_inj.sv \
                $(ROOT)/rtl/ni/wn_cdc_ej.sv \
+               $(ROOT)/rtl/router/wn_route.sv \
+               $(ROOT)/rtl/ni/wn_cdc_ini_guard.sv \
+               $(ROOT)/rtl/ni/wn_cdc_targ_guard.sv \
                $(ROOT)/rtl/ni/wn_cdc.sv \
                $(ROOT)/dv/unit/cdc/tb_cdc.sv
 
