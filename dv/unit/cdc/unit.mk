@@ -31,6 +31,17 @@ test-cdc:
 
 TEST_TARGETS += test-cdc
 
+CDC_RESET_BUILD := $(BUILD)/unit/cdc_reset
+
+.PHONY: test-cdc-reset
+test-cdc-reset:
+	$(SIM_VERILATE) --binary $(VFLAGS) --top-module tb_cdc_reset --Mdir $(CDC_RESET_BUILD) \
+	  -o Vtb_cdc_reset -f $(ROOT)/rtl/sim_models.f $(filter-out %/tb_cdc.sv,$(CDC_SOURCES)) \
+	  $(ROOT)/dv/unit/cdc/tb_cdc_reset.sv
+	$(CDC_RESET_BUILD)/Vtb_cdc_reset +verilator+rand+reset+2 +verilator+seed+11
+
+TEST_TARGETS += test-cdc-reset
+
 TARG_BUILD   := $(BUILD)/unit/targ
 TARG_SOURCES := $(ROOT)/rtl/common/wn_pkg.sv \
                 $(ROOT)/rtl/common/wn_fifo.sv \
