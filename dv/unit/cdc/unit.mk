@@ -60,3 +60,14 @@ test-targ:
 	$(TARG_BUILD)/Vtb_ni_targ +verilator+rand+reset+2 +verilator+seed+3
 
 TEST_TARGETS += test-targ
+
+TARG_NETRST_BUILD := $(BUILD)/unit/targ_netrst
+
+.PHONY: test-targ-netrst
+test-targ-netrst:
+	$(SIM_VERILATE) --binary $(VFLAGS) --top-module tb_ni_targ_netrst --Mdir $(TARG_NETRST_BUILD) \
+	  -o Vtb_ni_targ_netrst -f $(ROOT)/rtl/sim_models.f $(filter-out %/tb_ni_targ.sv,$(TARG_SOURCES)) \
+	  $(ROOT)/dv/unit/cdc/tb_ni_targ_netrst.sv
+	$(TARG_NETRST_BUILD)/Vtb_ni_targ_netrst +verilator+rand+reset+2 +verilator+seed+5
+
+TEST_TARGETS += test-targ-netrst
