@@ -326,7 +326,9 @@ response injection paths. The sizes are given in the table below.
    * - ejection buffer
      - ``2 * max_pkt`` flits, one registered credit per flit
    * - port opening, asynchronous mode
-     - 2 tile cycles after both resets end
+     - about 4 network cycles and 2 tile cycles after both resets end
+   * - port opening, ``tile_sync`` set
+     - first cycle after both resets end
    * - expected-response counters
      - 4 (one per epoch), 16 bits each
    * - target guard slots
@@ -515,10 +517,12 @@ buffer, list and counter, and the design starts empty.
 Each crossing FIFO is emptied on either reset. Its write and read pointers are
 reset by a link reset, which is asserted asynchronously by either domain's
 reset and released through a synchronizer in each domain, so no stale entry
-is replayed after either side returns. The tile halves of the crossings and
-their gearboxes are reset by the same link reset. While the network is in
-reset, the tile halves of both injection crossings accept and drop whole
-packets, so the target port can hand over its responses and finish.
+is replayed after either side returns. The tile halves of the ejection
+crossings are reset by the same link reset, so a packet cut off in the
+crossing never continues after the reset. The tile halves of the injection
+crossings keep their own reset. While the network is in reset they accept and
+drop whole packets, and a packet that has started to drop is dropped to its
+end, so the target port can hand over its responses and finish.
 
 A packet cut off by a tile reset is handled in the network half as follows:
 
