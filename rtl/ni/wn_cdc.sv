@@ -100,8 +100,19 @@ module wn_cdc
   if (Sync) begin : g_open_sync
     assign net_up_o    = rst_noc_ni && rst_tile_ni;
     assign tile_open   = rst_noc_ni && rst_tile_ni;
-    assign tile_up     = tile_open;
     assign net_ready_o = ini_open;
+
+    // Starts up, so that the port opens in the first cycle after both resets
+    wn_sync #(
+        .Width     (1),
+        .Stages    (2),
+        .ResetValue(1'b1)
+    ) u_tile_up_sync (
+        .clk_i (clk_noc_i),
+        .rst_ni(rst_noc_ni),
+        .d_i   (tile_open),
+        .q_o   (tile_up)
+    );
   end else begin : g_open_async
     wn_sync #(
         .Width (1),
