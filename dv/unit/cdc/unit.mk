@@ -17,6 +17,9 @@ CDC_SOURCES := $(ROOT)/rtl/common/wn_pkg.sv \
                $(ROOT)/rtl/ni/wn_cdc_inj_queue.sv \
                $(ROOT)/rtl/ni/wn_cdc_inj.sv \
                $(ROOT)/rtl/ni/wn_cdc_ej.sv \
+               $(ROOT)/rtl/router/wn_route.sv \
+               $(ROOT)/rtl/ni/wn_cdc_ini_guard.sv \
+               $(ROOT)/rtl/ni/wn_cdc_targ_guard.sv \
                $(ROOT)/rtl/ni/wn_cdc.sv \
                $(ROOT)/dv/unit/cdc/tb_cdc.sv
 
@@ -27,6 +30,17 @@ test-cdc:
 	$(CDC_BUILD)/Vtb_cdc +verilator+rand+reset+2 +verilator+seed+7
 
 TEST_TARGETS += test-cdc
+
+CDC_RESET_BUILD := $(BUILD)/unit/cdc_reset
+
+.PHONY: test-cdc-reset
+test-cdc-reset:
+	$(SIM_VERILATE) --binary $(VFLAGS) --top-module tb_cdc_reset --Mdir $(CDC_RESET_BUILD) \
+	  -o Vtb_cdc_reset -f $(ROOT)/rtl/sim_models.f $(filter-out %/tb_cdc.sv,$(CDC_SOURCES)) \
+	  $(ROOT)/dv/unit/cdc/tb_cdc_reset.sv
+	$(CDC_RESET_BUILD)/Vtb_cdc_reset +verilator+rand+reset+2 +verilator+seed+11
+
+TEST_TARGETS += test-cdc-reset
 
 TARG_BUILD   := $(BUILD)/unit/targ
 TARG_SOURCES := $(ROOT)/rtl/common/wn_pkg.sv \
@@ -46,3 +60,14 @@ test-targ:
 	$(TARG_BUILD)/Vtb_ni_targ +verilator+rand+reset+2 +verilator+seed+3
 
 TEST_TARGETS += test-targ
+
+TARG_NETRST_BUILD := $(BUILD)/unit/targ_netrst
+
+.PHONY: test-targ-netrst
+test-targ-netrst:
+	$(SIM_VERILATE) --binary $(VFLAGS) --top-module tb_ni_targ_netrst --Mdir $(TARG_NETRST_BUILD) \
+	  -o Vtb_ni_targ_netrst -f $(ROOT)/rtl/sim_models.f $(filter-out %/tb_ni_targ.sv,$(TARG_SOURCES)) \
+	  $(ROOT)/dv/unit/cdc/tb_ni_targ_netrst.sv
+	$(TARG_NETRST_BUILD)/Vtb_ni_targ_netrst +verilator+rand+reset+2 +verilator+seed+5
+
+TEST_TARGETS += test-targ-netrst
