@@ -142,8 +142,8 @@ module wn_mc_split
   // --------------------------------------------------------------------------
 
   // The window covers Fit slots from the first pending one. Its mask is the
-  // prefix OR of the pending slots less the same shifted by Fit, so no adder
-  // sits on the path.
+  // prefix OR of the pending slots less the same shifted by Fit, so finding
+  // the band takes no adder.
   logic                          side;
   logic      [        Slots-1:0] pend;
   logic                          seen_any;

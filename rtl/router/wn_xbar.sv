@@ -77,7 +77,7 @@ module wn_xbar
   end
 
   // --------------------------------------------------------------------------
-  // Lookahead route for each neighbour
+  // Route and multicast fields for each neighbour
   // --------------------------------------------------------------------------
 
   wn_route_t [WnNumPorts-1:0]                  next_route;
