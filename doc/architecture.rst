@@ -219,7 +219,7 @@ inputs are the same fields as received, and its outputs are listed below.
      - ``mc`` field on output ``Port``
    * - ``map_o``
      - out
-     - row map on output ``Port``, zero above its rows
+     - row map on output ``Port``
    * - ``dst_x_o``, ``dst_y_o``
      - out
      - end of the half or half-row on output ``Port``
