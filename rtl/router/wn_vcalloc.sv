@@ -171,7 +171,12 @@ module wn_vcalloc
               end
             end
           end
+          // Only the local branch claims, because unicast packets share
+          // its VC 0 and a stream of one-flit packets could starve it
           want[i][v] = fit[i][v];
+          if (branch_i[i][v][WnPortLocal] && old && !claim_q[WnPortLocal].valid) begin
+            want[i][v][WnPortLocal] = 1'b1;
+          end
         end else begin
           // Adaptive VCs on every candidate output
           for (int o = 0; o < Ports; o++) begin
@@ -419,7 +424,8 @@ module wn_vcalloc
   // Claim registers
   // --------------------------------------------------------------------------
 
-  // A claim ends when its owner is admitted on any output
+  // A claim ends when its owner is admitted on any output, or for a
+  // multicast owner on the claimed output
   logic [Ports-1:0] claim_done;
 
   always_comb begin
@@ -428,7 +434,8 @@ module wn_vcalloc
       for (int i = 0; i < Ports; i++) begin
         for (int v = 0; v < NumVcs; v++) begin
           if (claim_q[o].valid && claim_q[o].in == PortBits'(i) &&
-              claim_q[o].owner == VcIdxBits'(v) && admitted_in[i] && cand[i][v]) begin
+              claim_q[o].owner == VcIdxBits'(v) && cand[i][v] &&
+              (info_i[i][v].mcast ? gnt_o[o][i] : admitted_in[i])) begin
             claim_done[o] = 1'b1;
           end
         end
