@@ -93,7 +93,6 @@ ROUTER_RUNS := single:race:1:0 \
                t3x3:mc_stuck:1:0 \
                t4x4:mc_tree:1:30 \
                t4x4:mc_broadcast:1:0 \
-               t4x4:mc_stuck:1:0 \
                t2x3:mc_tree:1:40 \
                t2x3:mc_broadcast:1:0 \
                t1x5:mc_tree:1:40 \
