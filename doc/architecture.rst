@@ -81,9 +81,11 @@ the same edge are illegal and asserted.
 ------------
 
 One input buffer per router input port. It holds the input register, the
-data array, one linked list per VC with a free list, a per-slot copy of the
-header summary, and the stage-2 register. Parameters are ``Cfg``, ``flit_t``,
-``NumVcs`` and ``Depth``.
+data array, one linked list per unicast VC with a free list, one region per
+multicast VC with its branch cursors, a per-slot copy of the header summary,
+and the stage-2 register. Parameters are ``Cfg``, ``flit_t``, ``NumVcs`` and
+``Depth``. The multicast VCs are the top ``2 * vc_mcast`` VC numbers, and the
+ports marked multicast below are zero on unicast VCs.
 
 .. list-table::
    :header-rows: 1
@@ -100,19 +102,42 @@ header summary, and the stage-2 register. Parameters are ``Cfg``, ``flit_t``,
      - registered credit, one per freed flit, with its VC
    * - ``vc_ready_o[v]``
      - out
-     - VC *v* has a front flit that can be read this cycle: buffered on an
-       earlier edge, or in the input register while the VC holds nothing else
-   * - ``vc_head_o[v]``
+     - VC *v* has a flit that can be read this cycle. For a unicast VC that
+       is its front flit, buffered on an earlier edge or in the input
+       register while the VC holds nothing else. For a multicast VC it is
+       the flit at the cursor of the ``vc_pick_o`` branches, or else the
+       header for branches that hold no VC
+   * - ``vc_head_o[v]``, ``vc_tail_o[v]``
      - out
-     - the front flit of VC *v* is a header
+     - the flit that a read of VC *v* returns is a header, or (multicast
+       VCs only) a tail
    * - ``vc_info_o[v]``
      - out
      - ``wn_hdr_info_t`` of the front packet of VC *v*, valid from the cycle
-       its header is at the front until its tail is read
+       its header is at the front (multicast: in the input register) until
+       its tail is read by its last reader
+   * - ``vc_branch_o[v]``
+     - out
+     - multicast: branches of the packet (bits of its ``route.cand``) that
+       have not read the tail, from the header's arrival cycle on
+   * - ``vc_held_i[v]``
+     - in
+     - multicast: branches that hold their downstream VC, from the router's
+       registers
+   * - ``vc_pick_o[v]``
+     - out
+     - multicast: the branches of ``vc_held_i`` whose next flit has arrived
+       (in the array or the input register) and whose cursor is the lowest
+       among them
    * - ``rd_valid_i``, ``rd_vc_i``
      - in
-     - read (and free) the front flit of ``rd_vc_i`` this cycle; only when
+     - read the next flit of ``rd_vc_i`` this cycle; only when
        ``vc_ready_o[rd_vc_i]`` is high
+   * - ``rd_branch_i``
+     - in
+     - multicast: the branches that read. They must be a non-empty subset of
+       ``vc_pick_o``, or of the branches without a VC when ``vc_pick_o`` is
+       empty, so all share one cursor
    * - ``s2_flit_o``
      - out
      - the flit read in the previous cycle, from the bypass register or the
@@ -121,29 +146,39 @@ header summary, and the stage-2 register. Parameters are ``Cfg``, ``flit_t``,
      - out
      - flits received and not yet returned as a credit on ``credit_o``
 
-A slot of the data array holds the data and byte enables of one flit. Every
-flit in the input register is written at the slot at the head of the free
-list, a FIFO of slot numbers in flops. A flit that is not read in its arrival
-cycle takes that slot and is appended to the list of its VC. A flit read in
-its arrival cycle is copied to the bypass register and its slot stays free.
+A slot of the data array holds the data and byte enables of one flit. The
+lower ``Depth - 2 * vc_mcast * max_pkt`` slots are shared by the unicast VCs
+through a free list, a FIFO of slot numbers in flops. Every unicast flit in
+the input register is written at the slot at the head of the free list. A
+flit that is not read in its arrival cycle takes that slot and is appended to
+the list of its VC. A flit read in its arrival cycle is copied to the bypass
+register and its slot stays free.
 
-Each VC keeps its count, its tail slot and its first two list elements (front
-and second) in flops. An element records its slot, the head and tail flags and
-the header summary, and the link entry of a slot records the same for its
-successor. When the front is read, the second element moves up and the next
-one is taken from the link entries in the following cycle. Only the VC read on
-the previous edge can lack its second element, so every VC can be read in
-every cycle, and ``vc_ready_o``, ``vc_head_o`` and ``vc_info_o`` come from
-flops and the input register through at most a 2:1 multiplexer.
+Each unicast VC keeps its count, its tail slot and its first two list
+elements (front and second) in flops. An element records its slot, the head
+and tail flags and the header summary, and the link entry of a slot records
+the same for its successor. When the front is read, the second element moves
+up and the next one is taken from the link entries in the following cycle.
+Only the VC read on the previous edge can lack its second element, so every
+VC can be read in every cycle, and ``vc_ready_o``, ``vc_head_o`` and
+``vc_info_o`` come from flops and the input register through at most a 2:1
+multiplexer.
 
 A read frees the front slot, loads the credit register and registers the array
 address on the edge at the end of stage 1. A freed slot can be allocated from
 the next cycle on, so no slot is read on the edge that writes it.
 
-Multicast VCs do not use the lists. Each multicast VC owns a fixed region of
-``max_pkt`` slots at the top of the array, outside the free list, and holds
-one packet at a time, flit *k* in slot *k* of its region. Section 8.3 gives
-the branch cursors and the release rule.
+Multicast VCs do not use the lists. Each owns a fixed region of ``max_pkt``
+slots at the top of the array, outside the free list, and holds one packet at
+a time, flit *k* in slot *k* of its region. The region keeps a count of the
+flits that have arrived, a live bit and a cursor per branch, all in flops. A
+header in the input register sets the live bits from its ``route.cand``. A
+read moves the cursors of the ``rd_branch_i`` branches, and a branch that
+reads the tail clears its live bit and cursor. A read at the arrival count
+is served from the input register through the bypass register. The cursor
+compares behind ``vc_pick_o`` and the release decision use registered
+cursors only, so the branch grant merely selects among precomputed values.
+Section 8.3 gives the release rule.
 
 3.3 wn_route
 ------------
@@ -182,6 +217,9 @@ of the stages are reset, and payloads load only behind a valid bit.
 Credit and admission state of one output port, towards ``NumVcs`` downstream
 VCs of ``ResFlits`` reserved flits each and ``SharedFlits`` shared flits. It
 is used by each router output and by the injection side of ``wn_cdc``.
+VCs set in ``McMask`` draw on their own reservation only. Each branch of a
+multicast packet is admitted, charged, sent and credited on its own output
+port, so the port needs no multicast logic beyond the mask.
 
 .. list-table::
    :header-rows: 1
@@ -203,7 +241,8 @@ is used by each router output and by the injection side of ``wn_cdc``.
    * - ``can_max_o[v]``, ``can_one_o[v]``
      - out
      - registered: VC *v* is not busy and can take a maximum-size or a
-       one-flit packet
+       one-flit packet. On a multicast VC ``can_max_o`` means the whole
+       reservation is free, so the downstream region is empty
    * - ``free_o[v]``
      - out
      - registered free space usable by VC *v*, for adaptive preference
@@ -347,26 +386,43 @@ adaptive VC on any candidate can take it, it targets the escape VC of parity
 ``route.esc_vc`` on ``route.esc_port``, in either escape pair. A VC can take a
 packet when its ``can_one_o`` (one flit) or ``can_max_o`` (longer) flag is set
 and no other header has claimed it, so a packet longer than one flit waits for
-room for a maximum-size packet. A multicast header requests a VC for each of
-its branches on its own (section 8.3).
+room for a maximum-size packet.
+
+A multicast header offers every branch that holds no VC, each as a request of
+its own. A branch on outputs 1 to 4 targets a multicast VC of parity
+``route.mc_vc[o]`` in either multicast pair, and it can take the VC only when
+``can_max_o`` is set, whatever the packet's length. A branch to the local
+output targets VC 0 under the unicast rule. Every output grants on its own,
+so a header can be granted some of its branches in one cycle and the rest
+later.
 
 An output admits one packet per cycle and charges its whole length. A VC is
 busy from admission until its tail leaves stage 2 and can be admitted again in
 the next cycle, so packets that follow each other on one downstream VC are one
 cycle apart. A header without a VC also requests the switch in the same cycle,
-and it leaves only if its VC is admitted in that cycle. A packet that holds its
-VCs requests the switch for every flit.
+for every branch that it offers to VC allocation, and it leaves on each output
+where both its VC and the switch are granted in that cycle. A packet that
+holds its VCs requests the switch for every flit.
+
+In switch allocation each input picks one VC. A multicast VC requests the
+outputs of its ``vc_pick_o`` branches, those that hold their VC, whose next
+flit has arrived and whose cursor is the lowest among them. Each output
+grants on its own, one read feeds every branch that won, and a branch that
+lost stays behind and asks again alone. A branch whose next flit has not
+arrived, or that holds no VC, delays no other branch.
 
 4.2 Priority
 ------------
 
-A header is high when ``qos_high`` is set or its age (cycles waited at the
-front of its VC, saturating at 15) has reached ``age_threshold``. Age is
+A header is high when ``qos_high`` is set or its age has reached
+``age_threshold``. A unicast header ages for every cycle it waits at the
+front of its VC. A multicast header ages while any of its branches waits for
+a VC and restarts when a branch is granted. Age saturates at 15 and is
 compared among the headers of one input. Across inputs the allocators use one
-least-recently-served order that is the same at every output, because an
-all-or-nothing multicast admission needs the same order everywhere and an age
-compare across inputs does not fit the 450 MHz stage. The order of each
-arbiter is given in the table below.
+least-recently-served order that is the same at every output, because an age
+compare across inputs does not fit the 450 MHz stage. An input moves behind
+the others when any of its requests is granted. The order of each arbiter is
+given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -385,10 +441,14 @@ arbiter is given in the table below.
      - flits of packets that hold their VCs by a rotating rank, then headers
        in the order of VC allocation
 
-A header whose age has reached ``age_threshold`` and that finds no VC claims
-its escape VC (VC0 on the local output). An output holds one claim at a time.
-No other packet is admitted to a claimed VC, and the claim ends when its owner
-is admitted.
+A unicast header whose age has reached ``age_threshold`` and that finds no VC
+claims its escape VC (VC0 on the local output). Of a multicast header only the
+local branch claims, VC 0 of the local output, because it shares that VC with
+unicast packets. Multicast VCs are never claimed, because only multicast
+packets use them and each needs the whole region. An output holds one claim
+at a time. No other packet is admitted to a claimed VC. A unicast claim ends
+when its owner is admitted on any output, and a multicast claim when its
+owner is admitted on the claimed output.
 
 4.3 Service bound
 -----------------
@@ -396,9 +456,13 @@ is admitted.
 With *V* VCs per input the router guarantees the following:
 
 1. A flit at the front of a VC that holds its downstream VCs is read within
-   5 *V* cycles.
+   5 *V* cycles. For a multicast VC this holds for at least one branch at the
+   lowest cursor, and the branches that lost are then alone at the lowest
+   cursor, so each is read within a further 5 *V* cycles.
 2. A high header whose target VC can take it in every cycle, or whose claim
-   finds the output free of claims, is granted within 5 *V* cycles.
+   finds the output free of claims, is granted within 5 *V* cycles. A
+   multicast header is served when any of its branches is granted, so each
+   further branch waiting for a VC adds at most one such bound.
 3. A claimed VC admits nothing else, so it can take its claimant once the
    packets already admitted to it have drained, and rule 2 then applies.
 
@@ -609,33 +673,62 @@ row ``(ys + ceil(Y/2)) mod Y`` for a south trunk, column
 ``(xs + floor(X/2) + 1) mod X`` for a west branch. The route carries the VC of
 each output in ``route.mc_vc``, so stage 1 reads it from the header summary.
 
-A multicast VC holds one packet at a time in its fixed region. An upstream
-port admits a multicast packet to a multicast VC only when the VC's whole
-reservation is free (``can_max_o``), whatever the packet's length. The
-injection port admits multicast copies to multicast VC 0 of pair 0 of the
-local input.
+A multicast VC holds one packet at a time in its fixed region of the input
+buffer (section 3.2). An upstream port admits a multicast packet to a
+multicast VC only when the VC's whole reservation is free (``can_max_o``),
+whatever the packet's length. The injection port admits multicast copies to
+multicast VC 0 of pair 0 of the local input.
 
-When the header arrives, its candidate outputs become the packet's branches.
-Each branch keeps its own downstream VC, a held flag and a cursor (the index of
-the next flit it sends). VC allocation takes every branch that holds no VC as
-a separate request for a multicast VC of parity ``route.mc_vc[o]`` in any
-multicast pair, or for VC 0 of the local output, and grants each on its own.
-A branch that cannot be admitted, for instance behind a tile that never
-accepts, holds nothing and delays no other branch.
+When the header reaches the input register, its ``route.cand`` becomes the
+packet's branches. Each branch has a downstream VC and a held flag in the
+router (``held_q``, ``out_vc_q``) and a live bit and a cursor in the input
+buffer. The cursor is the index of the next flit that the branch sends.
+VC allocation takes every live branch that holds no VC as a separate request
+(section 4.1) and grants each on its own. A branch that cannot be admitted,
+for instance behind a tile that never accepts, holds nothing and delays no
+other branch.
 
-In switch allocation the input stage picks one VC. For a multicast VC it picks
-the lowest cursor among the branches that hold their VCs and whose flit has
-arrived, and requests every such branch at that cursor. Each output grants on
+In switch allocation the input stage picks one VC. For a multicast VC it
+requests the branches that hold their VCs, whose flit has arrived and whose
+cursor is the lowest among them, all at that one cursor. Each output grants on
 its own, one read of the flit feeds every branch that won, and a branch that
-lost retries alone. A header in its arrival cycle requests VC allocation and
-the switch for all its branches at once, as unicast headers do, so a branch
-granted both leaves by the bypass.
+lost retries alone. A header without a VC for some branches requests VC
+allocation and the switch for those branches at once, as a unicast header
+does, so a branch granted both in the header's arrival cycle leaves by the
+bypass. A branch that reads the tail gives up its VC and its live bit.
 
-Flit *k* of the region is released, and its credit returned, in the cycle
-after the last branch moves its cursor past *k*. The lowest cursor rises by
-at most one per cycle, because one flit is read per input per cycle, so at
-most one credit leaves an input per cycle. The region is empty once every
-branch has read the tail, and the upstream port sees it through the credits.
+Flit *k* of the region is released, and its credit returned, when the last
+live branch reads it. The buffer decides this from registered cursors: a read
+releases its flit when every live branch at the lowest cursor is among the
+readers, and the credit register is loaded on the same edge as for a unicast
+read. The lowest cursor rises by at most one per read, and one flit is read
+per input per cycle, so at most one credit leaves an input per cycle. A branch
+that is ahead keeps its flits in the region until the branches behind it have
+read them. The region is empty once every branch has read the tail, and the
+upstream port sees it through the credits.
+
+The rules below are asserted in ``wn_router`` and ``wn_inbuf``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rule
+     - Assertion
+   * - a held branch is a live branch
+     - ``a_branch_held``
+   * - a read without speculation reads only held branches, a speculative
+       read only branches without a VC
+     - ``a_read_holds_vc``, ``a_spec_without_vc``
+   * - the readers of one cycle are live, share one cursor and find their
+       flit arrived
+     - ``a_read_branches``
+   * - a header enters only an empty region, and a packet never passes the
+       region
+     - ``a_header_into_empty``, ``a_region_bound``
+   * - received flits not yet credited equal the listed flits, the region
+       flits from the lowest cursor up and the input register
+     - ``a_occupancy``
 
 8.4 Ejection and acks
 ---------------------

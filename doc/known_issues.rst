@@ -22,12 +22,11 @@ open; a release has all its features and no known data corruption or hang.
      - Table decode, set expansion, the split into two halves, trunk and
        row branches and ack counting at the top level are later work.
    * - 2
-     - Multicast replication in the router is synchronous: every branch of a
-       packet moves in the same cycle, so one stalled tile stalls its sibling
-       branches.
-     - Branches that retry alone need a read cursor per branch and a
-       per-slot branch count in ``wn_inbuf``. Each branch also uses the
-       packet's own dateline bit instead of one computed per branch.
+     - The multicast release rule of the router (a region flit is freed only
+       after every branch has read it) is not proved.
+     - The router and input buffer proofs run with no multicast VCs. The rule
+       is checked by assertions in every router simulation and by the input
+       buffer and router testbenches.
    * - 3
      - The reset of one domain alone (port guard, reset epochs, flush
        handshake, SLVERR completion after a network reset, target bursts
