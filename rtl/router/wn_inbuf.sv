@@ -1,5 +1,5 @@
 // ============================================================================
-// wn_inbuf.sv : router input buffer with per-VC linked lists
+// wn_inbuf.sv : router input buffer with VC lists and multicast regions
 // ============================================================================
 
 module wn_inbuf #(
