@@ -888,6 +888,38 @@ module tb_router;
     check_quiet();
   endtask
 
+  // A full-size multicast copy whose only branch ejects here, against
+  // one-flit unicast packets at a slow ejection port
+  task automatic test_mc_starve();
+    wn_route_t   route;
+    int unsigned big;
+    longint      bound;
+    longint      seen;
+    drain_period[PortL] = 2;
+    for (int unsigned k = 0; k < 400; k++) begin
+      void'(single_packet(PortE, DutX, DutY, 1, 1'b0));
+      void'(single_packet(PortN, DutX, DutY, 1, 1'b0));
+      void'(single_packet(PortS, DutX, DutY, 1, 1'b0));
+    end
+    idle(60);
+    route = mc_route_of(WnNumPorts'(1) << PortL);
+    big   = new_mc_packet(DutX - 1, DutY, route, MaxPkt, 1'b0);
+    inject(PortW, big);
+    wait_started(big, 3000);
+    bound = 3 + (2 ** WnAgeBits) + 2 * EjectDepth + 2 * CreditLoop;
+    seen  = db[big].t_head_out - db[big].t_head_in;
+    $display("multicast starvation at ejection: header waited %0d cycles, bound %0d, %0d queued",
+             seen, bound, outstanding);
+    if (!db[big].started || seen > bound) begin
+      tb_error($sformatf(
+               "multicast starvation at ejection: admitted after %0d cycles, bound %0d", seen, bound
+               ));
+    end
+    run_until_done(3000);
+    drain_period[PortL] = 0;
+    check_quiet();
+  endtask
+
   // --------------------------------------------------------------------------
   // Reset in mid-traffic, then traffic from the first cycle after it
   // --------------------------------------------------------------------------
@@ -1297,6 +1329,7 @@ module tb_router;
           test_mc_block(PortS, 3000);
         end
         "mc_random":     test_mc_random(packets);
+        "mc_starve":     test_mc_starve();
         default:         known_test = 1'b0;
       endcase
     end else begin

@@ -55,6 +55,7 @@ ROUTER_RUNS := single:race:1:0 \
                single:mc_block:1:0 \
                single:mc_random:1:150 \
                single:mc_random:2:150:x \
+               single:mc_starve:1:0 \
                single2:mc_block:1:0 \
                single2:mc_random:1:150 \
                single2:random:1:100 \
