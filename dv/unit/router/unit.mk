@@ -55,6 +55,7 @@ ROUTER_RUNS := single:race:1:0 \
                single:mc_block:1:0 \
                single:mc_random:1:150 \
                single:mc_random:2:150:x \
+               single:mc_starve:1:0 \
                single2:mc_block:1:0 \
                single2:mc_random:1:150 \
                single2:random:1:100 \
@@ -93,7 +94,6 @@ ROUTER_RUNS := single:race:1:0 \
                t3x3:mc_stuck:1:0 \
                t4x4:mc_tree:1:30 \
                t4x4:mc_broadcast:1:0 \
-               t4x4:mc_stuck:1:0 \
                t2x3:mc_tree:1:40 \
                t2x3:mc_broadcast:1:0 \
                t1x5:mc_tree:1:40 \
