@@ -375,7 +375,7 @@ direction behind it.
 6.5 Network reset
 -----------------
 
-While the network is in reset, and until ``net_up`` has reached the tile
+While the network is in reset, and until its release has reached the tile
 clock domain, AR, AW and W are not accepted. Responses already queued at the
 port (R beats of a packet whose return has begun, a B already offered) are
 returned as they are. For every transaction accepted before the reset and
