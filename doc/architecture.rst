@@ -328,7 +328,7 @@ response injection paths. The sizes are given in the table below.
    * - port opening, asynchronous mode
      - about 4 network cycles and 2 tile cycles after both resets end
    * - port opening, ``tile_sync`` set
-     - first cycle after both resets end, 2 cycles after a tile reset alone
+     - first cycle after both resets end
    * - expected-response counters
      - 4 (one per epoch), 16 bits each
    * - target guard slots

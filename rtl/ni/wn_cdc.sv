@@ -10,60 +10,60 @@ module wn_cdc
     localparam int unsigned DataBits = Cfg.axi_data_width,
     localparam int unsigned StrbBits = Cfg.axi_data_width / 8
 ) (
-    input  logic                        clk_tile_i,
-    input  logic                        rst_tile_ni,
-    input  logic                        clk_noc_i,
-    input  logic                        rst_noc_ni,
+    input  logic                          clk_tile_i,
+    input  logic                          rst_tile_ni,
+    input  logic                          clk_noc_i,
+    input  logic                          rst_noc_ni,
     input  logic        [WnCoordBits-1:0] tile_x_i,
     input  logic        [WnCoordBits-1:0] tile_y_i,
-    output logic                        net_up_o,
-    output logic                        net_ready_o,
-    input  logic                        ini_req_hdr_valid_i,
-    output logic                        ini_req_hdr_ready_o,
-    input  wn_pkt_hdr_t                 ini_req_hdr_i,
-    input  logic                        ini_req_data_valid_i,
-    output logic                        ini_req_data_ready_o,
-    input  logic        [ DataBits-1:0] ini_req_data_i,
-    input  logic        [ StrbBits-1:0] ini_req_be_i,
-    input  logic                        ini_req_last_i,
-    output logic                        ini_rsp_hdr_valid_o,
-    input  logic                        ini_rsp_hdr_ready_i,
-    output wn_pkt_hdr_t                 ini_rsp_hdr_o,
-    output logic                        ini_rsp_data_valid_o,
-    input  logic                        ini_rsp_data_ready_i,
-    output logic        [ DataBits-1:0] ini_rsp_data_o,
-    output logic        [ StrbBits-1:0] ini_rsp_be_o,
-    output logic                        ini_rsp_last_o,
-    output logic                        targ_req_hdr_valid_o,
-    input  logic                        targ_req_hdr_ready_i,
-    output wn_pkt_hdr_t                 targ_req_hdr_o,
-    output logic                        targ_req_data_valid_o,
-    input  logic                        targ_req_data_ready_i,
-    output logic        [ DataBits-1:0] targ_req_data_o,
-    output logic        [ StrbBits-1:0] targ_req_be_o,
-    output logic                        targ_req_last_o,
-    input  logic                        targ_rsp_hdr_valid_i,
-    output logic                        targ_rsp_hdr_ready_o,
-    input  wn_pkt_hdr_t                 targ_rsp_hdr_i,
-    input  logic                        targ_rsp_data_valid_i,
-    output logic                        targ_rsp_data_ready_o,
-    input  logic        [ DataBits-1:0] targ_rsp_data_i,
-    input  logic        [ StrbBits-1:0] targ_rsp_be_i,
-    input  logic                        targ_rsp_last_i,
-    output flit_t                       req_inj_flit_o,
-    input  wn_credit_t                  req_inj_credit_i,
-    input  flit_t                       req_ej_flit_i,
-    output wn_credit_t                  req_ej_credit_o,
-    output flit_t                       rsp_inj_flit_o,
-    input  wn_credit_t                  rsp_inj_credit_i,
-    input  flit_t                       rsp_ej_flit_i,
-    output wn_credit_t                  rsp_ej_credit_o,
-    input  wn_qos_cfg_t                 qos_req_i,
-    input  wn_qos_cfg_t                 qos_rsp_i,
-    output logic        [WnCntBits-1:0] req_inj_credits_o,
-    output logic        [WnCntBits-1:0] rsp_inj_credits_o,
-    output logic        [WnCntBits-1:0] req_ej_occupancy_o,
-    output logic        [WnCntBits-1:0] rsp_ej_occupancy_o
+    output logic                          net_up_o,
+    output logic                          net_ready_o,
+    input  logic                          ini_req_hdr_valid_i,
+    output logic                          ini_req_hdr_ready_o,
+    input  wn_pkt_hdr_t                   ini_req_hdr_i,
+    input  logic                          ini_req_data_valid_i,
+    output logic                          ini_req_data_ready_o,
+    input  logic        [   DataBits-1:0] ini_req_data_i,
+    input  logic        [   StrbBits-1:0] ini_req_be_i,
+    input  logic                          ini_req_last_i,
+    output logic                          ini_rsp_hdr_valid_o,
+    input  logic                          ini_rsp_hdr_ready_i,
+    output wn_pkt_hdr_t                   ini_rsp_hdr_o,
+    output logic                          ini_rsp_data_valid_o,
+    input  logic                          ini_rsp_data_ready_i,
+    output logic        [   DataBits-1:0] ini_rsp_data_o,
+    output logic        [   StrbBits-1:0] ini_rsp_be_o,
+    output logic                          ini_rsp_last_o,
+    output logic                          targ_req_hdr_valid_o,
+    input  logic                          targ_req_hdr_ready_i,
+    output wn_pkt_hdr_t                   targ_req_hdr_o,
+    output logic                          targ_req_data_valid_o,
+    input  logic                          targ_req_data_ready_i,
+    output logic        [   DataBits-1:0] targ_req_data_o,
+    output logic        [   StrbBits-1:0] targ_req_be_o,
+    output logic                          targ_req_last_o,
+    input  logic                          targ_rsp_hdr_valid_i,
+    output logic                          targ_rsp_hdr_ready_o,
+    input  wn_pkt_hdr_t                   targ_rsp_hdr_i,
+    input  logic                          targ_rsp_data_valid_i,
+    output logic                          targ_rsp_data_ready_o,
+    input  logic        [   DataBits-1:0] targ_rsp_data_i,
+    input  logic        [   StrbBits-1:0] targ_rsp_be_i,
+    input  logic                          targ_rsp_last_i,
+    output flit_t                         req_inj_flit_o,
+    input  wn_credit_t                    req_inj_credit_i,
+    input  flit_t                         req_ej_flit_i,
+    output wn_credit_t                    req_ej_credit_o,
+    output flit_t                         rsp_inj_flit_o,
+    input  wn_credit_t                    rsp_inj_credit_i,
+    input  flit_t                         rsp_ej_flit_i,
+    output wn_credit_t                    rsp_ej_credit_o,
+    input  wn_qos_cfg_t                   qos_req_i,
+    input  wn_qos_cfg_t                   qos_rsp_i,
+    output logic        [  WnCntBits-1:0] req_inj_credits_o,
+    output logic        [  WnCntBits-1:0] rsp_inj_credits_o,
+    output logic        [  WnCntBits-1:0] req_ej_occupancy_o,
+    output logic        [  WnCntBits-1:0] rsp_ej_occupancy_o
 );
 
   localparam wn_cfg_t RspCfg = rsp_cfg(Cfg);
@@ -89,9 +89,9 @@ module wn_cdc
 
   // Either reset empties every crossing. The link reset of each domain is
   // asserted by either reset and released in that domain's clock, and it is
-  // also the level that tells each side that the other is up. The guards
-  // take the tile level through a synchronizer of their own, because the
-  // link reset falls asynchronously to the network clock.
+  // also the level that tells each side that the other is up. With two
+  // clocks the guards take the tile level through a synchronizer of their
+  // own, because the link reset falls asynchronously to the network clock.
   logic tile_open;
   logic tile_up;
   logic ini_guard_open;
@@ -102,17 +102,8 @@ module wn_cdc
     assign tile_open   = rst_noc_ni && rst_tile_ni;
     assign net_ready_o = ini_open;
 
-    // Starts up, so that the port opens in the first cycle after both resets
-    wn_sync #(
-        .Width     (1),
-        .Stages    (2),
-        .ResetValue(1'b1)
-    ) u_tile_up_sync (
-        .clk_i (clk_noc_i),
-        .rst_ni(rst_noc_ni),
-        .d_i   (tile_open),
-        .q_o   (tile_up)
-    );
+    // With one clock the tile reset is already synchronized to this clock
+    assign tile_up     = tile_open;
   end else begin : g_open_async
     wn_sync #(
         .Width (1),

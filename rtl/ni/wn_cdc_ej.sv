@@ -54,17 +54,17 @@ module wn_cdc_ej
       .Width(SlotBits),
       .Depth(Depth - 1)
   ) u_buffer (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (flit_i.valid),
-      .in_ready_o (in_ready),
-      .in_data_i  (in_slot),
-      .drop_i     (1'b0),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (flit_i.valid),
+      .in_ready_o  (in_ready),
+      .in_data_i   (in_slot),
+      .drop_i      (1'b0),
       .drop_count_i('0),
-      .out_valid_o(front_valid),
-      .out_ready_i(front_ready),
-      .out_data_o (front),
-      .count_o    (held)
+      .out_valid_o (front_valid),
+      .out_ready_i (front_ready),
+      .out_data_o  (front),
+      .count_o     (held)
   );
 
   // --------------------------------------------------------------------------

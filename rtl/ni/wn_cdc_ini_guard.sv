@@ -64,15 +64,15 @@ module wn_cdc_ini_guard
   // Requests
   // --------------------------------------------------------------------------
 
-  wn_hdr_t                 req_hdr;
-  wn_hdr_t                 req_hdr_out;
-  logic                    req_write;
-  logic                    req_hold;
-  logic                    req_fire;
-  logic                    req_open_q;
-  logic    [LeftBits-1:0]  req_left_q;
-  logic    [LeftBits-1:0]  req_entries;
-  logic                    pad;
+  wn_hdr_t                req_hdr;
+  wn_hdr_t                req_hdr_out;
+  logic                   req_write;
+  logic                   req_hold;
+  logic                   req_fire;
+  logic                   req_open_q;
+  logic    [LeftBits-1:0] req_left_q;
+  logic    [LeftBits-1:0] req_entries;
+  logic                   pad;
 
   assign req_hdr     = hdr_of(req_data_i[WnHdrBits-1:0]);
   assign req_write   = (req_hdr.ptype == WnPktWriteReq) || (req_hdr.ptype == WnPktMcastWrite);
@@ -220,11 +220,9 @@ module wn_cdc_ini_guard
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    req_fire && !req_head_o && !pad |-> req_last_i == (req_left_q == LeftBits'(1)));
   a_body_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_fire && !req_head_o |-> req_open_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_fire && !req_head_o |-> req_open_q);
   a_head_closed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_fire && req_head_o |-> !req_open_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_fire && req_head_o |-> !req_open_q);
   a_rsp_framing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rsp_valid_i |-> rsp_head_i == !rsp_body_q);

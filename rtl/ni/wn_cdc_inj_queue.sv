@@ -42,29 +42,29 @@ module wn_cdc_inj_queue
   // Header store
   // --------------------------------------------------------------------------
 
-  logic [   ImageBits-1:0] hdr_mem_q       [HdrDepth];
-  logic [  HdrPtrBits-1:0] hdr_wr_q;
-  logic [  HdrPtrBits-1:0] hdr_rd_q;
-  logic [HdrCountBits-1:0] hdr_count_q;
-  logic [HdrCountBits-1:0] committed_q;
-  logic [   ImageBits-1:0] in_image;
+  logic [    ImageBits-1:0] hdr_mem_q       [HdrDepth];
+  logic [   HdrPtrBits-1:0] hdr_wr_q;
+  logic [   HdrPtrBits-1:0] hdr_rd_q;
+  logic [ HdrCountBits-1:0] hdr_count_q;
+  logic [ HdrCountBits-1:0] committed_q;
+  logic [    ImageBits-1:0] in_image;
 
-  logic                    in_fire;
-  logic                    hdr_in;
-  logic                    data_in;
-  logic                    data_in_ready;
-  logic                    commit_now;
-  logic                    bypass;
-  logic                    hdr_push;
-  logic                    hdr_pop;
-  logic                    front_committed;
+  logic                     in_fire;
+  logic                     hdr_in;
+  logic                     data_in;
+  logic                     data_in_ready;
+  logic                     commit_now;
+  logic                     bypass;
+  logic                     hdr_push;
+  logic                     hdr_pop;
+  logic                     front_committed;
 
-  logic                    open_q;
-  logic                    open_sent_q;
+  logic                     open_q;
+  logic                     open_sent_q;
   logic [DataCountBits-1:0] open_entries_q;
-  logic                    drop;
-  logic                    front_open;
-  logic                    front_started;
+  logic                     drop;
+  logic                     front_open;
+  logic                     front_started;
 
   assign in_image        = {in_be_i[FlitBytes-1:0], in_data_i[Cfg.flit_width-1:0]};
   assign in_ready_o      = in_head_i ? (hdr_count_q != HdrCountBits'(HdrDepth)) : data_in_ready;
@@ -144,17 +144,17 @@ module wn_cdc_inj_queue
       .Width(DataBits),
       .Depth(DataDepth)
   ) u_data (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (in_valid_i && !in_head_i && !drop),
-      .in_ready_o (data_in_ready),
-      .in_data_i  ({in_be_i, in_data_i}),
-      .drop_i     (drop),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (in_valid_i && !in_head_i && !drop),
+      .in_ready_o  (data_in_ready),
+      .in_data_i   ({in_be_i, in_data_i}),
+      .drop_i      (drop),
       .drop_count_i(open_entries_q),
-      .out_valid_o(data_valid_o),
-      .out_ready_i(data_ready_i),
-      .out_data_o (data_word),
-      .count_o    (data_count)
+      .out_valid_o (data_valid_o),
+      .out_ready_i (data_ready_i),
+      .out_data_o  (data_word),
+      .count_o     (data_count)
   );
 
   assign {data_be_o, data_o} = data_word;

@@ -23,13 +23,15 @@ module wn_cdc_ramfifo #(
   localparam int unsigned AddrBits = (Depth <= 2) ? 1 : $clog2(Depth);
   localparam logic [AddrBits-1:0] LastAddr = AddrBits'(Depth - 1);
 
+  localparam int unsigned WideBits = AddrBits + CountBits + 1;
+
+  // Pointer moved back by a count of entries, modulo the depth
   function automatic logic [AddrBits-1:0] rewind(input logic [AddrBits-1:0] ptr,
                                                  input logic [CountBits-1:0] count);
-    logic [AddrBits+CountBits:0] wide;
-    wide = (AddrBits + CountBits + 1)'(ptr) + (AddrBits + CountBits + 1)'(Depth) -
-        (AddrBits + CountBits + 1)'(count);
-    if (wide >= (AddrBits + CountBits + 1)'(Depth)) wide = wide - (AddrBits + CountBits + 1)'(Depth);
-    return AddrBits'(wide);
+    logic [WideBits-1:0] back;
+    back = WideBits'(ptr) + WideBits'(Depth) - WideBits'(count);
+    if (back >= WideBits'(Depth)) back = back - WideBits'(Depth);
+    return AddrBits'(back);
   endfunction
 
   // --------------------------------------------------------------------------

@@ -10,36 +10,36 @@ module wn_cdc_targ_guard
     localparam int unsigned FlitBytes  = Cfg.flit_width / 8,
     localparam int unsigned EntryBytes = (WordBytes > FlitBytes) ? WordBytes : FlitBytes
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       tile_up_i,
-    input  logic [    WnCoordBits-1:0] tile_x_i,
-    input  logic [    WnCoordBits-1:0] tile_y_i,
-    input  logic                       req_valid_i,
-    output logic                       req_ready_o,
-    input  logic                       req_head_i,
-    input  logic                       req_last_i,
-    input  logic [     EntryBytes-1:0] req_be_i,
-    input  logic [   EntryBytes*8-1:0] req_data_i,
-    output logic                       req_valid_o,
-    input  logic                       req_ready_i,
-    output logic                       req_head_o,
-    output logic                       req_last_o,
-    output logic [     EntryBytes-1:0] req_be_o,
-    output logic [   EntryBytes*8-1:0] req_data_o,
-    input  logic                       rsp_valid_i,
-    output logic                       rsp_ready_o,
-    input  logic                       rsp_head_i,
-    input  logic                       rsp_last_i,
-    input  logic [     EntryBytes-1:0] rsp_be_i,
-    input  logic [   EntryBytes*8-1:0] rsp_data_i,
-    output logic                       rsp_valid_o,
-    input  logic                       rsp_ready_i,
-    output logic                       rsp_head_o,
-    output logic                       rsp_last_o,
-    output logic [     EntryBytes-1:0] rsp_be_o,
-    output logic [   EntryBytes*8-1:0] rsp_data_o,
-    output logic                       rsp_flush_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    tile_up_i,
+    input  logic [ WnCoordBits-1:0] tile_x_i,
+    input  logic [ WnCoordBits-1:0] tile_y_i,
+    input  logic                    req_valid_i,
+    output logic                    req_ready_o,
+    input  logic                    req_head_i,
+    input  logic                    req_last_i,
+    input  logic [  EntryBytes-1:0] req_be_i,
+    input  logic [EntryBytes*8-1:0] req_data_i,
+    output logic                    req_valid_o,
+    input  logic                    req_ready_i,
+    output logic                    req_head_o,
+    output logic                    req_last_o,
+    output logic [  EntryBytes-1:0] req_be_o,
+    output logic [EntryBytes*8-1:0] req_data_o,
+    input  logic                    rsp_valid_i,
+    output logic                    rsp_ready_o,
+    input  logic                    rsp_head_i,
+    input  logic                    rsp_last_i,
+    input  logic [  EntryBytes-1:0] rsp_be_i,
+    input  logic [EntryBytes*8-1:0] rsp_data_i,
+    output logic                    rsp_valid_o,
+    input  logic                    rsp_ready_i,
+    output logic                    rsp_head_o,
+    output logic                    rsp_last_o,
+    output logic [  EntryBytes-1:0] rsp_be_o,
+    output logic [EntryBytes*8-1:0] rsp_data_o,
+    output logic                    rsp_flush_o
 );
 
   localparam int unsigned NumSlots = Cfg.targ_outstanding;
@@ -70,7 +70,7 @@ module wn_cdc_targ_guard
   logic     [NumSlots-1:0] busy_q;
   logic     [NumSlots-1:0] kept_q;
   logic     [NumSlots-1:0] pending_q;
-  context_t                ctx_q     [NumSlots];
+  context_t                ctx_q       [NumSlots];
   logic                    tile_up_q;
   logic                    advance;
   logic     [SlotBits-1:0] free_slot;
@@ -116,8 +116,8 @@ module wn_cdc_targ_guard
   logic     req_alloc;
   logic     req_hold;
 
-  assign req_hdr     = hdr_of(req_data_i[WnHdrBits-1:0]);
-  assign req_ctx     = '{
+  assign req_hdr = hdr_of(req_data_i[WnHdrBits-1:0]);
+  assign req_ctx = '{
           write: (req_hdr.ptype != WnPktReadReq),
           src_x: req_hdr.src_x,
           src_y: req_hdr.src_y,
@@ -132,7 +132,7 @@ module wn_cdc_targ_guard
       };
 
   // A tile that is back up waits for the error responses of its reset
-  assign req_hold    = tile_up_i && (any_pending || err_valid_q);
+  assign req_hold = tile_up_i && (any_pending || err_valid_q);
   assign req_forward = tile_up_i && (req_head_i || req_pass_q);
 
   always_comb begin
@@ -202,13 +202,13 @@ module wn_cdc_targ_guard
   // Error responses
   // --------------------------------------------------------------------------
 
-  context_t  err_ctx;
-  wn_route_t err_route;
-  wn_hdr_t   err_hdr;
-  wn_hdr_t   err_hdr_q;
+  context_t                 err_ctx;
+  wn_route_t                err_route;
+  wn_hdr_t                  err_hdr;
+  wn_hdr_t                  err_hdr_q;
   logic      [SlotBits-1:0] err_slot_q;
-  logic      err_fire;
-  logic      err_load;
+  logic                     err_fire;
+  logic                     err_load;
 
   assign err_ctx = ctx_q[err_slot];
 
@@ -243,9 +243,9 @@ module wn_cdc_targ_guard
   end
 
   // The guard takes the stream between the tile's packets, ahead of them
-  assign tile_turn   = !err_valid_q || tile_pkt_q;
-  assign err_load    = any_pending && (!err_valid_q || err_fire);
-  assign err_fire    = err_valid_q && !tile_pkt_q && rsp_ready_i;
+  assign tile_turn = !err_valid_q || tile_pkt_q;
+  assign err_load  = any_pending && (!err_valid_q || err_fire);
+  assign err_fire  = err_valid_q && !tile_pkt_q && rsp_ready_i;
 
   always_comb begin
     if (tile_turn) begin
@@ -339,8 +339,9 @@ module wn_cdc_targ_guard
   end
 
   a_match_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   tile_fire && rsp_head_i |-> $onehot(match));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tile_fire && rsp_head_i |-> $onehot(
+      match
+  ));
   a_retire_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> kept_q[retire_slot]);
   a_kept_busy :
@@ -349,7 +350,9 @@ module wn_cdc_targ_guard
   assert property (@(posedge clk_i) disable iff (!rst_ni) ((kept_q | pending_q) & ~busy_q) == '0);
   a_err_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   err_valid_q && !err_fire |=> err_valid_q && $stable(err_hdr_q));
+                   err_valid_q && !err_fire |=> err_valid_q && $stable(
+      err_hdr_q
+  ));
 `endif
 
 endmodule

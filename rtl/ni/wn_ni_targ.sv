@@ -151,9 +151,9 @@ module wn_ni_targ
   logic     [1:0] ar_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign req_hdr         = req_hdr_i.hdr;
-  assign req_write       = (req_hdr.ptype == WnPktWriteReq) || (req_hdr.ptype == WnPktMcastWrite);
-  assign aw_fire         = aw_valid && axi_resp_i.aw_ready;
+  assign req_hdr = req_hdr_i.hdr;
+  assign req_write = (req_hdr.ptype == WnPktWriteReq) || (req_hdr.ptype == WnPktMcastWrite);
+  assign aw_fire = aw_valid && axi_resp_i.aw_ready;
 
   // AW and AR queues load from the header, which arrives ahead of its
   // payload, so a write's AW never waits for W data. Each queue holds two
@@ -161,14 +161,14 @@ module wn_ni_targ
   // or ARREADY, which arrive late at the tile port.
   assign req_hdr_ready_o = running_q && id_free && !lost_any &&
       (req_write ? (aw_room && slot_free) : ar_room);
-  assign req_fire        = req_hdr_valid_i && req_hdr_ready_o;
+  assign req_fire = req_hdr_valid_i && req_hdr_ready_o;
 
-  assign ax_new.id       = WnTargIdBits'(free_id);
-  assign ax_new.addr     = Cfg.local_addr_width'(req_hdr.addr);
-  assign ax_new.len      = req_hdr.beats;
-  assign ax_new.size     = req_hdr.size;
-  assign ax_new.burst    = req_hdr.burst;
-  assign ax_new.prot     = req_hdr.prot;
+  assign ax_new.id = WnTargIdBits'(free_id);
+  assign ax_new.addr = Cfg.local_addr_width'(req_hdr.addr);
+  assign ax_new.len = req_hdr.beats;
+  assign ax_new.size = req_hdr.size;
+  assign ax_new.burst = req_hdr.burst;
+  assign ax_new.prot = req_hdr.prot;
 
   wn_fifo #(
       .Depth (2),

@@ -45,8 +45,8 @@ module tb_cdc;
   // A packet as the model sees it: header and flit-aligned payload bytes
   class packet_c;
     wn_pkt_hdr_t  hdr;
-    byte unsigned data           [];
-    bit           be             [];
+    byte unsigned data            [];
+    bit           be              [];
     longint       first_word_time;
     longint       last_word_time;
     int           mark;
@@ -243,7 +243,7 @@ module tb_cdc;
       for (int i = 0; i < PktHdrBits / 32; i++) pkt.hdr[32*i+:32] = $urandom();
       len = $urandom_range(1, MaxPkt);
       if ($urandom_range(0, 3) == 0) len = MaxPkt;
-      pkt.hdr.hdr.len = WnLenBits'(len);
+      pkt.hdr.hdr.len       = WnLenBits'(len);
       pkt.hdr.hdr.tag.epoch = '0;
       if (response) begin
         pkt.hdr.hdr.ptype = ($urandom_range(0, 1) == 0) ? WnPktReadResp : WnPktWriteAck;
@@ -273,15 +273,15 @@ module tb_cdc;
     // Tile-side producers
     // ------------------------------------------------------------------------
 
-    packet_c req_inj_sent [$];
-    packet_c mc_inj_sent  [$];
-    packet_c rsp_inj_sent [$];
-    packet_c req_inj_words[$];
-    packet_c rsp_inj_words[$];
+    packet_c req_inj_sent   [$];
+    packet_c mc_inj_sent    [$];
+    packet_c rsp_inj_sent   [$];
+    packet_c req_inj_words  [$];
+    packet_c rsp_inj_words  [$];
 
     // The tile answers each request it receives, so the target guard sees
     // one response per kept header, in any order
-    packet_c targ_answer  [$];
+    packet_c targ_answer    [$];
 
     // Responses outstanding at the initiator guard, as the model counts them
     int      rsp_expect = 0;
@@ -634,10 +634,10 @@ module tb_cdc;
                 "cfg %0d %s ejected header %0d", c, response ? "rsp" : "req", received));
           if (!response) begin
             packet_c answer;
-            answer                 = make_packet(1'b1);
-            answer.hdr.hdr.dst_x   = hdr.hdr.src_x;
-            answer.hdr.hdr.dst_y   = hdr.hdr.src_y;
-            answer.hdr.hdr.tag     = hdr.hdr.tag;
+            answer               = make_packet(1'b1);
+            answer.hdr.hdr.dst_x = hdr.hdr.src_x;
+            answer.hdr.hdr.dst_y = hdr.hdr.src_y;
+            answer.hdr.hdr.tag   = hdr.hdr.tag;
             targ_answer.push_back(answer);
           end
           word_index = 0;

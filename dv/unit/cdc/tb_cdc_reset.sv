@@ -64,45 +64,45 @@ module tb_cdc_reset;
     // Device
     // ------------------------------------------------------------------------
 
-    logic                       net_up;
-    logic                       net_ready;
-    logic                       ini_req_hdr_valid = 1'b0;
-    logic                       ini_req_hdr_ready;
-    wn_pkt_hdr_t                ini_req_hdr = '0;
-    logic                       ini_req_data_valid = 1'b0;
-    logic                       ini_req_data_ready;
-    logic        [DataBits-1:0] ini_req_data = '0;
-    logic        [       W-1:0] ini_req_be = '0;
-    logic                       ini_req_last = 1'b0;
-    logic                       ini_rsp_hdr_valid;
-    wn_pkt_hdr_t                ini_rsp_hdr;
-    logic                       ini_rsp_data_valid;
-    logic        [DataBits-1:0] ini_rsp_data;
-    logic        [       W-1:0] ini_rsp_be;
-    logic                       ini_rsp_last;
-    logic                       targ_req_hdr_valid;
-    wn_pkt_hdr_t                targ_req_hdr;
-    logic                       targ_req_data_valid;
-    logic        [DataBits-1:0] targ_req_data;
-    logic        [       W-1:0] targ_req_be;
-    logic                       targ_req_last;
-    logic                       targ_rsp_hdr_valid = 1'b0;
-    logic                       targ_rsp_hdr_ready;
-    wn_pkt_hdr_t                targ_rsp_hdr = '0;
-    logic                       targ_rsp_data_valid = 1'b0;
-    logic                       targ_rsp_data_ready;
-    logic        [DataBits-1:0] targ_rsp_data = '0;
-    logic        [       W-1:0] targ_rsp_be = '0;
-    logic                       targ_rsp_last = 1'b0;
-    flit_t                      req_inj_flit;
-    wn_credit_t                 req_inj_credit = '0;
-    flit_t                      req_ej_flit = '0;
-    wn_credit_t                 req_ej_credit;
-    flit_t                      rsp_inj_flit;
-    wn_credit_t                 rsp_inj_credit = '0;
-    flit_t                      rsp_ej_flit = '0;
-    wn_credit_t                 rsp_ej_credit;
-    wn_qos_cfg_t                qos_off;
+    logic                        net_up;
+    logic                        net_ready;
+    logic                        ini_req_hdr_valid = 1'b0;
+    logic                        ini_req_hdr_ready;
+    wn_pkt_hdr_t                 ini_req_hdr = '0;
+    logic                        ini_req_data_valid = 1'b0;
+    logic                        ini_req_data_ready;
+    logic        [ DataBits-1:0] ini_req_data = '0;
+    logic        [        W-1:0] ini_req_be = '0;
+    logic                        ini_req_last = 1'b0;
+    logic                        ini_rsp_hdr_valid;
+    wn_pkt_hdr_t                 ini_rsp_hdr;
+    logic                        ini_rsp_data_valid;
+    logic        [ DataBits-1:0] ini_rsp_data;
+    logic        [        W-1:0] ini_rsp_be;
+    logic                        ini_rsp_last;
+    logic                        targ_req_hdr_valid;
+    wn_pkt_hdr_t                 targ_req_hdr;
+    logic                        targ_req_data_valid;
+    logic        [ DataBits-1:0] targ_req_data;
+    logic        [        W-1:0] targ_req_be;
+    logic                        targ_req_last;
+    logic                        targ_rsp_hdr_valid = 1'b0;
+    logic                        targ_rsp_hdr_ready;
+    wn_pkt_hdr_t                 targ_rsp_hdr = '0;
+    logic                        targ_rsp_data_valid = 1'b0;
+    logic                        targ_rsp_data_ready;
+    logic        [ DataBits-1:0] targ_rsp_data = '0;
+    logic        [        W-1:0] targ_rsp_be = '0;
+    logic                        targ_rsp_last = 1'b0;
+    flit_t                       req_inj_flit;
+    wn_credit_t                  req_inj_credit = '0;
+    flit_t                       req_ej_flit = '0;
+    wn_credit_t                  req_ej_credit;
+    flit_t                       rsp_inj_flit;
+    wn_credit_t                  rsp_inj_credit = '0;
+    flit_t                       rsp_ej_flit = '0;
+    wn_credit_t                  rsp_ej_credit;
+    wn_qos_cfg_t                 qos_off;
     // Credit counts are checked by the crossing test
     /* verilator lint_off UNUSEDSIGNAL */
     logic        [WnCntBits-1:0] req_inj_credits;
@@ -191,9 +191,9 @@ module tb_cdc_reset;
     // Tile side: ejection logs, always ready
     // ------------------------------------------------------------------------
 
-    wn_pkt_hdr_t targ_hdr_log[$];
+    wn_pkt_hdr_t targ_hdr_log        [$];
     int          targ_word_count = 0;
-    wn_pkt_hdr_t ini_hdr_log [$];
+    wn_pkt_hdr_t ini_hdr_log         [$];
     int          ini_word_count = 0;
 
     always @(posedge clk_tile) begin
@@ -210,18 +210,18 @@ module tb_cdc_reset;
     function automatic wn_pkt_hdr_t make_hdr(input wn_pkt_type_e ptype, input int len,
                                              input int resp_count, input logic [7:0] tag);
       wn_pkt_hdr_t hdr;
-      hdr                 = '0;
-      hdr.hdr.ptype       = ptype;
-      hdr.hdr.len         = WnLenBits'(len);
-      hdr.hdr.resp_count  = WnRespCntBits'(resp_count);
-      hdr.hdr.tag         = wn_tag_t'(tag);
-      hdr.hdr.dst_x       = 4'd3;
-      hdr.hdr.dst_y       = 4'd2;
-      hdr.hdr.src_x       = 4'd5;
-      hdr.hdr.src_y       = 4'd6;
-      hdr.hdr.addr        = 32'h100 + 32'(tag);
-      hdr.hdr.beats       = 8'(len);
-      hdr.hdr.bytes       = 9'(len);
+      hdr                = '0;
+      hdr.hdr.ptype      = ptype;
+      hdr.hdr.len        = WnLenBits'(len);
+      hdr.hdr.resp_count = WnRespCntBits'(resp_count);
+      hdr.hdr.tag        = wn_tag_t'(tag);
+      hdr.hdr.dst_x      = 4'd3;
+      hdr.hdr.dst_y      = 4'd2;
+      hdr.hdr.src_x      = 4'd5;
+      hdr.hdr.src_y      = 4'd6;
+      hdr.hdr.addr       = 32'h100 + 32'(tag);
+      hdr.hdr.beats      = 8'(len);
+      hdr.hdr.bytes      = 9'(len);
       return hdr;
     endfunction
 
@@ -318,7 +318,7 @@ module tb_cdc_reset;
       rst_noc_n = 1'b0;
       repeat (cycles) @(posedge clk_noc);
       #(97ps);
-      rst_noc_n = 1'b1;
+      rst_noc_n      = 1'b1;
       // The ejection models start again with full credits
       req_ej_credits = eject_depth(Cfg);
       rsp_ej_credits = eject_depth(Cfg);
@@ -335,7 +335,7 @@ module tb_cdc_reset;
         waited++;
       end
       check(net_ready, $sformatf("cfg %0d %s: port opens", c, what));
-      hdr               = make_hdr(WnPktReadReq, 1, 1, 8'h3c);
+      hdr = make_hdr(WnPktReadReq, 1, 1, 8'h3c);
       ini_req_hdr_valid <= 1'b1;
       ini_req_hdr       <= hdr;
       @(posedge clk_tile);
@@ -423,7 +423,8 @@ module tb_cdc_reset;
       eject(1'b1, make_hdr(WnPktReadResp, 1, 0, 8'h01), 99);
       eject(1'b1, make_hdr(WnPktWriteAck, 1, 0, 8'h22), 99);
       noc_cycles(30);
-      check(ini_hdr_log.size() == seen_before, $sformatf("cfg %0d old-epoch responses discarded", c));
+      check(ini_hdr_log.size() == seen_before, $sformatf("cfg %0d old-epoch responses discarded", c
+            ));
       check(req_inj_log.size() == 2, $sformatf(
             "cfg %0d held write released, %0d flits", c, req_inj_log.size()));
       if (req_inj_log.size() != 0) begin
@@ -433,14 +434,15 @@ module tb_cdc_reset;
       req_inj_log.delete();
 
       // Responses of the current epoch are delivered
-      hdr = make_hdr(WnPktReadResp, 1, 0, 8'h3c);
+      hdr               = make_hdr(WnPktReadResp, 1, 0, 8'h3c);
       hdr.hdr.tag.epoch = 2'd1;
       eject(1'b1, hdr, 99);
-      hdr = make_hdr(WnPktWriteAck, 1, 0, 8'h23);
+      hdr               = make_hdr(WnPktWriteAck, 1, 0, 8'h23);
       hdr.hdr.tag.epoch = 2'd1;
       eject(1'b1, hdr, 99);
       noc_cycles(30);
-      check(ini_hdr_log.size() == seen_before + 2, $sformatf("cfg %0d current responses delivered", c));
+      check(ini_hdr_log.size() == seen_before + 2, $sformatf(
+            "cfg %0d current responses delivered", c));
 
       // A response arriving while the tile is held in reset is discarded and
       // counted, and a response cut off on ejection is dropped to its end
@@ -452,14 +454,15 @@ module tb_cdc_reset;
         tile_reset(40);
         begin
           noc_cycles(8);
-          hdr = make_hdr(WnPktReadResp, FullLen, 0, 8'h05);
+          hdr               = make_hdr(WnPktReadResp, FullLen, 0, 8'h05);
           hdr.hdr.tag.epoch = 2'd1;
           eject(1'b1, hdr, 99);
         end
       join
       wait (net_ready);
       noc_cycles(10);
-      check(ini_hdr_log.size() == seen_before, $sformatf("cfg %0d response in tile reset discarded", c));
+      check(ini_hdr_log.size() == seen_before, $sformatf(
+            "cfg %0d response in tile reset discarded", c));
       check(rsp_ej_credits == eject_depth(Cfg), $sformatf(
             "cfg %0d ejection drained during tile reset", c));
 
@@ -472,7 +475,7 @@ module tb_cdc_reset;
         check(seen.tag.epoch == 2'd2, $sformatf("cfg %0d epoch after two tile resets", c));
       end
       req_inj_log.delete();
-      hdr = make_hdr(WnPktWriteAck, 1, 0, 8'h26);
+      hdr               = make_hdr(WnPktWriteAck, 1, 0, 8'h26);
       hdr.hdr.tag.epoch = 2'd2;
       eject(1'b1, hdr, 99);
       noc_cycles(20);
@@ -494,7 +497,7 @@ module tb_cdc_reset;
 
       // The tile answers the last read whole, and is reset in the middle of
       // its answer to the first one
-      hdr = make_hdr(WnPktReadResp, 1, 0, 8'h44);
+      hdr           = make_hdr(WnPktReadResp, 1, 0, 8'h44);
       hdr.hdr.dst_x = 4'd5;
       hdr.hdr.dst_y = 4'd6;
       send_response(hdr, 0);
@@ -503,7 +506,7 @@ module tb_cdc_reset;
       rsp_inj_log.delete();
       fork
         begin
-          hdr = make_hdr(WnPktReadResp, FullLen, 0, 8'h41);
+          hdr           = make_hdr(WnPktReadResp, FullLen, 0, 8'h41);
           hdr.hdr.dst_x = 4'd5;
           hdr.hdr.dst_y = 4'd6;
           send_response(hdr, FullWords);
@@ -524,9 +527,10 @@ module tb_cdc_reset;
         seen = flit_hdr(rsp_inj_log[i]);
         check(rsp_inj_log[i].head && rsp_inj_log[i].tail, $sformatf(
               "cfg %0d only header-only responses after the reset", c));
-        check(seen.resp == WnRespSlverr && seen.dst_x == 4'd5 && seen.dst_y == 4'd6 &&
-              seen.src_x == 4'd3 && seen.src_y == 4'd2, $sformatf(
-              "cfg %0d error response fields", c));
+        check(
+            seen.resp == WnRespSlverr && seen.dst_x == 4'd5 && seen.dst_y == 4'd6 &&
+              seen.src_x == 4'd3 && seen.src_y == 4'd2,
+            $sformatf("cfg %0d error response fields", c));
         if (seen.tag == 8'h43 || seen.tag == 8'h42 || seen.tag == 8'h45) begin
           check(seen.ptype == WnPktWriteAck, $sformatf("cfg %0d error ack for a write", c));
         end else begin
@@ -544,7 +548,7 @@ module tb_cdc_reset;
       eject(1'b0, make_hdr(WnPktReadReq, 1, 1, 8'h46), 99);
       noc_cycles(30);
       check(targ_hdr_log.size() == 5, $sformatf("cfg %0d request after tile reset", c));
-      hdr = make_hdr(WnPktReadResp, 1, 0, 8'h46);
+      hdr           = make_hdr(WnPktReadResp, 1, 0, 8'h46);
       hdr.hdr.dst_x = 4'd5;
       hdr.hdr.dst_y = 4'd6;
       send_response(hdr, 0);
@@ -562,7 +566,7 @@ module tb_cdc_reset;
       send_request(make_hdr(WnPktReadReq, 1, 1, 8'h68), 0);
       noc_cycles(20);
       check(targ_hdr_log.size() == 1, $sformatf("cfg %0d read seen_before network reset", c));
-      hdr = make_hdr(WnPktReadResp, FullLen, 0, 8'h62);
+      hdr           = make_hdr(WnPktReadResp, FullLen, 0, 8'h62);
       hdr.hdr.dst_x = 4'd5;
       hdr.hdr.dst_y = 4'd6;
       fork
@@ -597,7 +601,7 @@ module tb_cdc_reset;
       noc_cycles(30);
       check(targ_hdr_log.size() == 1 && targ_word_count == FullWords, $sformatf(
             "cfg %0d whole request ejected after network reset", c));
-      hdr = make_hdr(WnPktWriteAck, 1, 0, 8'h67);
+      hdr           = make_hdr(WnPktWriteAck, 1, 0, 8'h67);
       hdr.hdr.dst_x = 4'd5;
       hdr.hdr.dst_y = 4'd6;
       send_response(hdr, 0);

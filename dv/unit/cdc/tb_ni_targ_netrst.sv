@@ -29,27 +29,27 @@ module tb_ni_targ_netrst;
   // Device
   // --------------------------------------------------------------------------
 
-  logic                          clk = 1'b0;
-  logic                          rst_n = 1'b1;
-  logic                          net_up = 1'b0;
-  targ_req_t                     axi_req;
-  targ_resp_t                    axi_resp;
-  logic                          req_hdr_valid = 1'b0;
-  logic                          req_hdr_ready;
-  wn_pkt_hdr_t                   req_hdr = '0;
-  logic                          req_data_valid = 1'b0;
-  logic                          req_data_ready;
+  logic                                 clk = 1'b0;
+  logic                                 rst_n = 1'b1;
+  logic                                 net_up = 1'b0;
+  targ_req_t                            axi_req;
+  targ_resp_t                           axi_resp;
+  logic                                 req_hdr_valid = 1'b0;
+  logic                                 req_hdr_ready;
+  wn_pkt_hdr_t                          req_hdr = '0;
+  logic                                 req_data_valid = 1'b0;
+  logic                                 req_data_ready;
   logic        [Cfg.axi_data_width-1:0] req_data = '0;
-  logic        [            W-1:0] req_be = '0;
-  logic                          req_last = 1'b0;
-  logic                          rsp_hdr_valid;
-  wn_pkt_hdr_t                   rsp_hdr;
-  logic                          rsp_data_valid;
+  logic        [                 W-1:0] req_be = '0;
+  logic                                 req_last = 1'b0;
+  logic                                 rsp_hdr_valid;
+  wn_pkt_hdr_t                          rsp_hdr;
+  logic                                 rsp_data_valid;
   // Response payloads are only counted
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [Cfg.axi_data_width-1:0] rsp_data;
-  logic        [            W-1:0] rsp_be;
-  logic                          rsp_last;
+  logic        [                 W-1:0] rsp_be;
+  logic                                 rsp_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always #5 clk = !clk;
@@ -88,15 +88,15 @@ module tb_ni_targ_netrst;
   // SRAM: always ready, one B per AW after its last W, R beats per AR
   // --------------------------------------------------------------------------
 
-  int       w_beats = 0;
-  int       w_zero = 0;
-  int       w_last = 0;
-  int       aw_count = 0;
-  int       ar_count = 0;
-  int       b_due[$];
-  int       r_due[$];
-  int       r_left = 0;
-  int       rsp_count = 0;
+  int w_beats = 0;
+  int w_zero = 0;
+  int w_last = 0;
+  int aw_count = 0;
+  int ar_count = 0;
+  int b_due         [$];
+  int r_due         [$];
+  int r_left = 0;
+  int rsp_count = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -198,7 +198,7 @@ module tb_ni_targ_netrst;
     req_data_valid <= 1'b0;
     net_up         <= 1'b0;
     repeat (6) @(posedge clk);
-    net_up <= 1'b1;
+    net_up        <= 1'b1;
 
     // A new request waits until both bursts are complete
     req_hdr_valid <= 1'b1;
@@ -211,7 +211,8 @@ module tb_ni_targ_netrst;
     end
     req_hdr_valid <= 1'b0;
     check(req_hdr_ready, "new request taken after the bursts");
-    check(aw_count == 1 && ar_count == 1, $sformatf("AW %0d and AR %0d issued", aw_count, ar_count));
+    check(aw_count == 1 && ar_count == 1, $sformatf("AW %0d and AR %0d issued", aw_count, ar_count
+          ));
     check(w_beats == Beats && w_last == 1, $sformatf(
           "cut write finished with %0d beats, %0d last", w_beats, w_last));
     check(w_zero == Beats - 1, $sformatf("%0d beats with zero strobes", w_zero));
