@@ -94,6 +94,8 @@ module wn_cdc
   // own, because the link reset falls asynchronously to the network clock.
   logic tile_open;
   logic tile_up;
+  logic link_tile_n;
+  logic link_noc_n;
   logic ini_guard_open;
   logic ini_open;
 
@@ -142,7 +144,7 @@ module wn_cdc
         .Stages(2)
     ) u_ini_open_sync (
         .clk_i (clk_tile_i),
-        .rst_ni(net_up_o),
+        .rst_ni(link_tile_n),
         .d_i   (ini_open),
         .q_o   (ini_open_tile)
     );
@@ -151,7 +153,12 @@ module wn_cdc
   end
 
   // The port closes at once on either reset, and reopens through the guard
-  assign ini_open = tile_open && ini_guard_open;
+  assign ini_open    = tile_open && ini_guard_open;
+
+  // The own domain's reset is also taken directly, so that a crossing is held
+  // in reset whatever state its synchronizer starts in
+  assign link_tile_n = rst_tile_ni && net_up_o;
+  assign link_noc_n  = rst_noc_ni && tile_open;
 
   // --------------------------------------------------------------------------
   // Request injection
@@ -202,12 +209,12 @@ module wn_cdc
       .Sync (Sync)
   ) u_req_inj_fifo (
       .clk_wr_i  (clk_tile_i),
-      .rst_wr_ni (net_up_o),
+      .rst_wr_ni (link_tile_n),
       .wr_valid_i(req_inj_tile_valid),
       .wr_ready_o(req_inj_tile_ready),
       .wr_data_i (req_inj_tile),
       .clk_rd_i  (clk_noc_i),
-      .rst_rd_ni (tile_open),
+      .rst_rd_ni (link_noc_n),
       .rd_valid_o(req_inj_cross_valid),
       .rd_ready_i(req_inj_cross_ready),
       .rd_data_o (req_inj_cross)
@@ -316,12 +323,12 @@ module wn_cdc
       .Sync (Sync)
   ) u_rsp_inj_fifo (
       .clk_wr_i  (clk_tile_i),
-      .rst_wr_ni (net_up_o),
+      .rst_wr_ni (link_tile_n),
       .wr_valid_i(rsp_inj_tile_valid),
       .wr_ready_o(rsp_inj_tile_ready),
       .wr_data_i (rsp_inj_tile),
       .clk_rd_i  (clk_noc_i),
-      .rst_rd_ni (tile_open),
+      .rst_rd_ni (link_noc_n),
       .rd_valid_o(rsp_inj_cross_valid),
       .rd_ready_i(rsp_inj_cross_ready),
       .rd_data_o (rsp_inj_cross)
@@ -413,12 +420,12 @@ module wn_cdc
       .Sync (Sync)
   ) u_req_ej_fifo (
       .clk_wr_i  (clk_noc_i),
-      .rst_wr_ni (tile_open),
+      .rst_wr_ni (link_noc_n),
       .wr_valid_i(req_ej_guard_valid),
       .wr_ready_o(req_ej_guard_ready),
       .wr_data_i (req_ej_guard),
       .clk_rd_i  (clk_tile_i),
-      .rst_rd_ni (net_up_o),
+      .rst_rd_ni (link_tile_n),
       .rd_valid_o(req_ej_tile_valid),
       .rd_ready_i(req_ej_tile_ready),
       .rd_data_o (req_ej_tile)
@@ -428,7 +435,7 @@ module wn_cdc
       .Cfg(Cfg)
   ) u_req_ej_tile (
       .clk_i       (clk_tile_i),
-      .rst_ni      (net_up_o),
+      .rst_ni      (link_tile_n),
       .in_valid_i  (req_ej_tile_valid),
       .in_ready_o  (req_ej_tile_ready),
       .in_head_i   (req_ej_tile.head),
@@ -477,12 +484,12 @@ module wn_cdc
       .Sync (Sync)
   ) u_rsp_ej_fifo (
       .clk_wr_i  (clk_noc_i),
-      .rst_wr_ni (tile_open),
+      .rst_wr_ni (link_noc_n),
       .wr_valid_i(rsp_ej_guard_valid),
       .wr_ready_o(rsp_ej_guard_ready),
       .wr_data_i (rsp_ej_guard),
       .clk_rd_i  (clk_tile_i),
-      .rst_rd_ni (net_up_o),
+      .rst_rd_ni (link_tile_n),
       .rd_valid_o(rsp_ej_tile_valid),
       .rd_ready_i(rsp_ej_tile_ready),
       .rd_data_o (rsp_ej_tile)
@@ -492,7 +499,7 @@ module wn_cdc
       .Cfg(Cfg)
   ) u_rsp_ej_tile (
       .clk_i       (clk_tile_i),
-      .rst_ni      (net_up_o),
+      .rst_ni      (link_tile_n),
       .in_valid_i  (rsp_ej_tile_valid),
       .in_ready_o  (rsp_ej_tile_ready),
       .in_head_i   (rsp_ej_tile.head),
