@@ -48,6 +48,7 @@ module tb_cdc;
     byte unsigned data            [];
     bit           be              [];
     longint       first_word_time;
+    int           first_word_mark;
     longint       last_word_time;
     int           mark;
   endclass
@@ -81,6 +82,7 @@ module tb_cdc;
     int   noc_cycle = 0;
     int   inj_latency_min = 1000;
     int   ej_latency_min = 1000;
+    int   data_latency_min = 1000;
 
     always #(noc_half_ps * 1ps) clk_noc = !clk_noc;
 
@@ -318,7 +320,10 @@ module tb_cdc;
           ini_req_last       <= (m == num_words(pkt) - 1);
           do @(posedge clk_tile); while (!ini_req_data_ready);
         end
-        if (m == 0) pkt.first_word_time = $time;
+        if (m == 0) begin
+          pkt.first_word_time = $time;
+          pkt.first_word_mark = noc_cycle;
+        end
         if (m == num_words(pkt) - 1) pkt.last_word_time = $time;
       end
     endtask
@@ -473,6 +478,10 @@ module tb_cdc;
                     "cfg %0d header before its last word", c));
             end
             if (!response) rsp_expect += expected.hdr.hdr.resp_count;
+            if (!response && expected.data.size() != 0 &&
+                noc_cycle - expected.first_word_mark < data_latency_min) begin
+              data_latency_min = noc_cycle - expected.first_word_mark;
+            end
             if (expected.data.size() == 0 && noc_cycle - expected.mark < inj_latency_min) begin
               inj_latency_min = noc_cycle - expected.mark;
             end
@@ -692,8 +701,13 @@ module tb_cdc;
       // With one clock, a header handshake reaches the router's input
       // register on the next edge, and a flit from the router's output
       // register is offered to the tile two edges after it was loaded.
+      $display("cfg %0d least latency from a request's first word: %0d", c, data_latency_min);
       if (Cfg.tile_sync) begin
         check(inj_latency_min == 1, $sformatf("cfg %0d injection latency %0d", c, inj_latency_min));
+        if (CutThrough) begin
+          check(data_latency_min == 1, $sformatf(
+                "cfg %0d cut-through latency %0d", c, data_latency_min));
+        end
         check(ej_latency_min == 2, $sformatf("cfg %0d ejection latency %0d", c, ej_latency_min));
       end
       cfgs_done++;
