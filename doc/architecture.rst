@@ -227,11 +227,12 @@ address; ``wn_cdc`` only regroups words into flits and back.
 
 Injection crossings are packet-mode: the network side offers a header only
 after the packet's last data word has crossed. The one exception is a write
-request in a build with ``tile_sync`` set and W at least F. Its words leave
-the initiator's packet buffer one per cycle, and each carries at least one
-flit, so the link can never run dry once the first word has crossed. Such a
-header is offered as soon as the first data word of its packet is in the
-network domain. Ejection crossings are cut-through: the tile side sees the
+request or multicast copy in a build with ``tile_sync`` set and W at least F.
+Its words leave the initiator's packet buffer one per cycle, and each carries
+at least one flit, so the link does not run dry once the first word has
+crossed. Such a header is offered as soon as the first data word of its
+packet is in the network domain. Should a word still come late, its flit
+follows the others with a gap, which the routers accept. Ejection crossings are cut-through: the tile side sees the
 header and each data word as soon as they have crossed, so that the latency
 budget holds for writes.
 
