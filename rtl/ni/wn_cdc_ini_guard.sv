@@ -131,7 +131,8 @@ module wn_cdc_ini_guard
 
   // Every response is counted against its epoch. Only a response of the
   // current epoch reaches a tile that is out of reset, and a packet that
-  // starts to drop is dropped to its end.
+  // starts to drop is dropped to its end. While the port waits for responses
+  // from four resets earlier, every response of the current epoch is one.
   // Only the tag of a response is read here
   /* verilator lint_off UNUSEDSIGNAL */
   wn_hdr_t rsp_hdr;
@@ -143,7 +144,7 @@ module wn_cdc_ini_guard
   logic    rsp_fire;
 
   assign rsp_hdr     = hdr_of(rsp_data_i[WnHdrBits-1:0]);
-  assign rsp_pass    = tile_up_i && (rsp_hdr.tag.epoch == epoch_q);
+  assign rsp_pass    = tile_up_i && !stale_q && (rsp_hdr.tag.epoch == epoch_q);
   assign rsp_forward = tile_up_i && (rsp_head_i ? rsp_pass : rsp_pass_q);
 
   assign rsp_valid_o = rsp_valid_i && rsp_forward;

@@ -608,6 +608,38 @@ module tb_cdc_reset;
       noc_cycles(20);
       check(rsp_inj_log.size() == 1, $sformatf("cfg %0d answer after network reset", c));
 
+      // ----------------------------------------------------------------------
+      // Four tile resets with a read still out: the epoch comes round again
+      // ----------------------------------------------------------------------
+
+      req_inj_log.delete();
+      send_request(make_hdr(WnPktReadReq, 1, 1, 8'h09), 0);
+      noc_cycles(20);
+      check(req_inj_log.size() == 1, $sformatf("cfg %0d read before four resets", c));
+      if (req_inj_log.size() != 0) begin
+        seen = flit_hdr(req_inj_log[0]);
+        check(seen.tag.epoch == 2'd0, $sformatf("cfg %0d epoch after network reset", c));
+      end
+      for (int k = 0; k < 4; k++) begin
+        tile_reset(4);
+        noc_cycles(20);
+      end
+      noc_cycles(100);
+      check(!net_ready, $sformatf("cfg %0d port stays closed for the old read", c));
+      ini_hdr_log.delete();
+
+      // The read, and the two requests sent since the network reset, are
+      // still owed in this epoch
+      eject(1'b1, make_hdr(WnPktReadResp, 1, 0, 8'h3c), 99);
+      eject(1'b1, make_hdr(WnPktWriteAck, 1, 0, 8'h25), 99);
+      noc_cycles(20);
+      check(!net_ready, $sformatf("cfg %0d port closed while one is owed", c));
+      eject(1'b1, make_hdr(WnPktReadResp, 1, 0, 8'h09), 99);
+      noc_cycles(20);
+      check(ini_hdr_log.size() == 0, $sformatf("cfg %0d responses of four resets earlier dropped", c
+            ));
+      first_access("fourth tile reset");
+
       $display("cfg %0d (tile_sync %0d) finished at %0t", c, Cfg.tile_sync, $time);
       cfgs_done++;
     end
