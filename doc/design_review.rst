@@ -170,3 +170,105 @@ its outcome.
        a write header is offered with its last W beat.
      - ``make perf`` (``perf_latency``, one-word writes); full 256-byte
        writes still miss by up to 3 cycles (known issues, item 8)
+
+3. Asynchronous multicast
+=========================
+
+The multicast scheme of the microarchitecture, section 8, was reviewed before
+its RTL was written by a reviewer who read only the requirements and the
+microarchitecture. The findings are listed below with their outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 27 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 19
+     - A branch that is never admitted holds its region. A later multicast
+       from the same source that needs the same multicast VC waits in the
+       source's local region, the next one in the multicast queue, and once
+       both queues are full the request crossing stalls, unicast included.
+     - major
+     - The injection port admits a copy to any multicast VC of the local input
+       whose reservation is free, and the tile side sends a copy into the
+       crossing only when the multicast queue has room for it. What still
+       waits behind a held branch is stated in section 8.5.
+     - ``make test-top`` (``mcast_hold`` on 4x4, ``mcast_hold_short`` on
+       8x8); ``make test-router`` (``single:mc_block``, ``t3x3:mc_stuck``)
+   * - 20
+     - A held multicast branch ages, claims its output's only claim for
+       thousands of cycles, and a unicast packet that needs a claim at that
+       output starves.
+     - major
+     - Multicast branches never claim a multicast VC. The local branch may
+       claim ejection VC 0, where one-flit packets could otherwise take every
+       freed flit.
+     - ``make test-router`` (``single:mc_starve``, ``single:starve``)
+   * - 21
+     - The text said a returned credit goes to shared space first, which
+       would give away escape and multicast reservations.
+     - major (text)
+     - The output port returns a credit to shared space only while the VC's
+       charge exceeds its reservation, and multicast VCs never use shared
+       space. Section 5.3 says so and ``wn_outport`` asserts the bounds.
+     - ``wn_outport`` assertions in every router and top-level run
+   * - 22
+     - Whole-packet charging at admission seemed to break the link
+       invariant.
+     - none
+     - The invariant uses the per-flit credit counter, which is separate from
+       the admission charge (interface specification, section 11).
+     - credit checks of every router and top-level run
+   * - 23
+     - One reserved packet per VC with dateline pairs needs more than the
+       requirements' 32-flit default buffer.
+     - none
+     - Already recorded as a decision of the plan. ``buf_packets`` counts
+       shared packets beyond the reserved ones, so 2 to 8 are all legal.
+     - ``make lint`` (every shipped build elaborates)
+   * - 24
+     - A multicast flit released one cycle after its last read could load
+       the credit register in the same cycle as a unicast read's credit, and
+       one credit would be lost.
+     - major
+     - A multicast flit is released, with its credit, on the edge of the read
+       that passes the last branch still waiting on it, so at most one credit
+       leaves an input per cycle.
+     - ``make test-inbuf``; credit checks of every router and top-level run
+   * - 25
+     - The second broadcast copy waits for the first copy's local region to
+       drain, which costs about three cycles of the 48-cycle budget.
+     - minor
+     - The injection port uses any free multicast region of the local input.
+     - ``make perf`` (``perf_broadcast``)
+   * - 26
+     - Picking the lowest cursor among branches in stage 1 is about two gate
+       levels over the 450 MHz budget.
+     - major
+     - Branch picks and cursor compares are kept in registers, so stage 1
+       reads them directly.
+     - ``make synth-unit UNIT=wn_router``, ``make synth``
+   * - 27
+     - The header summary of a multicast VC was valid only until its tail was
+       read, so a branch admitted after its siblings had sent the tail had no
+       route left.
+     - minor
+     - A multicast VC keeps its header summary until its region is released.
+     - ``make test-router`` (``single:mc_block``)
+   * - 28
+     - The priority section still justified one arbitration order by an
+       all-or-nothing multicast admission.
+     - minor
+     - Section 4 describes per-branch admission.
+     - not applicable (text)
+   * - 29
+     - The initiator section said a burst to a multicast window takes one slot
+       and sends no packet.
+     - minor
+     - Section 3.8 limits that to a read of a window or a write to an empty
+       set.
+     - ``make test-rob``; ``make test-top`` (``mcast_directed``)
