@@ -737,7 +737,9 @@ An output port admits at most one packet per cycle. A packet of length L is
 admitted to a VC only when the VC is not busy and L fits in the VC's unused
 reservation plus the unused shared space, and it is charged L at once. The
 VC is busy until the packet's tail is sent, so packets never interleave
-within a VC. A credit returns one flit, to the shared space first.
+within a VC. A credit returns one flit to shared space while the VC's charge
+exceeds its reservation, and to the reservation otherwise. Multicast VCs never
+use shared space.
 
 A header that has waited past ``age_threshold`` and still finds no space
 claims its chosen downstream VC. No other packet is admitted to a claimed VC
