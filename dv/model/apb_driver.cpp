@@ -50,6 +50,8 @@ void ApbDriver::step(bool rst_n, bool pready, uint32_t prdata, bool pslverr, boo
   pwrite          = op.kind == ApbOp::kWrite;
   paddr           = op.addr;
   pwdata          = op.data;
+  pstrb           = op.kind == ApbOp::kWrite ? op.strb : 0;
+  pprot           = op.prot;
 }
 
 }  // namespace tb

@@ -16,6 +16,8 @@ struct ApbOp {
   uint32_t    addr       = 0;
   uint32_t    data       = 0;
   uint32_t    mask       = 0xffffffffu;
+  uint32_t    strb       = 0xfu;
+  uint32_t    prot       = 0;
   bool        expect_err = false;
   std::string name;
 };
@@ -34,6 +36,8 @@ class ApbDriver {
   bool              pwrite  = false;
   uint32_t          paddr   = 0;
   uint32_t          pwdata  = 0;
+  uint32_t          pstrb   = 0xfu;
+  uint32_t          pprot   = 0;
 };
 
 }  // namespace tb

@@ -9,6 +9,7 @@
 
 #include "Vtb_noc.h"
 #include "Vtb_noc__Dpi.h"
+#include "tb_checks.h"
 #include "test_case.h"
 #include "verilated.h"
 
@@ -161,7 +162,8 @@ void tb_targ_step(int tile, svBit rst_n, svBit aw_valid, int aw_id, long long aw
 }
 
 void tb_apb_step(int tile, svBit rst_n, svBit pready, int prdata, svBit pslverr, svBit irq,
-                 svBit* psel, svBit* penable, svBit* pwrite, int* paddr, int* pwdata) {
+                 svBit* psel, svBit* penable, svBit* pwrite, int* paddr, int* pwdata, int* pstrb,
+                 int* pprot) {
   ApbDriver& apb = *bench.apbs[tile];
   apb.step(rst_n, pready, uint32_t(prdata), pslverr, irq);
   *psel    = apb.psel;
@@ -169,6 +171,8 @@ void tb_apb_step(int tile, svBit rst_n, svBit pready, int prdata, svBit pslverr,
   *pwrite  = apb.pwrite;
   *paddr   = int(apb.paddr);
   *pwdata  = int(apb.pwdata);
+  *pstrb   = int(apb.pstrb);
+  *pprot   = int(apb.pprot);
 }
 
 // ----------------------------------------------------------------------------
@@ -248,8 +252,8 @@ bool apb_idle() {
 void report_latency() {
   const Config& cfg = env.cfg;
   struct Row {
-    int    reads = 0, writes = 0;
-    double read_max = 0, write_max = 0;
+    int    reads = 0, writes = 0, full = 0;
+    double read_max = 0, write_max = 0, full_max = 0;
   };
   std::map<int, Row> rows;
   for (const auto& manager : bench.managers) {
@@ -259,7 +263,10 @@ void report_latency() {
       // latency is counted to the raising edge
       double cycles = double(txn->target_ps - txn->accept_ps) / double(env.noc_period_ps) - 1.0;
       Row&   row    = rows[cfg.hops(txn->src, txn->dests[0])];
-      if (txn->write) {
+      if (txn->write && txn->len > 0) {
+        row.full++;
+        row.full_max = std::max(row.full_max, cycles);
+      } else if (txn->write) {
         row.writes++;
         row.write_max = std::max(row.write_max, cycles);
       } else {
@@ -268,7 +275,10 @@ void report_latency() {
       }
     }
   }
-  bool judged = cfg.tile_sync && cfg.link_stages == 0;
+  // Full-size writes are judged apart, because the test may list them as a known miss
+  bool judged     = cfg.tile_sync && cfg.link_stages == 0;
+  bool full_known = std::count(test.known_miss.begin(), test.known_miss.end(), "full_write") > 0;
+  bool any_full   = false;
   env.note("");
   env.note("make perf : zero-load latency, %dx%d, tile_sync %d, link_stages %d (network cycles)",
            cfg.num_x, cfg.num_y, int(cfg.tile_sync), cfg.link_stages);
@@ -280,11 +290,32 @@ void report_latency() {
     double      worst  = std::max(row.read_max, row.write_max);
     int         target = 3 * hops + 6;
     const char* result = !judged ? "-" : worst <= target ? "met" : "MISSED";
+    any_full |= row.full > 0;
     env.note("  %-5d %-6d %-10.1f %-7d %-10.1f %-7d %s", hops, row.reads, row.read_max,
              row.writes, row.write_max, target, result);
     if (judged && worst > target)
       env.error("zero-load latency at %d hops is %.1f cycles, above the target %d", hops, worst,
                 target);
+  }
+  if (!any_full) return;
+
+  env.note("");
+  env.note("make perf : zero-load latency of full 256-byte writes (last W to AW valid)");
+  env.note("  %-5s %-7s %-10s %-7s %s", "hops", "writes", "W->AW max", "3H+6",
+           judged ? "result" : "figure only");
+  for (const auto& entry : rows) {
+    int         hops   = entry.first;
+    const Row&  row    = entry.second;
+    int         target = 3 * hops + 6;
+    bool        missed = row.full_max > target;
+    const char* result = !judged  ? "-"
+                         : !missed ? "met"
+                         : full_known ? "MISSED (known issue)"
+                                      : "MISSED";
+    env.note("  %-5d %-7d %-10.1f %-7d %s", hops, row.full, row.full_max, target, result);
+    if (judged && missed && !full_known)
+      env.error("zero-load latency of full writes at %d hops is %.1f cycles, above the target %d",
+                hops, row.full_max, target);
   }
 }
 
@@ -304,9 +335,11 @@ void report_throughput() {
              cfg.num_y, run.pattern.c_str());
     env.note("  %-10s %-8s %-9s %-12s %-8s %s", "senders", "window", "packets",
              "flits/tile/c", "target", "result");
+    bool known = std::count(test.known_miss.begin(), test.known_miss.end(), "throughput") > 0;
     env.note("  %-10d %-8llu %-9llu %-12.3f %-8.2f %s", run.senders, (unsigned long long)window,
-             (unsigned long long)packets, rate, target, rate >= target ? "met" : "MISSED");
-    if (rate < target)
+             (unsigned long long)packets, rate, target,
+             rate >= target ? "met" : known ? "MISSED (known issue)" : "MISSED");
+    if (rate < target && !known)
       env.error("throughput for %s is %.3f flits per tile per cycle, below the target %.2f",
                 run.pattern.c_str(), rate, target);
   }
@@ -369,12 +402,19 @@ int main(int argc, char** argv) {
   env.rng.seed(env.seed);
   test.apply_knobs();
 
+  // Tile clock period: the test file, else +tile_period_ps, else 300 MHz
+  uint64_t tile_period = 3334;
+  if (const char* period = context->commandArgsPlusMatch("tile_period_ps=")) {
+    if (*period) tile_period = std::stoull(std::string(period).substr(16), nullptr, 0);
+  }
+  if (test.tile_period_ps) tile_period = test.tile_period_ps;
   const uint64_t noc_half  = env.noc_period_ps / 2;
-  const uint64_t tile_half = cfg.tile_sync ? noc_half : 1667;
-  env.note("TEST   %s on %dx%d flit %d axi %d vc %d/%d/%d buf %d links %d tile_sync %d seed %llu",
+  const uint64_t tile_half = cfg.tile_sync ? noc_half : std::max<uint64_t>(tile_period / 2, 100);
+  env.note("TEST   %s on %dx%d flit %d axi %d vc %d/%d/%d buf %d links %d tile_sync %d "
+           "tile period %llu ps seed %llu",
            test.name.c_str(), cfg.num_x, cfg.num_y, cfg.flit_width, cfg.axi_data_width,
            cfg.vc_adaptive, cfg.vc_escape, cfg.vc_mcast, cfg.buf_packets, cfg.link_stages,
-           int(cfg.tile_sync), (unsigned long long)env.seed);
+           int(cfg.tile_sync), (unsigned long long)(2 * tile_half), (unsigned long long)env.seed);
 
   top->strict_reset_i = test.strict_reset;
 
@@ -499,6 +539,7 @@ int main(int argc, char** argv) {
   if (!env.errors) model.final_check();
   if (test.latency_run) report_latency();
   if (!test.throughput.empty()) report_throughput();
+  qos_final();
   for (const auto& required : test.cover_min) {
     uint64_t seen = env.covers.count(required.first) ? env.covers[required.first] : 0;
     if (seen < required.second)

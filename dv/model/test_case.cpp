@@ -4,6 +4,8 @@
 
 #include "test_case.h"
 
+#include "tb_checks.h"
+
 #include <fstream>
 #include <sstream>
 
@@ -84,6 +86,12 @@ bool TestCase::parse_line(const std::vector<std::string>& words, int line) {
     ids = int(number(words[1]));
   } else if (verb == "strict_reset" && words.size() == 1) {
     strict_reset = true;
+  } else if (verb == "tile_period" && words.size() == 2) {
+    tile_period_ps = number(words[1]);
+  } else if (verb == "known_miss" && words.size() == 2) {
+    known_miss.push_back(words[1]);
+  } else if (reg_verb(verb) || qos_verb(verb)) {
+    phases.back().groups.back().push_back(command);
   } else if (verb == "cover" && words.size() == 3) {
     cover_min.emplace_back(words[1], number(words[2]));
   } else if (verb == "outstanding" || verb == "resp_ready" || verb == "targ_ready" ||
@@ -405,6 +413,10 @@ void TestCase::run_group(const std::vector<Command>& group) {
     const auto& verb  = words[0];
     if (verb == "read" || verb == "write") {
       directed(command, verb == "write");
+    } else if (reg_verb(verb)) {
+      reg_run(*this, command);
+    } else if (qos_verb(verb)) {
+      qos_run(*this, command);
     } else if (verb == "wait") {
       if (words[1] == "all") {
         for (int tile = 0; tile < cfg.tiles(); ++tile) push_wait(tile);
@@ -441,6 +453,14 @@ void TestCase::run_group(const std::vector<Command>& group) {
         uint64_t addr = cfg.net_addr(cfg.tile_x(dst), cfg.tile_y(dst), 0x400);
         for (bool write : {false, true}) {
           TxnPtr txn   = make_txn(src, write, addr, 0, cfg.max_size(), kIncr, 0, "full", 0, 0, 0, 0);
+          txn->measure = true;
+          push(src, txn);
+          push_wait(src);
+        }
+        if (words.size() > 2 && words[2] == "full") {
+          uint64_t block = cfg.net_addr(cfg.tile_x(dst), cfg.tile_y(dst), 0x800);
+          int      len   = 256 / cfg.data_bytes() - 1;
+          TxnPtr txn = make_txn(src, true, block, len, cfg.max_size(), kIncr, 0, "full", 0, 0, 0, 0);
           txn->measure = true;
           push(src, txn);
           push_wait(src);

@@ -62,6 +62,11 @@ class TestCase {
   bool load(const std::string& path);
   void apply_knobs();
   void run_group(const std::vector<Command>& group);
+  TxnPtr make_txn(int src, bool write, uint64_t addr, int len, int size, int burst, uint32_t id,
+                  const std::string& strobes, int prot, int qos, int lock, int cache);
+  void   push(int src, const TxnPtr& txn);
+  int    dest_tile(const std::string& token, int src) const;
+  uint64_t dest_addr(const std::string& token, int src, uint64_t local) const;
 
   std::string        name;
   uint64_t           seed          = 1;
@@ -73,17 +78,14 @@ class TestCase {
   std::vector<Throughput>                       throughput;
   bool                                          latency_run  = false;
   bool                                          strict_reset = false;
+  uint64_t                                      tile_period_ps = 0;
+  std::vector<std::string>                      known_miss;
 
  private:
   bool     parse_line(const std::vector<std::string>& words, int line);
   int      source_tile(const std::string& token) const;
-  int      dest_tile(const std::string& token, int src) const;
-  uint64_t dest_addr(const std::string& token, int src, uint64_t local) const;
   int      pattern_dest(const std::string& pattern, int src);
-  TxnPtr   make_txn(int src, bool write, uint64_t addr, int len, int size, int burst, uint32_t id,
-                    const std::string& strobes, int prot, int qos, int lock, int cache);
   TxnPtr   random_txn(int src, int dst, const std::string& kind);
-  void     push(int src, const TxnPtr& txn);
   void     push_wait(int src);
   void     directed(const Command& command, bool write);
   void     sweep(int src, const std::string& dst);

@@ -97,7 +97,9 @@ package tb_dpi_pkg;
     output bit penable,
     output bit pwrite,
     output int paddr,
-    output int pwdata
+    output int pwdata,
+    output int pstrb,
+    output int pprot
   );
 
   // Burst control fields packed into one word

@@ -279,17 +279,19 @@ module tb_noc (
       bit pwrite;
       int paddr;
       int pwdata;
+      int pstrb;
+      int pprot;
 
       tb_apb_step(i, rst_tile_ni, apb_resp[i].pready, apb_resp[i].prdata, apb_resp[i].pslverr,
-                  irq[i], psel, penable, pwrite, paddr, pwdata);
+                  irq[i], psel, penable, pwrite, paddr, pwdata, pstrb, pprot);
 
       apb_q.psel    <= psel;
       apb_q.penable <= penable;
       apb_q.pwrite  <= pwrite;
       apb_q.paddr   <= paddr[WnApbAddrBits-1:0];
       apb_q.pwdata  <= pwdata;
-      apb_q.pstrb   <= 4'hF;
-      apb_q.pprot   <= 3'd0;
+      apb_q.pstrb   <= pstrb[3:0];
+      apb_q.pprot   <= pprot[2:0];
     end
 
     // ------------------------------------------------------------------------
@@ -506,6 +508,27 @@ module tb_noc (
 
     `TB_PORT_CHECK(req, ReqDepth)
     `TB_PORT_CHECK(rsp, RspDepth)
+
+    // Injected flits, for the QoS checks
+    tb_inj_count #(
+        .Tile(i),
+        .Net (0)
+    ) u_req_count (
+        .clk_i      (clk_noc_i),
+        .rst_ni     (rst_noc_ni),
+        .occupancy_i(u_dut.g_tile[i].u_tile.u_req_router.in_occupancy_o[0]),
+        .credit_i   (u_dut.g_tile[i].u_tile.u_req_router.in_credit_o[0].valid)
+    );
+
+    tb_inj_count #(
+        .Tile(i),
+        .Net (1)
+    ) u_rsp_count (
+        .clk_i      (clk_noc_i),
+        .rst_ni     (rst_noc_ni),
+        .occupancy_i(u_dut.g_tile[i].u_tile.u_rsp_router.in_occupancy_o[0]),
+        .credit_i   (u_dut.g_tile[i].u_tile.u_rsp_router.in_credit_o[0].valid)
+    );
 
     if (Cfg.num_x > 1) begin : g_x
       `TB_LINK_CHECK(req, 1, East, 2, ReqDepth)

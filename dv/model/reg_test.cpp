@@ -1,0 +1,309 @@
+// ============================================================================
+// reg_test.cpp : register map, error capture and interrupt checks
+// ============================================================================
+
+#include <cstdio>
+
+#include "reg_map.h"
+#include "tb_checks.h"
+#include "test_case.h"
+
+namespace tb {
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// APB operations
+// ----------------------------------------------------------------------------
+
+std::string indexed(const char* name, int index) {
+  char text[48];
+  snprintf(text, sizeof text, "%s[%d]", name, index);
+  return text;
+}
+
+ApbOp& queue(int tile, ApbOp::Kind kind, uint32_t addr, const std::string& name) {
+  ApbOp op;
+  op.kind = kind;
+  op.addr = addr;
+  op.name = name;
+  op.prot = uint32_t(env.rand_below(8));
+  bench.apbs[tile]->ops.push_back(op);
+  return bench.apbs[tile]->ops.back();
+}
+
+void read(int tile, uint32_t addr, uint32_t value, const std::string& name) {
+  queue(tile, ApbOp::kRead, addr, name).data = value;
+}
+
+void write(int tile, uint32_t addr, uint32_t value, const std::string& name, uint32_t strb = 0xf) {
+  ApbOp& op = queue(tile, ApbOp::kWrite, addr, name);
+  op.data   = value;
+  op.strb   = strb;
+}
+
+void unmapped(int tile, uint32_t addr, bool is_write) {
+  ApbOp& op     = queue(tile, is_write ? ApbOp::kWrite : ApbOp::kRead, addr, "unmapped");
+  op.data       = 0xffffffffu;
+  op.expect_err = true;
+}
+
+void irq(int tile, bool level) { queue(tile, ApbOp::kIrq, 0, "irq").data = level; }
+
+uint32_t merge(uint32_t old, uint32_t value, uint32_t strb) {
+  uint32_t bytes = 0;
+  for (int lane = 0; lane < 4; ++lane)
+    if (strb >> lane & 1) bytes |= 0xffu << (8 * lane);
+  return (old & ~bytes) | (value & bytes);
+}
+
+// ----------------------------------------------------------------------------
+// Values the specification gives for this build and tile
+// ----------------------------------------------------------------------------
+
+struct RoReg {
+  uint32_t    addr;
+  uint32_t    value;
+  const char* name;
+};
+
+std::vector<RoReg> read_only(int tile) {
+  const Config& cfg  = env.cfg;
+  uint32_t      flit = cfg.flit_width == 128 ? 0 : cfg.flit_width == 256 ? 1 : 2;
+  uint32_t config = flit | uint32_t(cfg.vc_adaptive) << 2 | uint32_t(cfg.vc_escape) << 4 |
+                    uint32_t(cfg.vc_mcast) << 6 | uint32_t(cfg.buf_packets) << 8 |
+                    uint32_t(cfg.link_stages) << 12 | uint32_t(cfg.tile_sync) << 14;
+  return {
+      {REG_ID, REG_ID_VALUE, "ID"},
+      {REG_COORD, uint32_t(cfg.tile_x(tile)) | uint32_t(cfg.tile_y(tile)) << 8, "COORD"},
+      {REG_SIZE, uint32_t(cfg.num_x) | uint32_t(cfg.num_y) << 8, "SIZE"},
+      {REG_DATELINE, uint32_t(cfg.num_x - 1) | uint32_t(cfg.num_y - 1) << 8, "DATELINE"},
+      {REG_CONFIG, config, "CONFIG"},
+  };
+}
+
+struct RwReg {
+  uint32_t    addr;
+  uint32_t    mask;
+  uint32_t    reset;
+  std::string name;
+};
+
+std::vector<RwReg> read_write(int entries) {
+  const Config& cfg   = env.cfg;
+  uint64_t      addr  = cfg.addr_mask();
+  uint32_t      lo    = uint32_t(addr);
+  uint32_t      hi    = uint32_t(addr >> 32);
+  std::vector<RwReg> regs = {
+      {REG_IRQ_EN, REG_IRQ_EN_ALL, 0, "IRQ_EN"},
+      {REG_QOS_CTRL, REG_QOS_CTRL_REQ_EN | REG_QOS_CTRL_RSP_EN | REG_QOS_CTRL_THRESH,
+       REG_QOS_CTRL_RESET, "QOS_CTRL"},
+      {REG_QOS_REQ, REG_QOS_RATE | REG_QOS_DEPTH, REG_QOS_RESET, "QOS_REQ"},
+      {REG_QOS_RSP, REG_QOS_RATE | REG_QOS_DEPTH, REG_QOS_RESET, "QOS_RSP"},
+  };
+  for (int entry = 0; entry < entries; ++entry) {
+    int n = entries < int(REG_MC_ENTRIES) && entry == entries - 1 ? int(REG_MC_ENTRIES) - 1 : entry;
+    regs.push_back({REG_MC_BASE_LO(n), lo, 0, indexed("MC_BASE_LO", n)});
+    regs.push_back({REG_MC_BASE_HI(n), hi, 0, indexed("MC_BASE_HI", n)});
+    regs.push_back({REG_MC_MASK_LO(n), lo, 0, indexed("MC_MASK_LO", n)});
+    regs.push_back({REG_MC_MASK_HI(n), hi, 0, indexed("MC_MASK_HI", n)});
+    regs.push_back({REG_MC_CTRL(n), REG_MC_CTRL_ENABLE | REG_MC_CTRL_RECT, 0, indexed("MC_CTRL", n)});
+    regs.push_back({REG_MC_RECT(n), 0xffffu, 0, indexed("MC_RECT", n)});
+    for (int word = 0; word < int(REG_MC_WORDS); ++word) {
+      uint32_t bits = 0;
+      for (int bit = 0; bit < 32; ++bit)
+        if (32 * word + bit < cfg.tiles()) bits |= 1u << bit;
+      regs.push_back({REG_MC_MAP(n, word), bits, 0, indexed("MC_MAP", n * 8 + word)});
+    }
+  }
+  return regs;
+}
+
+// ----------------------------------------------------------------------------
+// Map test of one tile
+// ----------------------------------------------------------------------------
+
+void map_test(int tile, int entries) {
+  // Reset values of the registers that the phase start does not read
+  read(tile, REG_ERR_STATUS, 0, "ERR_STATUS");
+  for (const RwReg& reg : read_write(entries))
+    if (reg.addr != REG_IRQ_EN) read(tile, reg.addr, reg.reset, reg.name);
+
+  // Every writable bit, reserved bits reading zero, byte strobes
+  for (const RwReg& reg : read_write(entries)) {
+    uint32_t pattern = 0xa5a5a5a5u ^ reg.addr;
+    write(tile, reg.addr, 0xffffffffu, reg.name);
+    read(tile, reg.addr, reg.mask, reg.name);
+    write(tile, reg.addr, pattern, reg.name);
+    read(tile, reg.addr, pattern & reg.mask, reg.name);
+    write(tile, reg.addr, ~pattern, reg.name, 0x6);
+    read(tile, reg.addr, merge(pattern, ~pattern, 0x6) & reg.mask, reg.name);
+    write(tile, reg.addr, 0xffffffffu, reg.name, 0x0);
+    read(tile, reg.addr, merge(pattern, ~pattern, 0x6) & reg.mask, reg.name);
+    write(tile, reg.addr, reg.reset, reg.name);
+    read(tile, reg.addr, reg.reset, reg.name);
+  }
+  write(tile, REG_IRQ_EN, REG_IRQ_EN_ALL, "IRQ_EN");
+
+  // Writes to read-only registers are ignored without error
+  for (const RoReg& reg : read_only(tile)) {
+    write(tile, reg.addr, ~reg.value, reg.name);
+    read(tile, reg.addr, reg.value, reg.name);
+  }
+
+  // Unmapped and misaligned addresses, which must change nothing
+  std::vector<uint32_t> holes = {0x014, 0x018, 0x01c, 0x034, 0x038, 0x03c, 0x04c, 0x050,
+                                 0x100, 0x3fc, 0x800, 0xa00, 0xffc, 0x001, 0x002, 0x003,
+                                 0x022, 0x041, 0x042, 0x045, 0x403, 0x411};
+  for (int n : {0, 7, 15}) {
+    holes.push_back(REG_MC_CTRL(n) + 8);
+    holes.push_back(REG_MC_CTRL(n) + 12);
+  }
+  for (uint32_t addr : holes) {
+    unmapped(tile, addr, false);
+    unmapped(tile, addr, true);
+  }
+  read(tile, REG_QOS_CTRL, REG_QOS_CTRL_RESET, "QOS_CTRL");
+  read(tile, REG_QOS_REQ, REG_QOS_RESET, "QOS_REQ");
+  read(tile, REG_IRQ_EN, REG_IRQ_EN_ALL, "IRQ_EN");
+  read(tile, REG_ERR_STATUS, 0, "ERR_STATUS");
+  read(tile, REG_MC_CTRL(0), 0, "MC_CTRL[0]");
+  read(tile, REG_MC_BASE_LO(0), 0, "MC_BASE_LO[0]");
+}
+
+// ----------------------------------------------------------------------------
+// Error capture
+// ----------------------------------------------------------------------------
+
+int tile_of(const std::string& token) {
+  if (token == "last") return env.cfg.tiles() - 1;
+  return int(std::stoull(token, nullptr, 0)) % env.cfg.tiles();
+}
+
+// Errors issued since the last clear, oldest first
+std::vector<std::vector<TxnPtr>> errors;
+
+void error_issue(TestCase& test, const Command& command) {
+  const auto& words = command.words;
+  if (words.size() != 6) {
+    env.error("line %d: errcap takes SRC read|write DST LOCAL ID", command.line);
+    return;
+  }
+  const Config& cfg   = env.cfg;
+  int           src   = tile_of(words[1]);
+  bool          write = words[2] == "write";
+  uint64_t      addr  = test.dest_addr(words[3], src, std::stoull(words[4], nullptr, 0));
+  uint32_t      id    = uint32_t(std::stoull(words[5], nullptr, 0)) & ((1u << cfg.axi_id_width) - 1);
+  TxnPtr txn = test.make_txn(src, write, addr, 0, cfg.max_size(), kIncr, id, "full", 0, 0, 0, 0);
+  test.push(src, txn);
+  errors.resize(cfg.tiles());
+  errors[src].push_back(txn);
+}
+
+int txn_resp(const Txn& txn) {
+  if (txn.decerr) return kDecerr;
+  if (txn.write) return txn.bresp;
+  int worst = kOkay;
+  for (int resp : txn.beat_resp) worst = resp_worst(worst, resp);
+  return worst;
+}
+
+void error_check(const Command& command) {
+  const auto& words = command.words;
+  if (words.size() != 2) {
+    env.error("line %d: errcheck takes SRC", command.line);
+    return;
+  }
+  int tile = tile_of(words[1]);
+  errors.resize(env.cfg.tiles());
+
+  // The first error since the last clear is the one captured
+  TxnPtr first;
+  for (const TxnPtr& txn : errors[tile]) {
+    if (txn_resp(*txn) != kOkay) {
+      first = txn;
+      break;
+    }
+  }
+  uint32_t status = model.err_status[tile];
+  if (!first || !status) {
+    env.error("line %d: errcheck for tile %d with no error issued", command.line, tile);
+    return;
+  }
+  uint32_t info = (first->id & REG_ERR_INFO_ID) | (first->write ? REG_ERR_INFO_WRITE : 0) |
+                  uint32_t(txn_resp(*first)) << 18;
+  uint32_t addr_lo = uint32_t(first->addr);
+  uint32_t addr_hi = uint32_t(first->addr >> 32);
+
+  read(tile, REG_ERR_STATUS, status, "ERR_STATUS");
+  read(tile, REG_ERR_ADDR_LO, addr_lo, "ERR_ADDR_LO");
+  read(tile, REG_ERR_ADDR_HI, addr_hi, "ERR_ADDR_HI");
+  read(tile, REG_ERR_INFO, info, "ERR_INFO");
+  irq(tile, true);
+
+  // Interrupt enables, each followed by a read because irq_o is registered
+  write(tile, REG_IRQ_EN, 0, "IRQ_EN");
+  read(tile, REG_IRQ_EN, 0, "IRQ_EN");
+  irq(tile, false);
+  write(tile, REG_IRQ_EN, ~status & REG_IRQ_EN_ALL, "IRQ_EN");
+  read(tile, REG_IRQ_EN, ~status & REG_IRQ_EN_ALL, "IRQ_EN");
+  irq(tile, false);
+  write(tile, REG_IRQ_EN, status, "IRQ_EN");
+  read(tile, REG_IRQ_EN, status, "IRQ_EN");
+  irq(tile, true);
+
+  // Capture registers are read-only
+  write(tile, REG_ERR_ADDR_LO, ~addr_lo, "ERR_ADDR_LO");
+  write(tile, REG_ERR_ADDR_HI, ~addr_hi, "ERR_ADDR_HI");
+  write(tile, REG_ERR_INFO, ~info, "ERR_INFO");
+  read(tile, REG_ERR_ADDR_LO, addr_lo, "ERR_ADDR_LO");
+  read(tile, REG_ERR_ADDR_HI, addr_hi, "ERR_ADDR_HI");
+  read(tile, REG_ERR_INFO, info, "ERR_INFO");
+
+  // Write one to clear, honouring the strobes
+  write(tile, REG_ERR_STATUS, REG_IRQ_EN_ALL, "ERR_STATUS", 0x0);
+  read(tile, REG_ERR_STATUS, status, "ERR_STATUS");
+  write(tile, REG_ERR_STATUS, ~status & REG_IRQ_EN_ALL, "ERR_STATUS");
+  read(tile, REG_ERR_STATUS, status, "ERR_STATUS");
+  irq(tile, true);
+  write(tile, REG_ERR_STATUS, 0xfffffff0u | status, "ERR_STATUS", 0x1);
+  read(tile, REG_ERR_STATUS, 0, "ERR_STATUS");
+  irq(tile, false);
+  write(tile, REG_IRQ_EN, REG_IRQ_EN_ALL, "IRQ_EN");
+  read(tile, REG_IRQ_EN, REG_IRQ_EN_ALL, "IRQ_EN");
+  irq(tile, false);
+
+  env.cover(status & REG_ERR_DECODE ? "err_capture_decode" : "err_capture_resp");
+  if ((status & REG_ERR_DECODE) && (status & REG_ERR_RESP)) env.cover("err_capture_both_kinds");
+  model.err_status[tile] = 0;
+  errors[tile].clear();
+}
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// Commands
+// ----------------------------------------------------------------------------
+
+bool reg_verb(const std::string& verb) {
+  return verb == "regs" || verb == "errcap" || verb == "errcheck";
+}
+
+void reg_run(TestCase& test, const Command& command) {
+  const auto& words = command.words;
+  const auto& verb  = words[0];
+  if (verb == "errcap") {
+    error_issue(test, command);
+  } else if (verb == "errcheck") {
+    error_check(command);
+  } else if (words.size() >= 2) {
+    int entries = words.size() > 2 ? int(std::stoull(words[2], nullptr, 0)) : int(REG_MC_ENTRIES);
+    for (int tile = 0; tile < env.cfg.tiles(); ++tile)
+      if (words[1] == "all" || tile_of(words[1]) == tile)
+        map_test(tile, entries);
+  } else {
+    env.error("line %d: regs takes TILE|all [ENTRIES]", command.line);
+  }
+}
+
+}  // namespace tb
