@@ -12,6 +12,7 @@ TOP_HDR := $(wildcard $(ROOT)/dv/model/*.h)
 TOP_SV  := $(ROOT)/dv/tb/tb_dpi_pkg.sv \
            $(ROOT)/dv/tb/tb_credit_check.sv \
            $(ROOT)/dv/tb/tb_hs_check.sv \
+           $(ROOT)/dv/tb/tb_inj_count.sv \
            $(ROOT)/dv/tb/tb_noc.sv
 TOP_RTL ?= -f $(ROOT)/rtl/sim_models.f -f $(ROOT)/rtl/wn_noc.f
 TOP_DEPS = $(TOP_CPP) $(TOP_HDR) $(TOP_SV) $(wildcard $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*.f)
@@ -35,9 +36,10 @@ $(TOP_DIR)/$(1)/Vtb_noc: $(TOP_DEPS) $(ROOT)/dv/configs/$(1).mk
 	  { tail -n 40 $$(@D)/build.txt; exit 1; }
 
 $(TOP_DIR)/$(1)/%.result: $(TOP_DIR)/$(1)/Vtb_noc $(ROOT)/dv/tests/cases/%.test
-	@$$< +test=$(ROOT)/dv/tests/cases/$$*.test +verilator+rand+reset+2 \
-	  +verilator+seed+$(TOP_SEED) > $$(@D)/$$*.txt 2>&1; \
-	  echo "$$$$? $(1) $$*" > $$@
+	@start=$$$$(date +%s); \
+	  $$< +test=$(ROOT)/dv/tests/cases/$$*.test +verilator+rand+reset+2 \
+	  +verilator+seed+$(TOP_SEED) $(TOP_RUNARGS_$(1)) > $$(@D)/$$*.txt 2>&1; \
+	  echo "$$$$? $(1) $$* $$$$(($$$$(date +%s) - start))" > $$@
 
 .PHONY: top-build-$(1)
 top-build-$(1): $(TOP_DIR)/$(1)/Vtb_noc
@@ -51,28 +53,43 @@ $(foreach config,$(TOP_CONFIGS) $(PERF_CONFIG),$(eval $(call TOP_CONFIG_RULES,$(
 
 TOP_RESULTS  := $(foreach config,$(TOP_CONFIGS), \
                   $(foreach test,$(TOP_TESTS_$(config)),$(TOP_DIR)/$(config)/$(test).result))
-PERF_RESULTS := $(TOP_DIR)/$(PERF_CONFIG)/perf_latency.result \
+PERF_CI      := $(TOP_DIR)/$(PERF_CONFIG)/perf_latency.result \
                 $(TOP_DIR)/$(PERF_CONFIG)/perf_uniform.result \
-                $(TOP_DIR)/$(PERF_CONFIG)/perf_transpose.result \
-                $(TOP_DIR)/8x8/perf_latency.result
+                $(TOP_DIR)/$(PERF_CONFIG)/perf_transpose.result
+PERF_RESULTS := $(PERF_CI) $(TOP_DIR)/8x8/perf_latency.result
 
-TOP_SUMMARY = awk '{ ok = $$1 == 0; if (!ok) bad++; \
-                     printf "  %-8s %-22s %s\n", $$2, $$3, ok ? "PASS" : "FAIL" } \
+# Failing tests listed in the known issues, as <config>/<test>. They still run
+# and print their errors, but do not fail the target.
+TOP_KNOWN_FAIL ?=
+
+TOP_SUMMARY = awk -v known=" $(TOP_KNOWN_FAIL) " \
+                  '{ ok = $$1 == 0; listed = index(known, " " $$2 "/" $$3 " ") > 0; \
+                     if (!ok && !listed) bad++; \
+                     printf "  %-8s %-22s %-20s %5s s\n", $$2, $$3, \
+                       ok ? "PASS" : listed ? "FAIL (known issue)" : "FAIL", $$4 } \
                    END { exit bad ? 1 : 0 }'
 
+# Errors of failed tests, then the figures of the performance runs
+TOP_REPORT = for result in $(1); do \
+	       log=$${result%.result}.txt; \
+	       case $$result in */perf_*) sed -n '/^make perf/,/^COVER/p' $$log | grep -v '^COVER';; esac; \
+	       if [ "$$(cut -d' ' -f1 $$result)" != 0 ]; then grep -m 3 '^ERROR' $$log; fi; \
+	     done; true
+
+# Register header against the map that the register test uses
+.PHONY: test-regs-header
+test-regs-header:
+	@mkdir -p $(TOP_DIR)
+	@gcc -std=c99 -O1 -Wall -Wextra -pedantic -Werror -I$(ROOT)/sw -I$(ROOT)/dv/model \
+	  $(ROOT)/dv/sw/wn_regs_check.c -o $(TOP_DIR)/wn_regs_check
+	@$(TOP_DIR)/wn_regs_check
+
 .PHONY: test-top perf
-test-top: $(TOP_RESULTS)
+test-top: test-regs-header $(TOP_RESULTS) $(PERF_CI)
 	@echo "make test-top : results (logs in $(TOP_DIR)/<config>/<test>.txt)"
-	@for result in $^; do \
-	  log=$${result%.result}.txt; \
-	  if [ "$$(cut -d' ' -f1 $$result)" != 0 ]; then grep -m 3 '^ERROR' $$log; fi; \
-	done; true
-	@cat $^ | $(TOP_SUMMARY)
+	@$(call TOP_REPORT,$(filter %.result,$^))
+	@cat $(filter %.result,$^) | $(TOP_SUMMARY)
 
 perf: $(PERF_RESULTS)
-	@for result in $^; do \
-	  log=$${result%.result}.txt; \
-	  sed -n '/^make perf/,/^COVER/p' $$log | grep -v '^COVER'; \
-	  grep -m 3 '^ERROR' $$log; \
-	done; true
+	@$(call TOP_REPORT,$^)
 	@cat $^ | $(TOP_SUMMARY)
