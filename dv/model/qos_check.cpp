@@ -36,6 +36,7 @@ struct Bucket {
 
 struct State {
   Setting                          setting[2];
+  Setting                          watched[2];
   int                              thresh  = 8;
   bool                             armed   = false;
   bool                             priority = false;
@@ -95,6 +96,7 @@ void arm() {
   state.armed = true;
   state.start = env.noc_cycle;
   for (int net = 0; net < 2; ++net) {
+    state.watched[net] = state.setting[net];
     Bucket fresh;
     fresh.count  = full_count(state.setting[net]);
     fresh.lowest = fresh.count;
@@ -146,7 +148,7 @@ void report_buckets() {
   env.note("  %-9s %-7s %-5s %-6s %-10s %-10s %-10s %-12s %s", "network", "enable", "rate",
            "depth", "min flits", "max flits", "min rate", "lowest/256", "result");
   for (int net = 0; net < 2; ++net) {
-    const Setting& setting = state.setting[net];
+    const Setting& setting = state.watched[net];
     uint64_t       min_flits = ~0ull, max_flits = 0;
     double         min_rate = 1e9;
     int64_t        lowest   = INT64_MAX;
@@ -251,7 +253,7 @@ void tb_inj_flits(int tile, int net, int flits) {
   }
   if (!state.armed) return;
 
-  const Setting& setting = state.setting[net];
+  const Setting& setting = state.watched[net];
   Bucket&        bucket  = state.buckets[net][tile];
   uint64_t       now     = env.noc_cycle;
   int64_t        full    = full_count(setting);

@@ -2,6 +2,7 @@
 // reg_test.cpp : register map, error capture and interrupt checks
 // ============================================================================
 
+#include <algorithm>
 #include <cstdio>
 
 #include "reg_map.h"
@@ -208,13 +209,7 @@ int txn_resp(const Txn& txn) {
   return worst;
 }
 
-void error_check(const Command& command) {
-  const auto& words = command.words;
-  if (words.size() != 2) {
-    env.error("line %d: errcheck takes SRC", command.line);
-    return;
-  }
-  int tile = tile_of(words[1]);
+void error_check(const Command& command, int tile) {
   errors.resize(env.cfg.tiles());
 
   // The first error since the last clear is the one captured
@@ -294,15 +289,21 @@ void reg_run(TestCase& test, const Command& command) {
   const auto& verb  = words[0];
   if (verb == "errcap") {
     error_issue(test, command);
-  } else if (verb == "errcheck") {
-    error_check(command);
+  } else if (verb == "errcheck" && words.size() >= 2) {
+    // A tile named twice, as 0 and last on one tile, is checked once
+    std::vector<int> tiles;
+    for (size_t index = 1; index < words.size(); ++index) {
+      int tile = tile_of(words[index]);
+      if (std::find(tiles.begin(), tiles.end(), tile) == tiles.end()) tiles.push_back(tile);
+    }
+    for (int tile : tiles) error_check(command, tile);
   } else if (words.size() >= 2) {
     int entries = words.size() > 2 ? int(std::stoull(words[2], nullptr, 0)) : int(REG_MC_ENTRIES);
     for (int tile = 0; tile < env.cfg.tiles(); ++tile)
       if (words[1] == "all" || tile_of(words[1]) == tile)
         map_test(tile, entries);
   } else {
-    env.error("line %d: regs takes TILE|all [ENTRIES]", command.line);
+    env.error("line %d: regs takes TILE|all [ENTRIES], errcheck takes TILE...", command.line);
   }
 }
 
