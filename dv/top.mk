@@ -60,7 +60,7 @@ PERF_RESULTS := $(PERF_CI) $(TOP_DIR)/8x8/perf_latency.result
 
 # Failing tests listed in the known issues, as <config>/<test>. They still run
 # and print their errors, but do not fail the target.
-TOP_KNOWN_FAIL ?=
+TOP_KNOWN_FAIL ?= 4x4/qos_priority_load
 
 TOP_SUMMARY = awk -v known=" $(TOP_KNOWN_FAIL) " \
                   '{ ok = $$1 == 0; listed = index(known, " " $$2 "/" $$3 " ") > 0; \

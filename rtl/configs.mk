@@ -4,9 +4,14 @@
 
 # Each build is a set of defines for wn_build_pkg. Together they cover 128-
 # and 512-bit flits, one and two VCs per class, two to eight shared packets,
-# every link stage count, 64-bit AXI, sizes 1 and 2, and both clock modes.
+# every link stage count, every AXI width, sizes 1 and 2, and both clock
+# modes. The open build adds a request network without multicast VCs.
 
 CONFIGS := default 4x4 1x7 3x5 16x16 2x2 1x1
+
+# Builds that fail lint today and are listed in the known issues. They are
+# kept out of make lint until fixed and can be run alone (make lint-5x1).
+CONFIGS_OPEN := 5x1
 
 CFG_default :=
 CFG_4x4     := -DWN_NUM_X=4 -DWN_NUM_Y=4 -DWN_TILE_SYNC=1
@@ -18,3 +23,5 @@ CFG_16x16   := -DWN_NUM_X=16 -DWN_NUM_Y=16 -DWN_AXI_DATA_WIDTH=256 -DWN_TILE_SYN
 CFG_2x2     := -DWN_NUM_X=2 -DWN_NUM_Y=2 -DWN_FLIT_WIDTH=128 -DWN_AXI_DATA_WIDTH=128 \
                -DWN_VC_ADAPTIVE=2 -DWN_BUF_PACKETS=4 -DWN_TARG_OUTSTANDING=4
 CFG_1x1     := -DWN_NUM_X=1 -DWN_NUM_Y=1 -DWN_TILE_SYNC=1 -DWN_TARG_OUTSTANDING=32
+CFG_5x1     := -DWN_NUM_X=5 -DWN_NUM_Y=1 -DWN_FLIT_WIDTH=128 -DWN_AXI_DATA_WIDTH=256 \
+               -DWN_VC_ESCAPE=2 -DWN_VC_MCAST=0 -DWN_LINK_STAGES=1
