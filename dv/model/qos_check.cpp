@@ -26,23 +26,23 @@ struct Setting {
 };
 
 struct Bucket {
-  int64_t  count     = 0;
-  int64_t  lowest    = 0;
-  uint64_t last      = 0;
-  uint64_t flits     = 0;
-  uint64_t final     = 0;
-  bool     reported  = false;
+  int64_t  count    = 0;
+  int64_t  lowest   = 0;
+  uint64_t last     = 0;
+  uint64_t flits    = 0;
+  uint64_t final    = 0;
+  bool     reported = false;
 };
 
 struct State {
-  Setting                          setting[2];
-  Setting                          watched[2];
-  int                              thresh  = 8;
-  bool                             armed   = false;
-  bool                             priority = false;
-  uint64_t                         start   = 0;
-  std::vector<Bucket>              buckets[2];
-  bool                             count_error = false;
+  Setting             setting[2];
+  Setting             watched[2];
+  int                 thresh      = 8;
+  bool                armed       = false;
+  bool                priority    = false;
+  uint64_t            start       = 0;
+  std::vector<Bucket> buckets[2];
+  bool                count_error = false;
 } state;
 
 int64_t full_count(const Setting& setting) {
@@ -112,12 +112,13 @@ void priority_traffic(TestCase& test, const Command& command) {
     env.error("line %d: qos_priority takes COUNT uniform|hotspot", command.line);
     return;
   }
-  const Config& cfg    = env.cfg;
-  uint64_t      count  = std::stoull(words[1], nullptr, 0);
-  state.priority       = true;
-  int           hot    = cfg.tile_at(cfg.num_x / 2, cfg.num_y / 2);
-  int           len    = 256 / cfg.data_bytes() - 1;
-  uint64_t      local  = (1ull << cfg.local_addr_width) - 1;
+  const Config& cfg   = env.cfg;
+  uint64_t      count = std::stoull(words[1], nullptr, 0);
+  int           hot   = cfg.tile_at(cfg.num_x / 2, cfg.num_y / 2);
+  int           len   = 256 / cfg.data_bytes() - 1;
+  uint64_t      local = (1ull << cfg.local_addr_width) - 1;
+  state.priority      = true;
+
   for (int src = 0; src < cfg.tiles(); ++src) {
     bool high = (cfg.tile_x(src) + cfg.tile_y(src)) % 2 == 0;
     for (uint64_t index = 0; index < count; ++index) {
