@@ -37,7 +37,7 @@ $(TOP_DIR)/$(1)/Vtb_noc: $(TOP_DEPS) $(ROOT)/dv/configs/$(1).mk
 
 $(TOP_DIR)/$(1)/%.result: $(TOP_DIR)/$(1)/Vtb_noc $(ROOT)/dv/tests/cases/%.test
 	@start=$$$$(date +%s); \
-	  $$< +test=$(ROOT)/dv/tests/cases/$$*.test +verilator+rand+reset+2 \
+	  $$(TOP_WRAP) $$< +test=$(ROOT)/dv/tests/cases/$$*.test +verilator+rand+reset+2 \
 	  +verilator+seed+$(TOP_SEED) $(TOP_RUNARGS_$(1)) > $$(@D)/$$*.txt 2>&1; \
 	  echo "$$$$? $(1) $$* $$$$(($$$$(date +%s) - start))" > $$@
 
@@ -57,6 +57,9 @@ PERF_CI      := $(TOP_DIR)/$(PERF_CONFIG)/perf_latency.result \
                 $(TOP_DIR)/$(PERF_CONFIG)/perf_uniform.result \
                 $(TOP_DIR)/$(PERF_CONFIG)/perf_transpose.result
 PERF_RESULTS := $(PERF_CI) $(TOP_DIR)/8x8/perf_latency.result
+
+# A prefix for every run, such as a timer (TOP_WRAP='/usr/bin/time -o $@.cpu')
+TOP_WRAP ?=
 
 # Failing tests listed in the known issues, as <config>/<test>. They still run
 # and print their errors, but do not fail the target.
