@@ -9,8 +9,9 @@
 
 CONFIGS := default 4x4 1x7 3x5 16x16 2x2 1x1
 
-# Builds that fail lint today and are listed in the known issues. They are
-# kept out of make lint until fixed and can be run alone (make lint-5x1).
+# Builds that fail lint and elaboration today, listed in the known issues.
+# They are kept out of make lint and make elab until fixed and can be run
+# alone (make lint-5x1 elab-5x1).
 CONFIGS_OPEN := 5x1
 
 CFG_default :=
