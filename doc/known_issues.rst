@@ -63,7 +63,8 @@ open; a release has all its features and no known data corruption or hang.
        further builds of the same network were measured with the same test:
        two adaptive VCs gave 0.480, and two adaptive VCs with four shared
        packets gave 0.530, the best figure. Closing the gap needs a change to
-       the allocation, not only more buffering.
+       the allocation, not only more buffering. ``make test-top`` runs the
+       test and prints the figure as a known miss.
    * - 8
      - A write packet of more than one data word reaches the network one
        cycle later per further word than a one-word write, so full 256-byte
@@ -71,7 +72,8 @@ open; a release has all its features and no known data corruption or hang.
        one-word writes meet 3H + 6 at every distance (``make perf``).
      - Injection is packet-mode, so a header is let into the network only
        with its packet's last word. A cut-through injection path would undo
-       the reset scheme of the microarchitecture, section 7.
+       the reset scheme of the microarchitecture, section 7. ``perf_latency``
+       prints the full-write figures in ``make test-top`` as a known miss.
    * - 9
      - The 256-byte broadcast target (63 links, 48 cycles) is not measured.
      - Multicast is not built (items 1 and 2).
@@ -97,3 +99,22 @@ open; a release has all its features and no known data corruption or hang.
        corner, the worst in the reorder buffer's read streamer.
      - The estimate includes repair that the per-path report does not. The
        layout of the whole tile would settle it.
+   * - 14
+     - The 5x1 build, whose request network has no multicast VCs
+       (``vc_mcast`` 0), fails Verilator ``-Wall`` and the elaboration check:
+       bits 12:9 of ``route_o`` (the multicast dateline VCs) are read but
+       never driven in every ``wn_route`` instance of the tile, and unused in
+       ``wn_vcalloc``. It is listed in ``CONFIGS_OPEN`` of ``rtl/configs.mk``
+       and kept out of ``make lint`` and ``make elab``.
+     - ``wn_route`` must drive the field to zero when ``vc_mcast`` is 0.
+       slang passes the build, and its top-level tests run in
+       ``make test-top``.
+   * - 15
+     - At saturation (``qos_priority_load``, 4x4, eight reads and eight
+       writes outstanding per source) high-priority sources see a mean
+       request latency of 53.4 cycles against 52.4 for low-priority ones. At
+       moderate load (``qos_priority``) the high class is faster.
+     - Priority orders headers in the routers only (interface specification,
+       section 10). At saturation most of the delay is spent in the injection
+       queues and at the target ports, which serve in arrival order. The test
+       is listed in ``TOP_KNOWN_FAIL`` and kept out of the CI pass criterion.

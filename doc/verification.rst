@@ -7,9 +7,9 @@ Waratah-NoC Verification
 
 The top-level testbench ``tb_noc`` instantiates ``wn_noc`` in a configuration
 chosen at build time. A C++ harness runs the network clock at 450 MHz and the
-tile clock at 300 MHz (the network clock when ``tile_sync`` is set) and calls
-each tile's models through DPI-C at every tile clock edge: an AXI4 manager and
-traffic generator, an SRAM model with latency, random ready, error ranges and
+tile clock at 300 MHz unless the build or test sets another period (the
+network clock when ``tile_sync`` is set), and calls each tile's models through
+DPI-C at every tile clock edge: an AXI4 manager and traffic generator, an SRAM model with latency, random ready, error ranges and
 responses out of order across IDs, and an APB requester. A transaction-level
 reference model, written from the interface specification without reference to
 the RTL, decodes every burst, cuts it into packets, keeps an image of each tile
@@ -47,6 +47,9 @@ below.
      - stable valid and payload until ready, ports closed in reset, target IDs,
        AW before W, unbroken W bursts, ``targ_outstanding``, register reset
        values, unmapped access, ``ERR_STATUS`` and ``irq_o``
+   * - injection
+     - flits entering each router's local input against the token bucket
+       bound while a QoS window is armed (section 3.2)
 
 The cover points are each burst type, narrow, unaligned and multi-packet
 bursts, DECERR by decode, SRAM errors, zero data on error beats, same-ID
@@ -80,13 +83,347 @@ Every test is a text file in ``dv/tests/cases`` with a fixed seed. The CI set
        first cycle after; closed ports from the second edge after power-on
    * - random_*
      - uniform, transpose, hotspot, nearest neighbour and mixed sizes
+   * - random_full
+     - every size and burst type, backpressure on every AXI channel, SLVERR
+       and DECERR ranges, decode errors, three IDs per source and two resets
+       of both domains in traffic
+   * - widths
+     - every burst type, size and length from aligned and unaligned starts,
+       sparse and random strobes, narrow reads of each lane
+   * - regs, regs_short
+     - every register (two multicast entries in regs_short): reset values,
+       each writable bit, reserved bits, byte strobes, writes to read-only
+       registers, unmapped and misaligned addresses; error capture, ``ERR_INFO``, ``irq_o`` under ``IRQ_EN`` and
+       write-one-to-clear after a DECERR and an SLVERR
+   * - qos_rate, qos_off, qos_priority, qos_priority_load
+     - each regulator enabled under saturating neighbour writes or reads, both
+       disabled with a low rate programmed; high- and low-priority sources at
+       two and at eight requests outstanding per direction
+   * - perf_latency, perf_uniform, perf_transpose
+     - the targets of the interface specification, section 13
 
-The builds follow the shipped configurations of ``rtl/configs.mk`` and add ID
-widths of 3 to 16 bits, address widths of 32 to 64 bits, local widths of 16 to
-32 bits and a non-zero ``net_base``. In simulation from a random state, a flop
-whose reset net starts low sees no reset event and takes its reset value at the
-first clock edge, so the strict port check of ``power_on`` starts at the second
-edge.
+In simulation from a random state, a flop whose reset net starts low sees no
+reset event and takes its reset value at the first clock edge, so the strict
+port check of ``power_on`` starts at the second edge.
+
+3.1 Builds
+----------
+
+The parameter range is covered by the builds below, each a set of defines in
+``dv/configs``. Every value of the configuration fields of the requirements
+appears in at least one build, and each AXI width meets each flit width in an
+asynchronous build. The tile clock of an asynchronous build runs at the period
+given (``+tile_period_ps``, or ``tile_period`` in a test file) against the
+2222 ps network clock, so tile clocks slower than, faster than and in no simple
+ratio to the network clock are all run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 8 10 9 7 7 13 28
+
+   * - Build
+     - Flit
+     - AXI
+     - VCs a/e/m
+     - Packets
+     - Links
+     - ID bits
+     - Tile clock (ps)
+     - Tests
+   * - 8x8
+     - 256
+     - 512
+     - 1/1/1
+     - 2
+     - 0
+     - 6
+     - 3334
+     - power_on, smoke, reorder, random_short, random_full
+   * - 4x4
+     - 256
+     - 512
+     - 1/1/1
+     - 2
+     - 0
+     - 4
+     - network
+     - smoke, strobes, narrow, decerr, slverr, reorder, same_id, reset,
+       random_uniform, random_transpose, qos_*
+   * - 1x7
+     - 128
+     - 64
+     - 1/1/1
+     - 3
+     - 1
+     - 8
+     - 3334
+     - power_on to random_mixed (15 tests)
+   * - 3x5
+     - 512
+     - 512
+     - 2/2/2
+     - 8
+     - 2
+     - 5
+     - 3334
+     - smoke, narrow, fixed_long, multi_packet, decerr, slverr, reorder,
+       backpressure, random_neighbour, random_mixed, regs_short
+   * - 16x16
+     - 256
+     - 256
+     - 1/1/1
+     - 2
+     - 0
+     - 6
+     - network
+     - random_short
+   * - 2x2
+     - 128
+     - 128
+     - 2/1/1
+     - 4
+     - 0
+     - 3
+     - 3334
+     - power_on to random_mixed (18 tests), regs, qos_rate
+   * - 1x1
+     - 256
+     - 512
+     - 1/1/1
+     - 2
+     - 0
+     - 16
+     - network
+     - power_on to random_mixed (13 tests), regs
+   * - 5x1
+     - 128
+     - 256
+     - 1/2/0
+     - 2
+     - 1
+     - 4
+     - 1500
+     - smoke, widths, reorder, backpressure, random_uniform, random_mixed,
+       regs_short
+   * - 2x3
+     - 128
+     - 512
+     - 2/1/2
+     - 3
+     - 2
+     - 6
+     - 2903
+     - smoke, widths, same_id, random_mixed
+   * - 3x2
+     - 256
+     - 64
+     - 1/2/1
+     - 8
+     - 0
+     - 2
+     - 5000
+     - smoke, widths, slverr, random_mixed
+   * - 1x3
+     - 256
+     - 128
+     - 1/1/1
+     - 4
+     - 1
+     - 6
+     - 1300
+     - smoke, widths, random_mixed
+   * - 2x1
+     - 256
+     - 256
+     - 1/1/1
+     - 2
+     - 0
+     - 6
+     - 2903
+     - smoke, widths, random_mixed
+   * - 1x2
+     - 512
+     - 64
+     - 2/1/1
+     - 2
+     - 2
+     - 6
+     - 3334
+     - smoke, widths, random_mixed
+   * - 3x1
+     - 512
+     - 128
+     - 1/1/0
+     - 3
+     - 0
+     - 6
+     - 1777
+     - smoke, widths, random_mixed
+   * - 1x4
+     - 512
+     - 256
+     - 1/1/1
+     - 2
+     - 1
+     - 6
+     - 2500
+     - smoke, widths, random_mixed
+   * - perf8x8
+     - 256
+     - 512
+     - 1/1/1
+     - 2
+     - 0
+     - 6
+     - network
+     - perf_latency, perf_uniform, perf_transpose
+
+The 2x2 build sets ``targ_outstanding`` to 4 and 1x1 to 32, the others keep
+16. ID widths run from 2 to 16 bits, address widths from 32 to 64 bits and
+local widths from 16 to 32 bits, and 1x1 and 1x7 place the network region at
+a non-zero ``net_base``. The perf8x8 build leaves the design's assertions out,
+because the simulator runs them on a far slower engine.
+
+3.2 Quality of service
+----------------------
+
+The QoS tests count the flits that enter each router's local input from the
+observation points of the interface specification, section 11. The input
+buffer counts a flit until its credit leaves the credit register, which holds
+a credit for one cycle, so the flits received in a cycle are the change of
+``in_occupancy_o[0] + in_credit_o[0].valid`` plus the credit of the cycle
+before. More than one flit in a cycle fails the test.
+
+For an enabled regulator the testbench keeps a bucket by the rule of the
+interface specification, section 10, started full when the check is armed
+after the registers are written. It must never fall below minus one packet,
+which is the same as at most ``DEPTH + RATE * c / 256 + max_pkt`` flits in
+every window of *c* cycles (``DEPTH`` raised to ``max_pkt``). The
+specification gives no lower bound, so the testbench only requires a
+saturated source to reach half its programmed rate, which catches a regulator
+that starves its port. A disabled regulator with a low rate programmed must let
+every busy source past that bound. In ``qos_priority`` the sources whose
+x + y is even issue AxQOS 15 and the others 0, and the mean request latency
+(handshake at the source to AR or AW valid at the target) of the high class
+must be below that of the low class.
+
+3.3 Registers
+-------------
+
+``regs`` writes and reads every register of the map from the specification's
+values, typed into ``dv/model/reg_map.h``, with random PPROT. The test of
+``sw/wn_regs.h`` (``dv/sw/wn_regs_check.c``, part of ``make test-top``)
+compiles the header as C99 with warnings as errors and compares each offset
+and field with the same file. The errors captured are single-beat bursts, so
+the expected ``ERR_ADDR`` is both the burst and the packet address. The reset
+values of ``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and ``ERR_INFO`` are not given by
+the specification and are not checked. Capture when both error sources report
+in one cycle, the ``NET_RESET`` and ``MCAST_READ`` kinds and ``MC_MAP`` words
+of more than 15 tiles are not exercised at the top level.
+
+3.4 Performance checks
+----------------------
+
+The three performance tests run in ``make test-top`` and alone in
+``make perf``, which also runs ``perf_latency`` on the asynchronous 8x8 build
+as a figure only. A met target is a check that fails the test: latency of
+reads and one-word writes above 3H + 6 and transpose throughput below 0.45.
+The targets listed in the known issues (uniform throughput 0.6, latency of
+full 256-byte writes) are named by ``known_miss`` in their test files, print
+their figure marked as a known miss and fail the test only through other
+errors.
+
+3.5 Run time
+------------
+
+The table below gives the processor time of each build's tests in
+``make test-top``, measured with ``TOP_WRAP='/usr/bin/time -f %U -o $@.cpu'``.
+The machine was shared with other heavy jobs during the measurement, so wall
+times were several times longer than an idle machine gives and are not
+quoted. The 8x8 build with assertions simulates about 10 network cycles per
+processor second and perf8x8, without them, about 57 at zero load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 16 60
+
+   * - Build
+     - Tests
+     - Processor time (s)
+     - Longest test, processor time (s)
+   * - 8x8
+     - 5
+     - 426
+     - random_full, 219
+   * - 4x4
+     - 14
+     - 452
+     - qos_rate, 132
+   * - 1x7
+     - 16
+     - 358
+     - bursts, 91
+   * - 3x5
+     - 11
+     - 432
+     - regs_short, 71
+   * - 16x16
+     - 1
+     - not measured
+     - random_short, build not finished during the measurement
+   * - 2x2
+     - 20
+     - 271
+     - bursts, 59
+   * - 1x1
+     - 14
+     - 21
+     - bursts, 7
+   * - 5x1
+     - 7
+     - 102
+     - widths, 58
+   * - 2x3
+     - 4
+     - 155
+     - widths, 121
+   * - 3x2
+     - 4
+     - 153
+     - widths, 103
+   * - 1x3
+     - 3
+     - 26
+     - widths, 21
+   * - 2x1
+     - 3
+     - 31
+     - widths, 28
+   * - 1x2
+     - 3
+     - 32
+     - widths, 25
+   * - 3x1
+     - 3
+     - 23
+     - widths, 19
+   * - 1x4
+     - 3
+     - 55
+     - widths, 46
+   * - perf8x8
+     - 3
+     - 183 for perf_latency
+     - perf_uniform and perf_transpose not timed
+
+The measured tests take about 2,700 processor seconds together, about six
+minutes on eight cores. Builds of the small arrays take under a minute of
+processor time each and 16x16 far longer. ``perf_uniform`` and
+``perf_transpose`` simulate 23,000 cycles of saturated 8x8 traffic each and
+were not timed. At the zero-load speed of perf8x8 each takes at least 400
+processor seconds, and with the 16x16 build they form the longest chains of
+``make -j``, so ``make lint elab test`` is likely to run past the aim of ten
+minutes while the throughput runs are part of ``make test``.
 
 4. Router tests
 ===============
