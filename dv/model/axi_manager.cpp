@@ -4,6 +4,8 @@
 
 #include "axi_manager.h"
 
+#include "reset_model.h"
+
 namespace tb {
 
 uint32_t ax_ctl(int len, int size, int burst, int lock, int cache, int prot, int qos) {
@@ -196,6 +198,7 @@ void AxiManager::handle_b(const IniIn& in) {
   TxnPtr txn = queue.front();
   queue.pop_front();
   writes_out_--;
+  reset_model.settle_b(txn, in.b_resp);
   if (!txn->addr_done || txn->beats_done != txn->len + 1)
     env.error("tile %d initiator: B for id %u addr 0x%llx before its AW and last W were accepted",
               tile, in.b_id, (unsigned long long)txn->addr);
@@ -225,6 +228,7 @@ void AxiManager::handle_r(const IniIn& in) {
     env.error("tile %d initiator: R for id %u before its AR was accepted", tile, in.r_id);
 
   int beat = txn->beats_done;
+  reset_model.settle_r(txn, beat, in.r_resp);
   if (in.r_resp != txn->beat_resp[beat])
     env.error("tile %d initiator: read id %u addr 0x%llx beat %d of %d: %s, expected %s", tile,
               in.r_id, (unsigned long long)txn->addr, beat, txn->len + 1, resp_name(in.r_resp),

@@ -20,6 +20,14 @@ void AxiSram::reset() {
   out.r_data.assign(env.cfg.data_bytes(), 0);
 }
 
+// Bursts whose address was valid before the given time and whose response is still owed
+int AxiSram::owed_before(uint64_t ps) const {
+  int count = 0;
+  for (const Write& write : writes_) count += write.burst.valid_ps < ps;
+  for (const Read& read : reads_) count += read.burst.valid_ps < ps;
+  return count;
+}
+
 uint8_t AxiSram::load(uint64_t addr) {
   auto found = mem_.find(addr);
   return found == mem_.end() ? mem_init_byte(tile, addr) : found->second;

@@ -49,6 +49,7 @@ class AxiSram {
   void step(bool rst_n, const TargIn& in);
   void reset();
   bool busy() const { return !writes_.empty() || !reads_.empty(); }
+  int  owed_before(uint64_t ps) const;
 
   int      tile;
   int      ready_pct    = 100;

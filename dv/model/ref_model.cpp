@@ -7,17 +7,21 @@
 #include <algorithm>
 #include <set>
 
+#include "reset_model.h"
+
 namespace tb {
 
 RefModel model;
 
 static const uint32_t kErrDecode = 1u << 0;
 static const uint32_t kErrResp   = 1u << 2;
+static const uint32_t kErrNetReset = 1u << 3;
 
 void RefModel::init() {
   error_ranges.assign(env.cfg.tiles(), {});
   err_status.assign(env.cfg.tiles(), 0);
   expected_.assign(env.cfg.tiles(), {});
+  reset_model.init();
 }
 
 int RefModel::beat_status(int tile, uint64_t addr) const {
@@ -155,6 +159,7 @@ void RefModel::issue(const TxnPtr& txn) {
     env.cover(txn->write ? "decerr_write" : "decerr_read");
     txn->check.assign(txn->len + 1, Bytes(data_bytes, 1));
     if (!txn->write) txn->data.assign(txn->len + 1, Bytes(data_bytes, 0));
+    reset_model.on_issue(txn);
     return;
   }
 
@@ -202,10 +207,44 @@ void RefModel::issue(const TxnPtr& txn) {
 
   for (size_t index = 0; index < txn->packets.size(); ++index)
     expected_[txn->packets[index].tile].push_back(Expected{txn, int(index)});
+  reset_model.on_issue(txn);
+}
+
+// Reads of one shape from several sources are told apart at the target only by
+// arrival, so a read that completes first takes a delivery of its twin.
+void RefModel::borrow_delivery(const TxnPtr& txn) {
+  for (size_t index = 0; index < txn->packets.size(); ++index) {
+    Packet& packet = txn->packets[index];
+    if (packet.delivered) continue;
+    for (const TxnPtr& other : in_flight_) {
+      if (other == txn || other->write || other->size != txn->size || other->prot != txn->prot)
+        continue;
+      for (size_t twin = 0; twin < other->packets.size(); ++twin) {
+        Packet& lent = other->packets[twin];
+        if (!lent.delivered || lent.tile != packet.tile || lent.addr != packet.addr ||
+            lent.beats != packet.beats || lent.burst != packet.burst)
+          continue;
+        lent.delivered   = false;
+        packet.delivered = true;
+        other->delivered--;
+        txn->delivered++;
+        for (Expected& entry : expected_[lent.tile]) {
+          if (entry.txn != txn || entry.index != int(index)) continue;
+          entry.txn   = other;
+          entry.index = int(twin);
+          break;
+        }
+        reset_model.on_delivery(txn, int(index), packet.tile);
+        break;
+      }
+      if (packet.delivered) break;
+    }
+  }
 }
 
 void RefModel::complete(const TxnPtr& txn) {
-  if (txn->delivered != int(txn->packets.size()))
+  if (!txn->write && txn->delivered != int(txn->packets.size())) borrow_delivery(txn);
+  if (txn->delivered != int(txn->packets.size()) && !reset_model.excused(txn))
     env.error("tile %d %s id %u addr 0x%llx: response returned with %d of %zu packets performed at "
               "the target",
               txn->src, txn->write ? "write" : "read", txn->id, (unsigned long long)txn->addr,
@@ -225,12 +264,13 @@ void RefModel::complete(const TxnPtr& txn) {
     }
     bool failed = txn->write ? txn->bresp != kOkay : false;
     for (int resp : txn->beat_resp) failed |= !txn->write && resp != kOkay;
-    if (failed) err_status[txn->src] |= kErrResp;
+    if (failed) err_status[txn->src] |= reset_model.net_failed(txn) ? kErrNetReset : kErrResp;
   }
 
   auto& queue = by_id_[std::make_tuple(txn->src, txn->write, txn->id)];
   queue.erase(std::remove(queue.begin(), queue.end(), txn), queue.end());
   in_flight_.erase(std::remove(in_flight_.begin(), in_flight_.end(), txn), in_flight_.end());
+  reset_model.on_complete(txn);
 }
 
 void RefModel::order_cover(const TxnPtr& txn) {
@@ -280,10 +320,13 @@ TxnPtr RefModel::target_burst(int tile, const TargBurst& burst) {
       txn->target_seen = true;
       txn->target_ps   = burst.valid_ps;
     }
+    int index = entry->index;
     list.erase(entry);
     if (txn->delivered == int(txn->packets.size())) order_cover(txn);
+    reset_model.on_delivery(txn, index, tile);
     return txn;
   }
+  if (reset_model.other_burst(tile, burst)) return nullptr;
 
   env.error("tile %d target port: unexpected %s burst addr 0x%llx len %d size %d %s prot %d "
             "(no packet of that shape was sent to this tile, or it arrived twice)",
@@ -353,6 +396,7 @@ void RefModel::reset() {
   by_id_.clear();
   for (auto& list : expected_) list.clear();
   std::fill(err_status.begin(), err_status.end(), 0);
+  reset_model.clear();
 }
 
 void RefModel::final_check() {

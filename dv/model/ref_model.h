@@ -97,6 +97,8 @@ struct TargBurst {
 // Reference model
 // ----------------------------------------------------------------------------
 
+class ResetModel;
+
 class RefModel {
  public:
   struct ErrorRange {
@@ -122,6 +124,8 @@ class RefModel {
   std::vector<uint32_t>                err_status;
 
  private:
+  friend class ResetModel;
+
   enum ByteState : uint8_t { kKnown = 0, kUnknown = 1 };
   struct MemByte {
     uint8_t value;
@@ -144,6 +148,7 @@ class RefModel {
   void                  packetize(Txn& txn);
   bool                  match(const Txn& txn, const Packet& packet, const TargBurst& burst) const;
   void                  order_cover(const TxnPtr& txn);
+  void                  borrow_delivery(const TxnPtr& txn);
 
   std::unordered_map<uint64_t, MemByte>          memory_;
   std::unordered_map<uint64_t, Lock>             locks_;

@@ -9,6 +9,7 @@
 
 #include "Vtb_noc.h"
 #include "Vtb_noc__Dpi.h"
+#include "reset_plan.h"
 #include "test_case.h"
 #include "verilated.h"
 
@@ -345,6 +346,8 @@ int main(int argc, char** argv) {
   top->rst_tile_ni = 1;
   top->strict_reset_i = 0;
   top->eval();
+  drive_tile_resets(top->rst_tiles_ni, reset_plan, env.cfg.tiles());
+  top->eval();
   if (!env.configured) {
     printf("ERROR  testbench did not report its configuration\n");
     return 1;
@@ -371,6 +374,9 @@ int main(int argc, char** argv) {
 
   const uint64_t noc_half  = env.noc_period_ps / 2;
   const uint64_t tile_half = cfg.tile_sync ? noc_half : 1667;
+  reset_plan.tile_half_ps   = tile_half;
+  reset_plan.run            = [](const std::vector<Command>& group) { test.run_group(group); };
+  reset_plan.on_tile_release = [](int tile) { queue_register_checks(tile); };
   env.note("TEST   %s on %dx%d flit %d axi %d vc %d/%d/%d buf %d links %d tile_sync %d seed %llu",
            test.name.c_str(), cfg.num_x, cfg.num_y, cfg.flit_width, cfg.axi_data_width,
            cfg.vc_adaptive, cfg.vc_escape, cfg.vc_mcast, cfg.buf_packets, cfg.link_stages,
@@ -401,6 +407,16 @@ int main(int argc, char** argv) {
     // Advance to the next clock edge
     uint64_t now    = std::min(next_noc, cfg.tile_sync ? next_noc : next_tile);
     bool     noc_up = false;
+
+    // Single-domain resets change between clock edges
+    if (reset_plan.next_event_ps() < now) {
+      env.time_ps = reset_plan.next_event_ps();
+      reset_plan.fire();
+      top->rst_noc_ni = !reset_plan.noc_low();
+      drive_tile_resets(top->rst_tiles_ni, reset_plan, cfg.tiles());
+      top->eval();
+      continue;
+    }
     env.time_ps     = now;
     if (now == next_noc) {
       top->clk_noc_i = !top->clk_noc_i;
@@ -448,7 +464,7 @@ int main(int argc, char** argv) {
         for (auto& sram : bench.srams) sram->reset();
         reset_end = env.noc_cycle + current.reset_len;
         stage     = kInReset;
-      } else if (bench.traffic_idle() && apb_idle()) {
+      } else if (bench.traffic_idle() && apb_idle() && reset_plan.idle()) {
         if (group + 1 < current.groups.size()) {
           test.run_group(current.groups[++group]);
         } else if (!current.reset) {
@@ -474,6 +490,7 @@ int main(int argc, char** argv) {
     }
 
     // Watchdog and limits
+    if (reset_plan.tick()) env.progress();
     if (stage != kDone && stage != kStartup && stage != kDrain &&
         env.noc_cycle - env.last_progress > test.timeout) {
       env.error("watchdog: no handshake on any port for %llu network cycles",

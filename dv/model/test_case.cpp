@@ -4,6 +4,8 @@
 
 #include "test_case.h"
 
+#include "reset_plan.h"
+
 #include <fstream>
 #include <sstream>
 
@@ -101,8 +103,10 @@ bool TestCase::parse_line(const std::vector<std::string>& words, int line) {
     phases.back().groups.assign(1, {});
   } else if (verb == "read" || verb == "write" || verb == "wait" || verb == "delay" ||
              verb == "random" || verb == "pairs" || verb == "sweep" || verb == "latency" ||
-             verb == "throughput") {
+             verb == "throughput" || verb == "tile_reset" || verb == "net_reset" ||
+             verb == "repeat" || verb == "deadline") {
     phases.back().groups.back().push_back(command);
+  } else if (reset_plan.parse(command)) {
   } else {
     return false;
   }
@@ -400,9 +404,11 @@ void TestCase::sweep(int src, const std::string& dst) {
 
 void TestCase::run_group(const std::vector<Command>& group) {
   const Config& cfg = env.cfg;
+  reset_plan.group_start();
   for (const Command& command : group) {
     const auto& words = command.words;
     const auto& verb  = words[0];
+    if (reset_plan.take(command)) continue;
     if (verb == "read" || verb == "write") {
       directed(command, verb == "write");
     } else if (verb == "wait") {

@@ -52,11 +52,12 @@
 `endif
 
 module tb_noc (
-    input logic clk_noc_i,
-    input logic clk_tile_i,
-    input logic rst_noc_ni,
-    input logic rst_tile_ni,
-    input logic strict_reset_i
+    input logic                           clk_noc_i,
+    input logic                           clk_tile_i,
+    input logic                           rst_noc_ni,
+    input logic                           rst_tile_ni,
+    input logic [`TB_NUM_X*`TB_NUM_Y-1:0] rst_tiles_ni,
+    input logic                           strict_reset_i
 );
 
   import wn_pkg::*;
@@ -115,7 +116,7 @@ module tb_noc (
   end else begin : g_clk_async
     assign clk_tile = {NumTiles{clk_tile_i}};
   end
-  assign rst_tile_n = {NumTiles{rst_tile_ni}};
+  assign rst_tile_n = {NumTiles{rst_tile_ni}} & rst_tiles_ni;
 
   wn_noc #(
       .Cfg        (Cfg),
@@ -160,7 +161,7 @@ module tb_noc (
       ini_req[i]   = ini_q;
       targ_resp[i] = targ_q;
       apb_req[i]   = apb_q;
-      if (!rst_tile_ni) begin
+      if (!rst_tile_n[i]) begin
         ini_req[i].aw_valid  = 1'b0;
         ini_req[i].w_valid   = 1'b0;
         ini_req[i].ar_valid  = 1'b0;
@@ -188,7 +189,7 @@ module tb_noc (
       int             ar_ctl;
       bit             r_ready;
 
-      tb_ini_step(i, rst_tile_ni, ini_resp[i].aw_ready, ini_resp[i].w_ready, ini_resp[i].ar_ready,
+      tb_ini_step(i, rst_tile_n[i], ini_resp[i].aw_ready, ini_resp[i].w_ready, ini_resp[i].ar_ready,
                   ini_resp[i].b_valid, 32'(ini_resp[i].b.id), 32'(ini_resp[i].b.resp),
                   ini_resp[i].r_valid, 32'(ini_resp[i].r.id), 32'(ini_resp[i].r.resp),
                   ini_resp[i].r.last, 512'(ini_resp[i].r.data), aw_valid, aw_id, aw_addr, aw_ctl,
@@ -237,7 +238,7 @@ module tb_noc (
       bit         r_last;
       bit [511:0] r_data;
 
-      tb_targ_step(i, rst_tile_ni, targ_req[i].aw_valid, 32'(targ_req[i].aw.id),
+      tb_targ_step(i, rst_tile_n[i], targ_req[i].aw_valid, 32'(targ_req[i].aw.id),
                    64'(targ_req[i].aw.addr), ax_ctl(
                    targ_req[i].aw.len,
                    targ_req[i].aw.size,
@@ -280,7 +281,7 @@ module tb_noc (
       int paddr;
       int pwdata;
 
-      tb_apb_step(i, rst_tile_ni, apb_resp[i].pready, apb_resp[i].prdata, apb_resp[i].pslverr,
+      tb_apb_step(i, rst_tile_n[i], apb_resp[i].pready, apb_resp[i].prdata, apb_resp[i].pslverr,
                   irq[i], psel, penable, pwrite, paddr, pwdata);
 
       apb_q.psel    <= psel;
@@ -296,13 +297,34 @@ module tb_noc (
     // Handshake checkers on both ports
     // ------------------------------------------------------------------------
 
+    // A port stays closed while its reset is asserted and at the first edge
+    // after release, because the design releases its resets synchronously.
+    // The initiator port also stays closed while the network is in reset.
+    logic tile_seen_q;
+    logic noc_seen_q;
+    logic tile_open_n;
+    logic ini_open_n;
+
+    always_ff @(posedge clk_tile[i] or negedge rst_tile_n[i]) begin
+      if (!rst_tile_n[i]) tile_seen_q <= 1'b0;
+      else tile_seen_q <= 1'b1;
+    end
+
+    always_ff @(posedge clk_tile[i] or negedge rst_noc_ni) begin
+      if (!rst_noc_ni) noc_seen_q <= 1'b0;
+      else noc_seen_q <= 1'b1;
+    end
+
+    assign tile_open_n = rst_tile_n[i] && tile_seen_q;
+    assign ini_open_n  = tile_open_n && rst_noc_ni && noc_seen_q;
+
     tb_hs_check #(
         .Width($bits(ini_req[i].aw)),
         .Tile (i),
         .Where("initiator AW")
     ) u_ini_aw (
         .clk_i    (clk_tile[i]),
-        .rst_ni   (rst_tile_ni),
+        .rst_ni   (ini_open_n),
         .valid_i  (ini_req[i].aw_valid),
         .ready_i  (ini_resp[i].aw_ready),
         .payload_i(ini_req[i].aw),
@@ -316,7 +338,7 @@ module tb_noc (
         .Where("initiator W")
     ) u_ini_w (
         .clk_i    (clk_tile[i]),
-        .rst_ni   (rst_tile_ni),
+        .rst_ni   (ini_open_n),
         .valid_i  (ini_req[i].w_valid),
         .ready_i  (ini_resp[i].w_ready),
         .payload_i(ini_req[i].w),
@@ -330,7 +352,7 @@ module tb_noc (
         .Where("initiator AR")
     ) u_ini_ar (
         .clk_i    (clk_tile[i]),
-        .rst_ni   (rst_tile_ni),
+        .rst_ni   (ini_open_n),
         .valid_i  (ini_req[i].ar_valid),
         .ready_i  (ini_resp[i].ar_ready),
         .payload_i(ini_req[i].ar),
@@ -344,7 +366,7 @@ module tb_noc (
         .Where("initiator B")
     ) u_ini_b (
         .clk_i    (clk_tile[i]),
-        .rst_ni   (rst_tile_ni),
+        .rst_ni   (ini_open_n),
         .valid_i  (ini_resp[i].b_valid),
         .ready_i  (ini_req[i].b_ready),
         .payload_i(ini_resp[i].b),
@@ -358,7 +380,7 @@ module tb_noc (
         .Where("initiator R")
     ) u_ini_r (
         .clk_i    (clk_tile[i]),
-        .rst_ni   (rst_tile_ni),
+        .rst_ni   (ini_open_n),
         .valid_i  (ini_resp[i].r_valid),
         .ready_i  (ini_req[i].r_ready),
         .payload_i(ini_resp[i].r),
@@ -372,7 +394,7 @@ module tb_noc (
         .Where("target AW")
     ) u_targ_aw (
         .clk_i    (clk_tile[i]),
-        .rst_ni   (rst_tile_ni),
+        .rst_ni   (tile_open_n),
         .valid_i  (targ_req[i].aw_valid),
         .ready_i  (targ_resp[i].aw_ready),
         .payload_i(targ_req[i].aw),
@@ -386,7 +408,7 @@ module tb_noc (
         .Where("target W")
     ) u_targ_w (
         .clk_i    (clk_tile[i]),
-        .rst_ni   (rst_tile_ni),
+        .rst_ni   (tile_open_n),
         .valid_i  (targ_req[i].w_valid),
         .ready_i  (targ_resp[i].w_ready),
         .payload_i(targ_req[i].w),
@@ -400,7 +422,7 @@ module tb_noc (
         .Where("target AR")
     ) u_targ_ar (
         .clk_i    (clk_tile[i]),
-        .rst_ni   (rst_tile_ni),
+        .rst_ni   (tile_open_n),
         .valid_i  (targ_req[i].ar_valid),
         .ready_i  (targ_resp[i].ar_ready),
         .payload_i(targ_req[i].ar),
@@ -414,7 +436,7 @@ module tb_noc (
         .Where("target B")
     ) u_targ_b (
         .clk_i    (clk_tile[i]),
-        .rst_ni   (rst_tile_ni),
+        .rst_ni   (tile_open_n),
         .valid_i  (targ_resp[i].b_valid),
         .ready_i  (targ_req[i].b_ready),
         .payload_i(targ_resp[i].b),
@@ -428,7 +450,7 @@ module tb_noc (
         .Where("target R")
     ) u_targ_r (
         .clk_i    (clk_tile[i]),
-        .rst_ni   (rst_tile_ni),
+        .rst_ni   (tile_open_n),
         .valid_i  (targ_resp[i].r_valid),
         .ready_i  (targ_req[i].r_ready),
         .payload_i(targ_resp[i].r),
@@ -442,7 +464,7 @@ module tb_noc (
         .Where("register port")
     ) u_apb (
         .clk_i    (clk_tile[i]),
-        .rst_ni   (rst_tile_ni),
+        .rst_ni   (tile_open_n),
         .valid_i  (1'b0),
         .ready_i  (1'b0),
         .payload_i(1'b0),
