@@ -95,7 +95,8 @@ A row whose covering test does not exist yet says so.
        at every hop, and a reset write pointer replays stale entries.
      - critical
      - Packet-mode injection crossings and a flush handshake on either reset.
-     - not written yet (single-domain resets are not built)
+     - ``make test-top`` (``reset_mid_packet`` on 2x2 and 4x4, fails, see
+       known issues)
    * - 11
      - A held broadcast at the head of a single injection queue blocks every
        later unicast from that source.
@@ -107,14 +108,15 @@ A row whose covering test does not exist yet says so.
        port closed as long as that response is missing.
      - critical
      - A reset epoch in every tag with an expected-response count per epoch.
-     - not written yet (single-domain resets are not built); ``make model``
+     - ``make test-top`` (``reset_held_response``, fails, see known issues);
+       ``make model``
    * - 13
      - After a network reset a target still finishing an old write can commit
        it after a newer one to the same address.
      - critical
      - The target accepts no new packet until every burst it was finishing has
        completed.
-     - not written yet (single-domain resets are not built)
+     - ``make test-top`` (``reset_slow_target``, fails, see known issues)
 
 2. Second reading
 =================
@@ -138,7 +140,8 @@ its outcome.
      - critical
      - Writes are held at the reopened port until every older epoch's
        expected-response count is zero (microarchitecture section 7).
-     - ``make model`` (message model); RTL not built yet
+     - ``make test-top`` (``reset_stale_write``, fails, see known issues);
+       ``make model`` (message model)
    * - 15
      - A response written whole into the target's crossing, but not yet read
        by the network side, is flushed by a target tile reset after its header
@@ -146,7 +149,8 @@ its outcome.
      - critical
      - A kept header retires only when the network side has sent the
        response's tail; every other entry gets an error response.
-     - ``make model`` (message model); RTL not built yet
+     - ``make test-top`` (``reset_response_crossing``, fails, see known
+       issues); ``make model`` (message model)
    * - 16
      - One-flit reads to a busy target take each freed ejection flit, so a
        full-size write at another input is never admitted.
@@ -161,7 +165,8 @@ its outcome.
      - critical
      - The epoch advances when the tile enters reset, and every response that
        arrives during the reset is counted and discarded.
-     - ``make model`` (message model); RTL not built yet
+     - ``make test-top`` (``reset_long_hold``, fails, see known issues);
+       ``make model`` (message model)
    * - 18
      - Packet-mode ejection holds a write's header until its tail has arrived,
        so every full-size write misses the 3H + 6 target by eight cycles.

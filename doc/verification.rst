@@ -88,6 +88,123 @@ whose reset net starts low sees no reset event and takes its reset value at the
 first clock edge, so the strict port check of ``power_on`` starts at the second
 edge.
 
+3.1 Single-domain resets
+------------------------
+
+Every tile has its own reset pin in ``tb_noc``, and a test asserts the network
+reset or one tile reset alone with ``tile_reset TILE AFTER LENGTH [OFFSET]``
+or ``net_reset AFTER LENGTH [OFFSET]``. AFTER and LENGTH count network cycles
+from the start of the group. The reset is asserted OFFSET picoseconds after a
+network clock edge, a value drawn from the seed when it is not given, and both
+assertion and release are moved off every edge of both clocks. The commands
+that follow a reset in its group are issued when it is released, so every
+port of the reset tile (or every initiator port, after a network reset) is
+used in the first cycle after the reset ends. The register checks of the
+tile are queued again at release. The models of a tile in reset drop their
+valid signals at once and drop what they held, as AXI and APB require. During
+a network reset alone the tile models keep running and hold their requests.
+
+The port check of section 2 covers every edge at which a reset is asserted and
+the first tile edge after its release. The initiator port is also checked
+while the network is in reset. The watchdog is paused while a reset is
+asserted only when no tile outside it has traffic left.
+
+The reference model predicts the outcomes listed below. Where the interface
+specification leaves an outcome open, the model accepts each allowed outcome
+and no other, and bytes whose value is left open become unknown and are not
+compared until they are written again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Event
+     - Outcome accepted
+   * - network reset
+     - Each transaction whose AW or AR was accepted before the reset ends with
+       SLVERR (remaining R beats zero, one B per burst), in ID order. Its
+       written bytes become unknown. Its packets are never performed, except
+       a burst that a target port may still finish before the first newer
+       burst at that port, with zero strobes on missing beats. A newer burst
+       must not reach a target while a burst begun before the reset still
+       owes its response. ``ERR_STATUS.NET_RESET`` is set at each initiator
+       that had such a transaction.
+   * - tile reset, its initiator
+     - Transactions not yet accepted are dropped. Accepted ones get no
+       response at the tile, and each of their packets is performed at most
+       once, writes with zero strobes allowed on missing bytes. Their bytes
+       stay unknown until performed, and a write of another tile does not
+       make them known before then. Once a newer write of the tile has been
+       performed, no older packet of it may be performed. ``ERR_STATUS`` and
+       ``IRQ_EN`` of the tile read zero after the reset.
+   * - tile reset, its target
+     - A packet to the tile that was not performed before its response
+       returned must have been sent while the tile was in reset or been cut
+       by a reset, and is answered SLVERR with zero read data. A packet
+       performed before a later reset of its target may return its own status
+       or SLVERR. A write answered SLVERR leaves the bytes of such packets
+       unknown. Other packets keep their normal outcome.
+
+The reset tests are listed in the table below. Each runs with the watchdog
+and every checker of section 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Test
+     - Builds
+     - Stimulus
+   * - reset_tile_init
+     - 2x2, 4x4, 1x7
+     - a tile reset at a busy initiator: random mixed traffic from every tile,
+       multi-packet writes with random strobes and reads, same-ID streams and
+       WRAP bursts from tile 0, then tile 0 reset for 60 cycles
+   * - reset_tile_targ
+     - 2x2, 4x4, 1x7
+     - every tile sends multi-packet writes, reads and FIXED bursts to tile 0,
+       which is reset for 200 cycles; requests are sent while it is in reset
+   * - reset_net
+     - 2x2, 4x4, 1x7
+     - a network reset of 40 cycles in mid-traffic of every kind from every
+       tile, then an access at every initiator port and a read-back
+   * - reset_first_access
+     - 2x2, 4x4
+     - a tile reset and a network reset on an idle network, each followed by
+       an access at every port in the first cycle after it ends
+   * - reset_mid_packet
+     - 2x2, 4x4
+     - four resets of tile 1 while it writes full packets and every tile
+       writes to it, so packets are cut at injection and ejection; then random
+       traffic and a read-back of every block written
+   * - reset_held_response
+     - 2x2
+     - tile 0 is reset while two of its reads are held 3,000 tile cycles at
+       tile 3; its reads must complete within 600 cycles of the release, and
+       its next write completes once the old responses have been discarded
+   * - reset_slow_target
+     - 2x2
+     - a network reset while tile 3, ready 10 % of the time, is still taking
+       256-byte writes; newer writes from other tiles to the same blocks and a
+       read-back
+   * - reset_stale_write
+     - 2x2
+     - tile 0 is reset with nine writes queued at tile 3 (ready 5 %); its
+       next write to the block of the last one must land after it
+   * - reset_response_crossing
+     - 2x2
+     - five resets of 6 cycles of tile 3 while every tile reads 256-byte
+       blocks from it; every read gets exactly one response
+   * - reset_long_hold
+     - 2x2
+     - tile 0 held in reset for 20,000 cycles with at least 32 reads
+       outstanding to tile 3, while the other tiles keep random traffic going
+       and complete it
+
+The interface specification does not say which ``ERR_STATUS`` bit an SLVERR
+from a target tile in reset sets. The model takes RESP, the bit of an error
+response from a target.
+
 4. Router tests
 ===============
 
