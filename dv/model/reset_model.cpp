@@ -335,7 +335,52 @@ bool ResetModel::excused(const TxnPtr& txn) const {
   return true;
 }
 
-void ResetModel::on_complete(const TxnPtr& txn) { info_.erase(txn); }
+// A packet answered without reaching its target must never reach it later
+void ResetModel::on_complete(const TxnPtr& txn) {
+  info_.erase(txn);
+  if (txn->delivered == int(txn->packets.size())) return;
+  for (auto& list : model.expected_)
+    list.remove_if([&](const RefModel::Expected& entry) { return entry.txn == txn; });
+}
+
+// Reads of one shape from several sources are told apart only by arrival, so a
+// read whose response shows that it was performed, or not, takes the delivery
+// state of a twin that is still waiting for its response.
+bool ResetModel::swap_twin(const TxnPtr& txn, int index) {
+  Packet& packet = txn->packets[index];
+  if (txn->write) return false;
+  for (const TxnPtr& other : model.in_flight_) {
+    if (other == txn || other->write || other->size != txn->size || other->prot != txn->prot)
+      continue;
+    for (size_t twin = 0; twin < other->packets.size(); ++twin) {
+      Packet& peer = other->packets[twin];
+      if (peer.delivered == packet.delivered || peer.tile != packet.tile ||
+          peer.addr != packet.addr || peer.beats != packet.beats || peer.burst != packet.burst)
+        continue;
+      auto mine   = info_.find(txn);
+      auto theirs = info_.find(other);
+      if (mine == info_.end() || theirs == info_.end() || theirs->second.net_failed) continue;
+
+      // Only the waiting side has an entry in the expected list
+      const TxnPtr& waiting       = packet.delivered ? other : txn;
+      int           waiting_index = packet.delivered ? int(twin) : index;
+      const TxnPtr& taking        = packet.delivered ? txn : other;
+      int           taking_index  = packet.delivered ? index : int(twin);
+      for (RefModel::Expected& entry : model.expected_[packet.tile]) {
+        if (entry.txn != waiting || entry.index != waiting_index) continue;
+        entry.txn   = taking;
+        entry.index = taking_index;
+        break;
+      }
+      std::swap(packet.delivered, peer.delivered);
+      std::swap(mine->second.delivered_at[index], theirs->second.delivered_at[twin]);
+      txn->delivered += packet.delivered ? 1 : -1;
+      other->delivered += peer.delivered ? 1 : -1;
+      return true;
+    }
+  }
+  return false;
+}
 
 // ----------------------------------------------------------------------------
 // Responses whose status the specification leaves open
@@ -382,7 +427,9 @@ void ResetModel::settle_r(const TxnPtr& txn, int beat, int resp) {
   for (size_t index = 0; index < txn->packets.size(); ++index) {
     const Packet& packet = txn->packets[index];
     if (packet.first_beat != beat) continue;
-    int opts = options(*txn, found->second, int(index));
+    int  opts   = options(*txn, found->second, int(index));
+    bool wanted = resp == kSlverr && packet.status != kSlverr ? (opts & kError) : (opts & kNormal);
+    if (!wanted && swap_twin(txn, int(index))) opts = options(*txn, found->second, int(index));
     if (opts == kNormal) return;
     bool error = opts == kError || (resp == kSlverr && packet.status != kSlverr);
     if (!error) return;
