@@ -28,6 +28,13 @@ int AxiSram::owed_before(uint64_t ps) const {
   return count;
 }
 
+// Write bursts whose AW was taken and that still owe W beats
+int AxiSram::owing_beats() const {
+  int count = 0;
+  for (const Write& write : writes_) count += write.beats <= write.burst.len;
+  return count;
+}
+
 uint8_t AxiSram::load(uint64_t addr) {
   auto found = mem_.find(addr);
   return found == mem_.end() ? mem_init_byte(tile, addr) : found->second;

@@ -50,6 +50,7 @@ class AxiSram {
   void reset();
   bool busy() const { return !writes_.empty() || !reads_.empty(); }
   int  owed_before(uint64_t ps) const;
+  int  owing_beats() const;
 
   int      tile;
   int      ready_pct    = 100;

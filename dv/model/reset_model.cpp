@@ -156,6 +156,7 @@ void ResetModel::tile_reset_begin(int tile) {
   }
   if (target_busy) env.cover("tile_reset_target_in_traffic");
   if (bench.srams[tile]->busy()) env.cover("tile_reset_sram_busy");
+  if (bench.srams[tile]->owing_beats()) env.cover("tile_reset_sram_mid_write");
 
   uint64_t reads = 0;
   for (const TxnPtr& txn : cut) {
@@ -221,6 +222,7 @@ void ResetModel::net_reset_begin() {
     old_[tile].splice(old_[tile].end(), orphans_[tile]);
     lost_[tile].clear();
     if (bench.srams[tile]->busy()) env.cover("net_reset_target_busy");
+    if (bench.srams[tile]->owing_beats()) env.cover("net_reset_target_mid_write");
   }
 
   uint64_t ended = 0;

@@ -36,7 +36,8 @@ bool ResetPlan::parse(const Command& command) {
 // Knobs of single tiles override the global ones, which are applied first
 void ResetPlan::group_start() {
   if (nested_) return;
-  capture_ = nullptr;
+  capture_  = nullptr;
+  deadline_ = 0;
   if (knobs_done_) return;
   knobs_done_ = true;
   tile_low_.assign(env.cfg.tiles(), false);
