@@ -10,60 +10,60 @@ module wn_cdc
     localparam int unsigned DataBits = Cfg.axi_data_width,
     localparam int unsigned StrbBits = Cfg.axi_data_width / 8
 ) (
-    input  logic                        clk_tile_i,
-    input  logic                        rst_tile_ni,
-    input  logic                        clk_noc_i,
-    input  logic                        rst_noc_ni,
+    input  logic                          clk_tile_i,
+    input  logic                          rst_tile_ni,
+    input  logic                          clk_noc_i,
+    input  logic                          rst_noc_ni,
     input  logic        [WnCoordBits-1:0] tile_x_i,
     input  logic        [WnCoordBits-1:0] tile_y_i,
-    output logic                        net_up_o,
-    output logic                        net_ready_o,
-    input  logic                        ini_req_hdr_valid_i,
-    output logic                        ini_req_hdr_ready_o,
-    input  wn_pkt_hdr_t                 ini_req_hdr_i,
-    input  logic                        ini_req_data_valid_i,
-    output logic                        ini_req_data_ready_o,
-    input  logic        [ DataBits-1:0] ini_req_data_i,
-    input  logic        [ StrbBits-1:0] ini_req_be_i,
-    input  logic                        ini_req_last_i,
-    output logic                        ini_rsp_hdr_valid_o,
-    input  logic                        ini_rsp_hdr_ready_i,
-    output wn_pkt_hdr_t                 ini_rsp_hdr_o,
-    output logic                        ini_rsp_data_valid_o,
-    input  logic                        ini_rsp_data_ready_i,
-    output logic        [ DataBits-1:0] ini_rsp_data_o,
-    output logic        [ StrbBits-1:0] ini_rsp_be_o,
-    output logic                        ini_rsp_last_o,
-    output logic                        targ_req_hdr_valid_o,
-    input  logic                        targ_req_hdr_ready_i,
-    output wn_pkt_hdr_t                 targ_req_hdr_o,
-    output logic                        targ_req_data_valid_o,
-    input  logic                        targ_req_data_ready_i,
-    output logic        [ DataBits-1:0] targ_req_data_o,
-    output logic        [ StrbBits-1:0] targ_req_be_o,
-    output logic                        targ_req_last_o,
-    input  logic                        targ_rsp_hdr_valid_i,
-    output logic                        targ_rsp_hdr_ready_o,
-    input  wn_pkt_hdr_t                 targ_rsp_hdr_i,
-    input  logic                        targ_rsp_data_valid_i,
-    output logic                        targ_rsp_data_ready_o,
-    input  logic        [ DataBits-1:0] targ_rsp_data_i,
-    input  logic        [ StrbBits-1:0] targ_rsp_be_i,
-    input  logic                        targ_rsp_last_i,
-    output flit_t                       req_inj_flit_o,
-    input  wn_credit_t                  req_inj_credit_i,
-    input  flit_t                       req_ej_flit_i,
-    output wn_credit_t                  req_ej_credit_o,
-    output flit_t                       rsp_inj_flit_o,
-    input  wn_credit_t                  rsp_inj_credit_i,
-    input  flit_t                       rsp_ej_flit_i,
-    output wn_credit_t                  rsp_ej_credit_o,
-    input  wn_qos_cfg_t                 qos_req_i,
-    input  wn_qos_cfg_t                 qos_rsp_i,
-    output logic        [WnCntBits-1:0] req_inj_credits_o,
-    output logic        [WnCntBits-1:0] rsp_inj_credits_o,
-    output logic        [WnCntBits-1:0] req_ej_occupancy_o,
-    output logic        [WnCntBits-1:0] rsp_ej_occupancy_o
+    output logic                          net_up_o,
+    output logic                          net_ready_o,
+    input  logic                          ini_req_hdr_valid_i,
+    output logic                          ini_req_hdr_ready_o,
+    input  wn_pkt_hdr_t                   ini_req_hdr_i,
+    input  logic                          ini_req_data_valid_i,
+    output logic                          ini_req_data_ready_o,
+    input  logic        [   DataBits-1:0] ini_req_data_i,
+    input  logic        [   StrbBits-1:0] ini_req_be_i,
+    input  logic                          ini_req_last_i,
+    output logic                          ini_rsp_hdr_valid_o,
+    input  logic                          ini_rsp_hdr_ready_i,
+    output wn_pkt_hdr_t                   ini_rsp_hdr_o,
+    output logic                          ini_rsp_data_valid_o,
+    input  logic                          ini_rsp_data_ready_i,
+    output logic        [   DataBits-1:0] ini_rsp_data_o,
+    output logic        [   StrbBits-1:0] ini_rsp_be_o,
+    output logic                          ini_rsp_last_o,
+    output logic                          targ_req_hdr_valid_o,
+    input  logic                          targ_req_hdr_ready_i,
+    output wn_pkt_hdr_t                   targ_req_hdr_o,
+    output logic                          targ_req_data_valid_o,
+    input  logic                          targ_req_data_ready_i,
+    output logic        [   DataBits-1:0] targ_req_data_o,
+    output logic        [   StrbBits-1:0] targ_req_be_o,
+    output logic                          targ_req_last_o,
+    input  logic                          targ_rsp_hdr_valid_i,
+    output logic                          targ_rsp_hdr_ready_o,
+    input  wn_pkt_hdr_t                   targ_rsp_hdr_i,
+    input  logic                          targ_rsp_data_valid_i,
+    output logic                          targ_rsp_data_ready_o,
+    input  logic        [   DataBits-1:0] targ_rsp_data_i,
+    input  logic        [   StrbBits-1:0] targ_rsp_be_i,
+    input  logic                          targ_rsp_last_i,
+    output flit_t                         req_inj_flit_o,
+    input  wn_credit_t                    req_inj_credit_i,
+    input  flit_t                         req_ej_flit_i,
+    output wn_credit_t                    req_ej_credit_o,
+    output flit_t                         rsp_inj_flit_o,
+    input  wn_credit_t                    rsp_inj_credit_i,
+    input  flit_t                         rsp_ej_flit_i,
+    output wn_credit_t                    rsp_ej_credit_o,
+    input  wn_qos_cfg_t                   qos_req_i,
+    input  wn_qos_cfg_t                   qos_rsp_i,
+    output logic        [  WnCntBits-1:0] req_inj_credits_o,
+    output logic        [  WnCntBits-1:0] rsp_inj_credits_o,
+    output logic        [  WnCntBits-1:0] req_ej_occupancy_o,
+    output logic        [  WnCntBits-1:0] rsp_ej_occupancy_o
 );
 
   localparam wn_cfg_t RspCfg = rsp_cfg(Cfg);
@@ -89,19 +89,23 @@ module wn_cdc
 
   // Either reset empties every crossing. The link reset of each domain is
   // asserted by either reset and released in that domain's clock, and it is
-  // also the level that tells each side that the other is up. The guards
-  // take the tile level through a synchronizer of their own, because the
-  // link reset falls asynchronously to the network clock.
+  // also the level that tells each side that the other is up. With two
+  // clocks the guards take the tile level through a synchronizer of their
+  // own, because the link reset falls asynchronously to the network clock.
   logic tile_open;
   logic tile_up;
+  logic link_tile_n;
+  logic link_noc_n;
   logic ini_guard_open;
   logic ini_open;
 
   if (Sync) begin : g_open_sync
     assign net_up_o    = rst_noc_ni && rst_tile_ni;
     assign tile_open   = rst_noc_ni && rst_tile_ni;
-    assign tile_up     = tile_open;
     assign net_ready_o = ini_open;
+
+    // With one clock the tile reset is already synchronized to this clock
+    assign tile_up     = tile_open;
   end else begin : g_open_async
     wn_sync #(
         .Width (1),
@@ -140,7 +144,7 @@ module wn_cdc
         .Stages(2)
     ) u_ini_open_sync (
         .clk_i (clk_tile_i),
-        .rst_ni(net_up_o),
+        .rst_ni(link_tile_n),
         .d_i   (ini_open),
         .q_o   (ini_open_tile)
     );
@@ -149,7 +153,12 @@ module wn_cdc
   end
 
   // The port closes at once on either reset, and reopens through the guard
-  assign ini_open = tile_open && ini_guard_open;
+  assign ini_open    = tile_open && ini_guard_open;
+
+  // The own domain's reset is also taken directly, so that a crossing is held
+  // in reset whatever state its synchronizer starts in
+  assign link_tile_n = rst_tile_ni && net_up_o;
+  assign link_noc_n  = rst_noc_ni && tile_open;
 
   // --------------------------------------------------------------------------
   // Request injection
@@ -200,12 +209,12 @@ module wn_cdc
       .Sync (Sync)
   ) u_req_inj_fifo (
       .clk_wr_i  (clk_tile_i),
-      .rst_wr_ni (net_up_o),
+      .rst_wr_ni (link_tile_n),
       .wr_valid_i(req_inj_tile_valid),
       .wr_ready_o(req_inj_tile_ready),
       .wr_data_i (req_inj_tile),
       .clk_rd_i  (clk_noc_i),
-      .rst_rd_ni (tile_open),
+      .rst_rd_ni (link_noc_n),
       .rd_valid_o(req_inj_cross_valid),
       .rd_ready_i(req_inj_cross_ready),
       .rd_data_o (req_inj_cross)
@@ -314,12 +323,12 @@ module wn_cdc
       .Sync (Sync)
   ) u_rsp_inj_fifo (
       .clk_wr_i  (clk_tile_i),
-      .rst_wr_ni (net_up_o),
+      .rst_wr_ni (link_tile_n),
       .wr_valid_i(rsp_inj_tile_valid),
       .wr_ready_o(rsp_inj_tile_ready),
       .wr_data_i (rsp_inj_tile),
       .clk_rd_i  (clk_noc_i),
-      .rst_rd_ni (tile_open),
+      .rst_rd_ni (link_noc_n),
       .rd_valid_o(rsp_inj_cross_valid),
       .rd_ready_i(rsp_inj_cross_ready),
       .rd_data_o (rsp_inj_cross)
@@ -411,12 +420,12 @@ module wn_cdc
       .Sync (Sync)
   ) u_req_ej_fifo (
       .clk_wr_i  (clk_noc_i),
-      .rst_wr_ni (tile_open),
+      .rst_wr_ni (link_noc_n),
       .wr_valid_i(req_ej_guard_valid),
       .wr_ready_o(req_ej_guard_ready),
       .wr_data_i (req_ej_guard),
       .clk_rd_i  (clk_tile_i),
-      .rst_rd_ni (net_up_o),
+      .rst_rd_ni (link_tile_n),
       .rd_valid_o(req_ej_tile_valid),
       .rd_ready_i(req_ej_tile_ready),
       .rd_data_o (req_ej_tile)
@@ -426,7 +435,7 @@ module wn_cdc
       .Cfg(Cfg)
   ) u_req_ej_tile (
       .clk_i       (clk_tile_i),
-      .rst_ni      (net_up_o),
+      .rst_ni      (link_tile_n),
       .in_valid_i  (req_ej_tile_valid),
       .in_ready_o  (req_ej_tile_ready),
       .in_head_i   (req_ej_tile.head),
@@ -475,12 +484,12 @@ module wn_cdc
       .Sync (Sync)
   ) u_rsp_ej_fifo (
       .clk_wr_i  (clk_noc_i),
-      .rst_wr_ni (tile_open),
+      .rst_wr_ni (link_noc_n),
       .wr_valid_i(rsp_ej_guard_valid),
       .wr_ready_o(rsp_ej_guard_ready),
       .wr_data_i (rsp_ej_guard),
       .clk_rd_i  (clk_tile_i),
-      .rst_rd_ni (net_up_o),
+      .rst_rd_ni (link_tile_n),
       .rd_valid_o(rsp_ej_tile_valid),
       .rd_ready_i(rsp_ej_tile_ready),
       .rd_data_o (rsp_ej_tile)
@@ -490,7 +499,7 @@ module wn_cdc
       .Cfg(Cfg)
   ) u_rsp_ej_tile (
       .clk_i       (clk_tile_i),
-      .rst_ni      (net_up_o),
+      .rst_ni      (link_tile_n),
       .in_valid_i  (rsp_ej_tile_valid),
       .in_ready_o  (rsp_ej_tile_ready),
       .in_head_i   (rsp_ej_tile.head),
