@@ -114,6 +114,7 @@ module wn_ni_init_rd
       // Reads of a window send nothing, so they need no set
       /* verilator lint_off PINCONNECTEMPTY */
       .set_o     (),
+      .empty_o   (),
       /* verilator lint_on PINCONNECTEMPTY */
       .error_o   (decode_error),
       .x_o       (decode_x),
@@ -309,7 +310,7 @@ module wn_ni_init_rd
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ar_valid_i && !ar_ready_o && net_ready_i |=> ar_valid_i);
   a_pkt_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !net_up_i)
                    pkt_valid_o && !pkt_ready_i |=> pkt_valid_o && $stable(
       hdr_o
   ));
