@@ -105,9 +105,11 @@ valid signals at once and drop what they held, as AXI and APB require. During
 a network reset alone the tile models keep running and hold their requests.
 
 The port check of section 2 covers every edge at which a reset is asserted and
-the first tile edge after its release. The initiator port is also checked
-while the network is in reset. The watchdog is paused while a reset is
-asserted only when no tile outside it has traffic left.
+the first tile edge after its release. While the network is in reset, AR, AW
+and W of every initiator port are also checked closed, and B and R are not,
+because the port may still return the responses it holds. The watchdog is
+paused while a reset is asserted only when no tile outside it has traffic
+left.
 
 The reference model predicts the outcomes listed below. Where the interface
 specification leaves an outcome open, the model accepts each allowed outcome
@@ -121,14 +123,16 @@ compared until they are written again.
    * - Event
      - Outcome accepted
    * - network reset
-     - Each transaction whose AW or AR was accepted before the reset ends with
-       SLVERR (remaining R beats zero, one B per burst), in ID order. Its
-       written bytes become unknown. Its packets are never performed, except
-       a burst that a target port may still finish before the first newer
-       burst at that port, with zero strobes on missing beats. A newer burst
-       must not reach a target while a burst begun before the reset still
-       owes its response. ``ERR_STATUS.NET_RESET`` is set at each initiator
-       that had such a transaction.
+     - Each transaction whose AW or AR was accepted before the reset gets its
+       full response in ID order. A packet performed at its target before the
+       reset may keep its own response, and every other packet ends with
+       SLVERR and zero read data. A write answered SLVERR leaves its bytes
+       unknown. No packet of such a transaction is performed after the reset,
+       except a burst that a target port finishes before the first newer
+       burst at that port, with zero strobes allowed on missing beats. A newer
+       burst must not reach a target while a burst begun before the reset
+       still owes its response. A transaction ended with SLVERR sets
+       ``ERR_STATUS.NET_RESET`` and not RESP.
    * - tile reset, its initiator
      - Transactions not yet accepted are dropped. Accepted ones get no
        response at the tile, and each of their packets is performed at most
@@ -203,7 +207,9 @@ and every checker of section 2.
 
 The interface specification does not say which ``ERR_STATUS`` bit an SLVERR
 from a target tile in reset sets. The model takes RESP, the bit of an error
-response from a target.
+response from a target. Where the table of outcomes in its section 4 and the
+rules of its section 6.5 differ on a network reset, the model follows section
+6.5.
 
 4. Router tests
 ===============

@@ -209,8 +209,7 @@ void ResetModel::tile_reset_begin(int tile) {
 void ResetModel::tile_reset_end(int tile) { tile_in_reset_[tile] = false; }
 
 void ResetModel::net_reset_begin() {
-  const int data_bytes = env.cfg.data_bytes();
-  net_in_reset_        = true;
+  net_in_reset_ = true;
   net_resets_++;
   net_reset_ps_ = env.time_ps;
   new_since_net_.assign(env.cfg.tiles(), false);
@@ -225,12 +224,18 @@ void ResetModel::net_reset_begin() {
     if (bench.srams[tile]->owing_beats()) env.cover("net_reset_target_mid_write");
   }
 
+  // A packet performed before the reset may keep its response, any other ends
+  // with SLVERR; a burst answered at the port without a packet is untouched
   uint64_t ended = 0;
   for (const TxnPtr& txn : model.in_flight_) {
-    if (!txn->addr_done) continue;
+    if (!txn->addr_done || txn->decerr) continue;
     auto found = info_.find(txn);
     if (found == info_.end() || found->second.net_failed) continue;
-    found->second.net_failed = true;
+    Info& info      = found->second;
+    info.net_failed = true;
+    info.before_net.assign(txn->packets.size(), false);
+    for (size_t index = 0; index < txn->packets.size(); ++index)
+      info.before_net[index] = txn->packets[index].delivered;
     ended++;
     if (txn->packets.size() > 1) env.cover("net_reset_multi_packet");
 
@@ -242,17 +247,6 @@ void ResetModel::net_reset_begin() {
         }
         old_[entry->txn->packets[entry->index].tile].push_back(Stray{txn, entry->index, 0});
         entry = list.erase(entry);
-      }
-    }
-
-    if (txn->write) {
-      txn->bresp = kSlverr;
-      for (size_t index = 0; index < txn->packets.size(); ++index) forget_bytes(*txn, int(index));
-    } else {
-      for (int beat = txn->beats_done; beat <= txn->len; ++beat) {
-        txn->beat_resp[beat] = kSlverr;
-        txn->data[beat].assign(data_bytes, 0);
-        txn->check[beat].assign(data_bytes, 1);
       }
     }
   }
@@ -320,6 +314,7 @@ bool ResetModel::net_failed(const TxnPtr& txn) const {
 int ResetModel::options(const Txn& txn, const Info& info, int index) const {
   const Packet& packet = txn.packets[index];
   int           tile   = packet.tile;
+  if (info.net_failed) return info.before_net[index] ? (kNormal | kError) : kError;
   if (packet.delivered) {
     return tile_resets_[tile] > info.delivered_at[index] ? (kNormal | kError) : kNormal;
   }
@@ -361,7 +356,9 @@ bool ResetModel::swap_twin(const TxnPtr& txn, int index) {
         continue;
       auto mine   = info_.find(txn);
       auto theirs = info_.find(other);
-      if (mine == info_.end() || theirs == info_.end() || theirs->second.net_failed) continue;
+      if (mine == info_.end() || theirs == info_.end() || mine->second.net_failed ||
+          theirs->second.net_failed)
+        continue;
 
       // Only the waiting side has an entry in the expected list
       const TxnPtr& waiting       = packet.delivered ? other : txn;
@@ -390,7 +387,7 @@ bool ResetModel::swap_twin(const TxnPtr& txn, int index) {
 
 void ResetModel::settle_b(const TxnPtr& txn, int resp) {
   auto found = info_.find(txn);
-  if (txn->decerr || found == info_.end() || found->second.net_failed) return;
+  if (txn->decerr || found == info_.end()) return;
 
   std::set<int> reachable{kOkay};
   bool          open = false;
@@ -424,7 +421,7 @@ void ResetModel::settle_b(const TxnPtr& txn, int resp) {
 
 void ResetModel::settle_r(const TxnPtr& txn, int beat, int resp) {
   auto found = info_.find(txn);
-  if (txn->decerr || found == info_.end() || found->second.net_failed) return;
+  if (txn->decerr || found == info_.end()) return;
 
   for (size_t index = 0; index < txn->packets.size(); ++index) {
     const Packet& packet = txn->packets[index];

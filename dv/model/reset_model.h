@@ -51,6 +51,7 @@ class ResetModel {
     bool             target_in_reset = false;
     bool             net_failed      = false;
     std::vector<int> delivered_at;
+    std::vector<bool> before_net;
   };
 
   // A request packet that may still reach its target, or must never do so

@@ -299,11 +299,12 @@ module tb_noc (
 
     // A port stays closed while its reset is asserted and at the first edge
     // after release, because the design releases its resets synchronously.
-    // The initiator port also stays closed while the network is in reset.
+    // While the network is in reset the initiator port takes no AR, AW or W,
+    // but may still return the responses it holds.
     logic tile_seen_q;
     logic noc_seen_q;
     logic tile_open_n;
-    logic ini_open_n;
+    logic req_open_n;
 
     always_ff @(posedge clk_tile[i] or negedge rst_tile_n[i]) begin
       if (!rst_tile_n[i]) tile_seen_q <= 1'b0;
@@ -316,7 +317,7 @@ module tb_noc (
     end
 
     assign tile_open_n = rst_tile_n[i] && tile_seen_q;
-    assign ini_open_n  = tile_open_n && rst_noc_ni && noc_seen_q;
+    assign req_open_n  = tile_open_n && rst_noc_ni && noc_seen_q;
 
     tb_hs_check #(
         .Width($bits(ini_req[i].aw)),
@@ -324,7 +325,7 @@ module tb_noc (
         .Where("initiator AW")
     ) u_ini_aw (
         .clk_i    (clk_tile[i]),
-        .rst_ni   (ini_open_n),
+        .rst_ni   (req_open_n),
         .valid_i  (ini_req[i].aw_valid),
         .ready_i  (ini_resp[i].aw_ready),
         .payload_i(ini_req[i].aw),
@@ -338,7 +339,7 @@ module tb_noc (
         .Where("initiator W")
     ) u_ini_w (
         .clk_i    (clk_tile[i]),
-        .rst_ni   (ini_open_n),
+        .rst_ni   (req_open_n),
         .valid_i  (ini_req[i].w_valid),
         .ready_i  (ini_resp[i].w_ready),
         .payload_i(ini_req[i].w),
@@ -352,7 +353,7 @@ module tb_noc (
         .Where("initiator AR")
     ) u_ini_ar (
         .clk_i    (clk_tile[i]),
-        .rst_ni   (ini_open_n),
+        .rst_ni   (req_open_n),
         .valid_i  (ini_req[i].ar_valid),
         .ready_i  (ini_resp[i].ar_ready),
         .payload_i(ini_req[i].ar),
@@ -366,7 +367,7 @@ module tb_noc (
         .Where("initiator B")
     ) u_ini_b (
         .clk_i    (clk_tile[i]),
-        .rst_ni   (ini_open_n),
+        .rst_ni   (tile_open_n),
         .valid_i  (ini_resp[i].b_valid),
         .ready_i  (ini_req[i].b_ready),
         .payload_i(ini_resp[i].b),
@@ -380,7 +381,7 @@ module tb_noc (
         .Where("initiator R")
     ) u_ini_r (
         .clk_i    (clk_tile[i]),
-        .rst_ni   (ini_open_n),
+        .rst_ni   (tile_open_n),
         .valid_i  (ini_resp[i].r_valid),
         .ready_i  (ini_req[i].r_ready),
         .payload_i(ini_resp[i].r),
