@@ -95,8 +95,7 @@ A row whose covering test does not exist yet says so.
        at every hop, and a reset write pointer replays stale entries.
      - critical
      - Packet-mode injection crossings and a flush handshake on either reset.
-     - ``make test-top`` (``reset_mid_packet`` on 2x2 and 4x4, fails, see
-       known issues)
+     - ``make test-top`` (``reset_mid_packet`` on 2x2 and 4x4)
    * - 11
      - A held broadcast at the head of a single injection queue blocks every
        later unicast from that source.
@@ -108,8 +107,7 @@ A row whose covering test does not exist yet says so.
        port closed as long as that response is missing.
      - critical
      - A reset epoch in every tag with an expected-response count per epoch.
-     - ``make test-top`` (``reset_held_response``, fails, see known issues);
-       ``make model``
+     - ``make test-top`` (``reset_held_response``); ``make model``
    * - 13
      - After a network reset a target still finishing an old write can commit
        it after a newer one to the same address.
@@ -140,8 +138,8 @@ its outcome.
      - critical
      - Writes are held at the reopened port until every older epoch's
        expected-response count is zero (microarchitecture section 7).
-     - ``make test-top`` (``reset_stale_write``, fails, see known issues);
-       ``make model`` (message model)
+     - ``make test-top`` (``reset_stale_write``); ``make model`` (message
+       model)
    * - 15
      - A response written whole into the target's crossing, but not yet read
        by the network side, is flushed by a target tile reset after its header
@@ -165,8 +163,8 @@ its outcome.
      - critical
      - The epoch advances when the tile enters reset, and every response that
        arrives during the reset is counted and discarded.
-     - ``make test-top`` (``reset_long_hold``, fails, see known issues);
-       ``make model`` (message model)
+     - ``make test-top`` (``reset_long_hold``); ``make model`` (message
+       model)
    * - 18
      - Packet-mode ejection holds a write's header until its tail has arrived,
        so every full-size write misses the 3H + 6 target by eight cycles.

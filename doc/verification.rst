@@ -99,8 +99,9 @@ network clock edge, a value drawn from the seed when it is not given, and both
 assertion and release are moved off every edge of both clocks. The commands
 that follow a reset in its group are issued when it is released, so every
 port of the reset tile (or every initiator port, after a network reset) is
-used in the first cycle after the reset ends. The register checks of the
-tile are queued again at release. The models of a tile in reset drop their
+used in the first cycle after the reset ends. Commands marked ``during`` are
+issued when it is asserted. The register checks of the tile are queued again
+at release. The models of a tile in reset drop their
 valid signals at once and drop what they held, as AXI and APB require. During
 a network reset alone the tile models keep running and hold their requests.
 

@@ -4,6 +4,8 @@
 
 #include "reset_plan.h"
 
+#include <algorithm>
+
 #include "reset_model.h"
 
 namespace tb {
@@ -37,6 +39,7 @@ bool ResetPlan::parse(const Command& command) {
 void ResetPlan::group_start() {
   if (nested_) return;
   capture_  = nullptr;
+  during_   = nullptr;
   deadline_ = 0;
   if (knobs_done_) return;
   knobs_done_ = true;
@@ -53,6 +56,12 @@ void ResetPlan::group_start() {
 
 bool ResetPlan::take(const Command& command) {
   const auto& verb = command.words[0];
+  if (capture_ && verb == "during" && command.words.size() > 1) {
+    Command each = command;
+    each.words.erase(each.words.begin());
+    during_->push_back(each);
+    return true;
+  }
   if (capture_) {
     capture_->push_back(command);
     return true;
@@ -103,7 +112,8 @@ uint64_t ResetPlan::off_edges(uint64_t at) const {
 }
 
 // tile_reset TILE AFTER LENGTH [OFFSET] and net_reset AFTER LENGTH [OFFSET], in
-// network cycles from the start of the group and picoseconds after that edge
+// network cycles from the start of the group and picoseconds after that edge.
+// The commands behind it run at release, those marked 'during' at assertion.
 void ResetPlan::schedule(const Command& command) {
   const auto& words = command.words;
   bool        net   = words[0] == "net_reset";
@@ -128,6 +138,7 @@ void ResetPlan::schedule(const Command& command) {
     auto place = events_.begin();
     while (place != events_.end() && place->at_ps <= event.at_ps) ++place;
     auto added = events_.insert(place, event);
+    if (event.assert) during_ = &added->after;
     if (!event.assert) capture_ = &added->after;
   }
 }
@@ -169,8 +180,21 @@ bool ResetPlan::tick() {
   return credit_progress();
 }
 
+// Commands issued at assertion go ahead of the traffic already queued
+void ResetPlan::run_first(const std::vector<Command>& group) {
+  if (group.empty()) return;
+  std::vector<size_t> before;
+  for (const auto& manager : bench.managers) before.push_back(manager->pending.size());
+  run(group);
+  for (size_t tile = 0; tile < before.size(); ++tile) {
+    auto& pending = bench.managers[tile]->pending;
+    std::rotate(pending.begin(), pending.begin() + long(before[tile]), pending.end());
+  }
+}
+
 void ResetPlan::fire() {
   if (capture_ == &events_.front().after) capture_ = nullptr;
+  if (during_ == &events_.front().after) during_ = nullptr;
   Event event = events_.front();
   events_.pop_front();
 
@@ -178,6 +202,7 @@ void ResetPlan::fire() {
     noc_low_ = event.assert;
     if (event.assert) {
       reset_model.net_reset_begin();
+      run_first(event.after);
     } else {
       reset_model.net_reset_end();
       run(event.after);
@@ -194,6 +219,7 @@ void ResetPlan::fire() {
     bench.apbs[tile]->ops.clear();
     bench.apbs[tile]->psel    = false;
     bench.apbs[tile]->penable = false;
+    run_first(event.after);
   } else {
     reset_model.tile_reset_end(tile);
     run(event.after);

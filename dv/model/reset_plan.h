@@ -43,10 +43,12 @@ class ResetPlan {
   uint64_t off_edges(uint64_t at) const;
   void     schedule(const Command& command);
   void     repeat(const Command& command);
+  void     run_first(const std::vector<Command>& group);
   bool     credit_progress() const;
 
   std::list<Event>      events_;
   std::vector<Command>* capture_    = nullptr;
+  std::vector<Command>* during_     = nullptr;
   bool                  nested_     = false;
   bool                  knobs_done_ = false;
   std::vector<Command>  knobs_;

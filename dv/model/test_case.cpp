@@ -104,7 +104,7 @@ bool TestCase::parse_line(const std::vector<std::string>& words, int line) {
   } else if (verb == "read" || verb == "write" || verb == "wait" || verb == "delay" ||
              verb == "random" || verb == "pairs" || verb == "sweep" || verb == "latency" ||
              verb == "throughput" || verb == "tile_reset" || verb == "net_reset" ||
-             verb == "repeat" || verb == "deadline") {
+             verb == "repeat" || verb == "deadline" || verb == "during") {
     phases.back().groups.back().push_back(command);
   } else if (reset_plan.parse(command)) {
   } else {
