@@ -147,8 +147,8 @@ its outcome.
      - critical
      - A kept header retires only when the network side has sent the
        response's tail; every other entry gets an error response.
-     - ``make test-top`` (``reset_response_crossing``, fails, see known
-       issues); ``make model`` (message model)
+     - ``make test-top`` (``reset_response_crossing``); ``make model``
+       (message model)
    * - 16
      - One-flit reads to a busy target take each freed ejection flit, so a
        full-size write at another input is never admitted.

@@ -68,10 +68,11 @@ void AxiManager::dump() const {
     for (const auto& entry : *table) {
       for (const TxnPtr& txn : entry.second) {
         if (++shown > 4) return;
-        env.note("         %s id %u addr 0x%llx len %d %s: %d beats done, %d of %zu packets "
+        env.note("         %s id %u addr 0x%llx len %d %s: %s, %d beats done, %d of %zu packets "
                  "performed",
                  txn->write ? "write" : "read", txn->id, (unsigned long long)txn->addr, txn->len,
-                 burst_name(txn->burst), txn->beats_done, txn->delivered, txn->packets.size());
+                 burst_name(txn->burst), txn->addr_done ? "accepted" : "address not accepted",
+                 txn->beats_done, txn->delivered, txn->packets.size());
       }
     }
   }

@@ -343,7 +343,7 @@ void ResetModel::on_complete(const TxnPtr& txn) {
 // Reads of one shape from several sources are told apart only by arrival, so a
 // read whose response shows that it was performed, or not, takes the delivery
 // state of a twin that is still waiting for its response.
-bool ResetModel::swap_twin(const TxnPtr& txn, int index) {
+bool ResetModel::swap_twin(const TxnPtr& txn, int index, int want) {
   Packet& packet = txn->packets[index];
   if (txn->write) return false;
   for (const TxnPtr& other : model.in_flight_) {
@@ -361,21 +361,26 @@ bool ResetModel::swap_twin(const TxnPtr& txn, int index) {
         continue;
 
       // Only the waiting side has an entry in the expected list
-      const TxnPtr& waiting       = packet.delivered ? other : txn;
-      int           waiting_index = packet.delivered ? int(twin) : index;
-      const TxnPtr& taking        = packet.delivered ? txn : other;
-      int           taking_index  = packet.delivered ? index : int(twin);
-      for (RefModel::Expected& entry : model.expected_[packet.tile]) {
-        if (entry.txn != waiting || entry.index != waiting_index) continue;
-        entry.txn   = taking;
-        entry.index = taking_index;
-        break;
-      }
-      std::swap(packet.delivered, peer.delivered);
-      std::swap(mine->second.delivered_at[index], theirs->second.delivered_at[twin]);
-      txn->delivered += packet.delivered ? 1 : -1;
-      other->delivered += peer.delivered ? 1 : -1;
-      return true;
+      auto exchange = [&]() {
+        const TxnPtr& waiting = packet.delivered ? other : txn;
+        int           from    = packet.delivered ? int(twin) : index;
+        const TxnPtr& taking  = packet.delivered ? txn : other;
+        int           to      = packet.delivered ? index : int(twin);
+        for (RefModel::Expected& entry : model.expected_[packet.tile]) {
+          if (entry.txn != waiting || entry.index != from) continue;
+          entry.txn   = taking;
+          entry.index = to;
+          break;
+        }
+        std::swap(packet.delivered, peer.delivered);
+        std::swap(mine->second.delivered_at[index], theirs->second.delivered_at[twin]);
+        txn->delivered += packet.delivered ? 1 : -1;
+        other->delivered += peer.delivered ? 1 : -1;
+      };
+      exchange();
+      if (options(*txn, mine->second, index) & want) return true;
+      exchange();
+      continue;
     }
   }
   return false;
@@ -426,13 +431,20 @@ void ResetModel::settle_r(const TxnPtr& txn, int beat, int resp) {
   for (size_t index = 0; index < txn->packets.size(); ++index) {
     const Packet& packet = txn->packets[index];
     if (packet.first_beat != beat) continue;
-    int  opts   = options(*txn, found->second, int(index));
-    bool wanted = resp == kSlverr && packet.status != kSlverr ? (opts & kError) : (opts & kNormal);
-    if (!wanted && swap_twin(txn, int(index))) opts = options(*txn, found->second, int(index));
+    // An error response gives its delivery to a waiting twin where it can
+    bool error_resp = resp == kSlverr && packet.status != kSlverr;
+    int  want       = error_resp ? kError : kNormal;
+    int  opts       = options(*txn, found->second, int(index));
+    if ((!(opts & want) || (error_resp && packet.delivered)) && swap_twin(txn, int(index), want))
+      opts = options(*txn, found->second, int(index));
     if (opts == kNormal) return;
     bool error = opts == kError || (resp == kSlverr && packet.status != kSlverr);
     if (!error) return;
     env.cover("reset_read_slverr");
+    if (!packet.delivered)
+      model.expected_[packet.tile].remove_if([&](const RefModel::Expected& entry) {
+        return entry.txn == txn && entry.index == int(index);
+      });
     const int data_bytes = env.cfg.data_bytes();
     for (int each = packet.first_beat; each < packet.first_beat + packet.beats; ++each) {
       txn->beat_resp[each] = kSlverr;

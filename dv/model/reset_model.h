@@ -62,7 +62,7 @@ class ResetModel {
   };
 
   int  options(const Txn& txn, const Info& info, int index) const;
-  bool swap_twin(const TxnPtr& txn, int index);
+  bool swap_twin(const TxnPtr& txn, int index, int want);
   bool loose_match(const Txn& txn, const Packet& packet, const TargBurst& burst) const;
   void forget_bytes(const Txn& txn, int index);
   void taint(const Txn& txn, int index, int delta);

@@ -352,7 +352,7 @@ void TestCase::directed(const Command& command, bool write) {
       std::string        key    = option.substr(0, equal);
       std::string        value  = equal == std::string::npos ? "" : option.substr(equal + 1);
       if (key == "strb") strobes = value;
-      if (key == "prot") prot = int(number(value));
+      if (key == "prot") prot = value == "src" ? src % 8 : int(number(value));
       if (key == "qos") qos = int(number(value));
       if (key == "lock") lock = int(number(value));
       if (key == "cache") cache = int(number(value));
