@@ -206,6 +206,12 @@ and every checker of section 2.
        outstanding to tile 3, while the other tiles keep random traffic going
        and complete it
 
+Reads of the same block from several sources look alike at the target port,
+so the model credits a performed read to whichever of them its response shows
+was performed. The reset tests give each source its own AxPROT
+(``prot=src``) where every tile reads one block, so that this is rarely
+needed.
+
 The interface specification does not say which ``ERR_STATUS`` bit an SLVERR
 from a target tile in reset sets. The model takes RESP, the bit of an error
 response from a target. Where the table of outcomes in its section 4 and the
