@@ -349,6 +349,9 @@ bool ResetModel::swap_twin(const TxnPtr& txn, int index, int want) {
   for (const TxnPtr& other : model.in_flight_) {
     if (other == txn || other->write || other->size != txn->size || other->prot != txn->prot)
       continue;
+
+    // A same-ID read of the same source waits at the source for this one
+    if (other->src == txn->src && other->id == txn->id) continue;
     for (size_t twin = 0; twin < other->packets.size(); ++twin) {
       Packet& peer = other->packets[twin];
       if (peer.delivered == packet.delivered || peer.tile != packet.tile ||
