@@ -168,7 +168,8 @@ and every checker of section 2.
    * - reset_tile_targ
      - 2x2, 4x4, 1x7
      - every tile sends multi-packet writes, reads and FIXED bursts to tile 0,
-       which is reset for 200 cycles; requests are sent while it is in reset
+       which is reset for 150 cycles, and every tile sends a read and a write
+       to it at the assertion
    * - reset_net
      - 2x2, 4x4, 1x7
      - a network reset of 40 cycles in mid-traffic of every kind from every
@@ -189,7 +190,7 @@ and every checker of section 2.
        its next write completes once the old responses have been discarded
    * - reset_slow_target
      - 2x2
-     - a network reset while tile 3, ready 10 % of the time, is still taking
+     - a network reset while tile 3, ready 5 % of the time, is still taking
        256-byte writes; newer writes from other tiles to the same blocks and a
        read-back
    * - reset_stale_write
