@@ -49,6 +49,8 @@ class AxiSram {
   void step(bool rst_n, const TargIn& in);
   void reset();
   bool busy() const { return !writes_.empty() || !reads_.empty(); }
+  int  owed_before(uint64_t ps) const;
+  int  owing_beats() const;
 
   int      tile;
   int      ready_pct    = 100;

@@ -4,6 +4,7 @@
 
 #include "test_case.h"
 
+#include "reset_plan.h"
 #include "tb_checks.h"
 
 #include <fstream>
@@ -109,8 +110,10 @@ bool TestCase::parse_line(const std::vector<std::string>& words, int line) {
     phases.back().groups.assign(1, {});
   } else if (verb == "read" || verb == "write" || verb == "wait" || verb == "delay" ||
              verb == "random" || verb == "pairs" || verb == "sweep" || verb == "latency" ||
-             verb == "throughput") {
+             verb == "throughput" || verb == "tile_reset" || verb == "net_reset" ||
+             verb == "repeat" || verb == "deadline" || verb == "during") {
     phases.back().groups.back().push_back(command);
+  } else if (reset_plan.parse(command)) {
   } else {
     return false;
   }
@@ -356,7 +359,7 @@ void TestCase::directed(const Command& command, bool write) {
       std::string        key    = option.substr(0, equal);
       std::string        value  = equal == std::string::npos ? "" : option.substr(equal + 1);
       if (key == "strb") strobes = value;
-      if (key == "prot") prot = int(number(value));
+      if (key == "prot") prot = value == "src" ? src % 8 : int(number(value));
       if (key == "qos") qos = int(number(value));
       if (key == "lock") lock = int(number(value));
       if (key == "cache") cache = int(number(value));
@@ -408,9 +411,11 @@ void TestCase::sweep(int src, const std::string& dst) {
 
 void TestCase::run_group(const std::vector<Command>& group) {
   const Config& cfg = env.cfg;
+  reset_plan.group_start();
   for (const Command& command : group) {
     const auto& words = command.words;
     const auto& verb  = words[0];
+    if (reset_plan.take(command)) continue;
     if (verb == "read" || verb == "write") {
       directed(command, verb == "write");
     } else if (reg_verb(verb)) {
