@@ -6,6 +6,8 @@
 
 #include <iterator>
 
+#include "mcast_model.h"
+
 namespace tb {
 
 void AxiSram::reset() {
@@ -129,7 +131,15 @@ void AxiSram::step(bool rst_n, const TargIn& in) {
   for (const Write& entry : writes_) aw_owing |= entry.beats <= entry.burst.len;
   if (in.w_valid && !aw_owing)
     env.error("tile %d target port: W valid before its AW was issued", tile);
-  if (w_inside_ && !in.w_valid && ready_pct >= 100 && !never_accept)
+  // A held tile accepts nothing until its hold ends, then the model checks
+  // that only traffic to this tile is still open
+  bool closed = never_accept || env.noc_cycle < hold_until;
+  if (hold_until && !closed) {
+    mcast.hold_end(tile);
+    hold_until = 0;
+  }
+
+  if (w_inside_ && !in.w_valid && ready_pct >= 100 && !closed)
     env.error("tile %d target port: gap in a W burst while w_ready was held high", tile);
   if (in.w_valid && out.w_ready) {
     accept_beat(in);
@@ -168,9 +178,10 @@ void AxiSram::step(bool rst_n, const TargIn& in) {
   // Ready
   bool owing   = false;
   for (const Write& entry : writes_) owing |= entry.beats <= entry.burst.len;
-  out.aw_ready = !never_accept && env.chance(ready_pct);
-  out.ar_ready = !never_accept && env.chance(ready_pct);
-  out.w_ready  = !never_accept && owing && env.chance(ready_pct);
+  closed       = never_accept || env.noc_cycle < hold_until;
+  out.aw_ready = !closed && env.chance(ready_pct);
+  out.ar_ready = !closed && env.chance(ready_pct);
+  out.w_ready  = !closed && owing && env.chance(ready_pct);
 
   // Write response: any ready burst whose ID has no older one pending
   if (!b_active_) {

@@ -56,6 +56,7 @@ class AxiSram {
   int      latency_min  = 0;
   int      latency_max  = 0;
   bool     never_accept = false;
+  uint64_t hold_until   = 0;
   uint64_t packets      = 0;
   TargOut  out;
 

@@ -4,6 +4,8 @@
 
 #include "ref_model.h"
 
+#include "mcast_model.h"
+
 #include <algorithm>
 #include <set>
 
@@ -47,16 +49,18 @@ void RefModel::prepare(Txn& txn) {
   txn.local  = txn.addr & ((1ull << low) - 1);
   txn.dests.clear();
   if (!txn.decerr) txn.dests.push_back(cfg.tile_at(x, y));
+  mcast.decode(txn);
 
   txn.beat_addr = beat_addresses(txn.local, txn.len, txn.size, txn.burst);
   txn.beat_resp.assign(txn.len + 1, kOkay);
   txn.packet_end.assign(txn.len + 1, false);
   txn.packets.clear();
 
-  if (txn.decerr) {
-    txn.beat_resp.assign(txn.len + 1, kDecerr);
+  if (txn.no_packet()) {
+    int status = txn.decerr ? kDecerr : txn.refused;
+    txn.beat_resp.assign(txn.len + 1, status);
     txn.packet_end.assign(txn.len + 1, true);
-    txn.bresp = kDecerr;
+    txn.bresp = status;
     return;
   }
 
@@ -127,7 +131,7 @@ std::vector<uint64_t> RefModel::lock_keys(const Txn& txn) const {
 }
 
 bool RefModel::can_issue(const Txn& txn) const {
-  if (txn.decerr) return true;
+  if (txn.no_packet()) return true;
   for (uint64_t key : lock_keys(txn)) {
     auto found = locks_.find(key);
     if (found == locks_.end()) continue;
@@ -150,9 +154,10 @@ void RefModel::issue(const TxnPtr& txn) {
   by_id_[std::make_tuple(txn->src, txn->write, txn->id)].push_back(txn);
   in_flight_.push_back(txn);
 
-  if (txn->decerr) {
-    err_status[txn->src] |= kErrDecode;
-    env.cover(txn->write ? "decerr_write" : "decerr_read");
+  if (txn->no_packet()) {
+    if (txn->decerr) err_status[txn->src] |= kErrDecode;
+    if (txn->decerr) env.cover(txn->write ? "decerr_write" : "decerr_read");
+    if (txn->mcast) mcast.refuse(*txn);
     txn->check.assign(txn->len + 1, Bytes(data_bytes, 1));
     if (!txn->write) txn->data.assign(txn->len + 1, Bytes(data_bytes, 0));
     return;
@@ -171,14 +176,16 @@ void RefModel::issue(const TxnPtr& txn) {
 
   int tile = txn->dests[0];
   if (txn->write) {
-    for (int beat = 0; beat <= txn->len; ++beat) {
-      if (beat_status(tile, txn->beat_addr[beat]) != kOkay) continue;
-      uint64_t bus = txn->beat_addr[beat] & ~uint64_t(data_bytes - 1);
-      for (int lane = 0; lane < data_bytes; ++lane) {
-        if (!txn->strb[beat][lane]) continue;
-        MemByte& byte = mem_byte(tile, bus + lane);
-        byte.value    = txn->data[beat][lane];
-        byte.state    = kKnown;
+    for (int dest : txn->dests) {
+      for (int beat = 0; beat <= txn->len; ++beat) {
+        if (beat_status(dest, txn->beat_addr[beat]) != kOkay) continue;
+        uint64_t bus = txn->beat_addr[beat] & ~uint64_t(data_bytes - 1);
+        for (int lane = 0; lane < data_bytes; ++lane) {
+          if (!txn->strb[beat][lane]) continue;
+          MemByte& byte = mem_byte(dest, bus + lane);
+          byte.value    = txn->data[beat][lane];
+          byte.state    = kKnown;
+        }
       }
     }
   } else {
@@ -202,6 +209,7 @@ void RefModel::issue(const TxnPtr& txn) {
 
   for (size_t index = 0; index < txn->packets.size(); ++index)
     expected_[txn->packets[index].tile].push_back(Expected{txn, int(index)});
+  if (txn->mcast) mcast.issue(txn);
 }
 
 void RefModel::complete(const TxnPtr& txn) {
@@ -211,7 +219,8 @@ void RefModel::complete(const TxnPtr& txn) {
               txn->src, txn->write ? "write" : "read", txn->id, (unsigned long long)txn->addr,
               txn->delivered, txn->packets.size());
 
-  if (!txn->decerr) {
+  if (txn->mcast && !txn->no_packet()) mcast.complete(txn);
+  if (!txn->no_packet()) {
     for (uint64_t key : lock_keys(*txn)) {
       auto found = locks_.find(key);
       if (found == locks_.end()) continue;
@@ -274,12 +283,14 @@ TxnPtr RefModel::target_burst(int tile, const TargBurst& burst) {
     Packet& packet = txn->packets[entry->index];
     if (!match(*txn, packet, burst)) continue;
 
-      packet.delivered = true;
+    packet.delivered = true;
     txn->delivered++;
     if (!txn->target_seen) {
       txn->target_seen = true;
       txn->target_ps   = burst.valid_ps;
     }
+    txn->last_aw_ps = std::max(txn->last_aw_ps, burst.valid_ps);
+    txn->last_w_ps  = std::max(txn->last_w_ps, env.time_ps);
     list.erase(entry);
     if (txn->delivered == int(txn->packets.size())) order_cover(txn);
     return txn;
@@ -314,6 +325,15 @@ void RefModel::target_response(const TxnPtr& txn) {
   }
 }
 
+// True when every packet still owed and every open transaction involves the tile
+bool RefModel::only_to(int tile) const {
+  for (size_t other = 0; other < expected_.size(); ++other)
+    if (int(other) != tile && !expected_[other].empty()) return false;
+  for (const TxnPtr& txn : in_flight_)
+    if (std::find(txn->dests.begin(), txn->dests.end(), tile) == txn->dests.end()) return false;
+  return true;
+}
+
 size_t RefModel::expected_packets() const {
   size_t count = 0;
   for (const auto& list : expected_) count += list.size();
@@ -340,14 +360,16 @@ void RefModel::dump_expected(int limit) const {
 void RefModel::reset() {
   const int data_bytes = env.cfg.data_bytes();
   for (const TxnPtr& txn : in_flight_) {
-    if (!txn->write || txn->decerr) continue;
-    int tile = txn->dests[0];
-    for (int beat = 0; beat <= txn->len; ++beat) {
-      uint64_t bus = txn->beat_addr[beat] & ~uint64_t(data_bytes - 1);
-      for (int lane = 0; lane < data_bytes; ++lane)
-        if (txn->strb[beat][lane]) mem_byte(tile, bus + lane).state = kUnknown;
+    if (!txn->write || txn->no_packet()) continue;
+    for (int tile : txn->dests) {
+      for (int beat = 0; beat <= txn->len; ++beat) {
+        uint64_t bus = txn->beat_addr[beat] & ~uint64_t(data_bytes - 1);
+        for (int lane = 0; lane < data_bytes; ++lane)
+          if (txn->strb[beat][lane]) mem_byte(tile, bus + lane).state = kUnknown;
+      }
     }
   }
+  mcast.reset();
   in_flight_.clear();
   locks_.clear();
   by_id_.clear();

@@ -48,9 +48,13 @@ struct Txn {
   bool     measure = false;
 
   // Decode
-  bool             decerr = false;
+  bool             decerr  = false;
+  bool             mcast   = false;
+  int              refused = kOkay;
   std::vector<int> dests;
   uint64_t         local = 0;
+
+  bool no_packet() const { return decerr || refused != kOkay; }
 
   // Beats: write payload, or expected read data with the lanes to compare
   std::vector<uint64_t> beat_addr;
@@ -72,6 +76,8 @@ struct Txn {
   uint64_t accept_ps   = 0;
   uint64_t target_ps   = 0;
   bool     target_seen = false;
+  uint64_t last_aw_ps  = 0;
+  uint64_t last_w_ps   = 0;
 };
 
 using TxnPtr = std::shared_ptr<Txn>;
@@ -116,6 +122,7 @@ class RefModel {
   void   final_check();
   int    beat_status(int tile, uint64_t addr) const;
   size_t expected_packets() const;
+  bool   only_to(int tile) const;
   void   dump_expected(int limit) const;
 
   std::vector<std::vector<ErrorRange>> error_ranges;

@@ -9,6 +9,7 @@
 
 #include "Vtb_noc.h"
 #include "Vtb_noc__Dpi.h"
+#include "mcast_model.h"
 #include "test_case.h"
 #include "verilated.h"
 
@@ -225,7 +226,7 @@ void queue_error_checks(int tile) {
   ApbOp    read;
   read.addr = 0x020;
   read.data = status;
-  read.mask = 0xF;
+  read.mask = 0xF & ~mcast.err_loose[tile];
   read.name = "ERR_STATUS";
   ops.push_back(read);
   ApbOp irq;
@@ -359,6 +360,7 @@ int main(int argc, char** argv) {
     bench.srams.back()->reset();
   }
   model.init();
+  mcast.init();
   env.test_name = test_path;
   if (!test.load(test_path)) return 1;
   env.test_name = test.name;
@@ -499,6 +501,7 @@ int main(int argc, char** argv) {
   if (!env.errors) model.final_check();
   if (test.latency_run) report_latency();
   if (!test.throughput.empty()) report_throughput();
+  mcast.report();
   for (const auto& required : test.cover_min) {
     uint64_t seen = env.covers.count(required.first) ? env.covers[required.first] : 0;
     if (seen < required.second)

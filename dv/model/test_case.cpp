@@ -89,8 +89,10 @@ bool TestCase::parse_line(const std::vector<std::string>& words, int line) {
   } else if (verb == "outstanding" || verb == "resp_ready" || verb == "targ_ready" ||
              verb == "targ_resp" || verb == "w_gap" || verb == "addr_gap" ||
              verb == "targ_latency" || verb == "tile_latency" || verb == "error" ||
-             verb == "never_accept") {
+             verb == "never_accept" || verb == "targ_hold") {
     knobs_.push_back(command);
+  } else if (verb.rfind("mc_", 0) == 0) {
+    return mcast_parse(command);
   } else if (verb == "sync") {
     phases.back().groups.emplace_back();
   } else if (verb == "reset" && words.size() == 3) {
@@ -144,6 +146,8 @@ void TestCase::apply_knobs() {
       sram.latency_max = int(number(words[3]));
     } else if (verb == "never_accept") {
       bench.srams[dest_tile(words[1], 0)]->never_accept = true;
+    } else if (verb == "targ_hold") {
+      bench.srams[dest_tile(words[1], 0)]->hold_until = number(words[2]);
     } else if (verb == "error") {
       model.error_ranges[dest_tile(words[1], 0)].push_back(
           RefModel::ErrorRange{number(words[2]), number(words[3]), resp_code(words[4])});
@@ -434,6 +438,8 @@ void TestCase::run_group(const std::vector<Command>& group) {
       }
     } else if (verb == "sweep") {
       sweep(source_tile(words[1]), words[2]);
+    } else if (verb.rfind("mc_", 0) == 0) {
+      mcast_command(command);
     } else if (verb == "latency") {
       int src     = source_tile(words[1]);
       latency_run = true;

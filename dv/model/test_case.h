@@ -87,6 +87,12 @@ class TestCase {
   void     push_wait(int src);
   void     directed(const Command& command, bool write);
   void     sweep(int src, const std::string& dst);
+  bool     mcast_parse(const Command& command);
+  void     mcast_command(const Command& command);
+  void     mcast_window(const Command& command);
+  void     mcast_access(const Command& command, bool write);
+  void     mcast_random(const Command& command);
+  std::vector<int> source_list(const std::string& token) const;
 
   std::vector<Command> knobs_;
   uint64_t             serial_ = 0;

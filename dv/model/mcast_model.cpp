@@ -1,0 +1,302 @@
+// ============================================================================
+// mcast_model.cpp : multicast windows, trees and link counts
+// ============================================================================
+
+#include "mcast_model.h"
+
+#include <algorithm>
+
+#include "Vtb_noc__Dpi.h"
+
+namespace tb {
+
+McastModel mcast;
+
+static const uint32_t kErrMcastRead = 1u << 1;
+static const uint32_t kErrResp      = 1u << 2;
+
+static const int kPortEast  = 1;
+static const int kPortWest  = 2;
+static const int kPortNorth = 3;
+static const int kPortSouth = 4;
+
+void McastModel::init() {
+  const Config& cfg = env.cfg;
+  McEntry       off;
+  off.map.assign(cfg.tiles(), false);
+  tables.assign(cfg.tiles(), {});
+  for (auto& table : tables) table.fill(off);
+  err_loose.assign(cfg.tiles(), 0);
+}
+
+// A reset of both domains clears the tables, so windows are programmed again
+void McastModel::reset() {
+  records_.clear();
+  init();
+}
+
+// ----------------------------------------------------------------------------
+// Windows and destination sets
+// ----------------------------------------------------------------------------
+
+void McastModel::program(int tile, int entry, const McEntry& value) {
+  McEntry& slot = tables[tile][entry];
+  slot          = value;
+  slot.base &= env.cfg.addr_mask();
+  slot.mask &= env.cfg.addr_mask();
+  slot.map.resize(env.cfg.tiles(), false);
+}
+
+// Entry n sits outside the network region, with n in the X field
+uint64_t McastModel::window_base(int entry) const {
+  const Config& cfg = env.cfg;
+  return cfg.outside_addr(0) | (uint64_t(entry) << cfg.local_addr_width);
+}
+
+uint64_t McastModel::window_mask() const {
+  return env.cfg.addr_mask() & ~((1ull << env.cfg.local_addr_width) - 1);
+}
+
+std::vector<int> McastModel::set_of(const McEntry& entry) const {
+  const Config&    cfg = env.cfg;
+  std::vector<int> set;
+  if (!entry.rect) {
+    for (int tile = 0; tile < cfg.tiles(); ++tile)
+      if (entry.map[tile]) set.push_back(tile);
+    return set;
+  }
+
+  auto inside = [](int value, int low, int high) {
+    return low <= high ? value >= low && value <= high : value >= low || value <= high;
+  };
+  for (int tile = 0; tile < cfg.tiles(); ++tile)
+    if (inside(cfg.tile_x(tile), entry.x0, entry.x1) &&
+        inside(cfg.tile_y(tile), entry.y0, entry.y1))
+      set.push_back(tile);
+  return set;
+}
+
+// A window takes precedence over the network region
+void McastModel::decode(Txn& txn) const {
+  const auto& table = tables[txn.src];
+  for (int index = 0; index < kMcEntries; ++index) {
+    const McEntry& entry = table[index];
+    if (!entry.enable || (txn.addr & entry.mask) != (entry.base & entry.mask)) continue;
+
+    txn.mcast  = true;
+    txn.decerr = false;
+    txn.local  = txn.addr & ((1ull << env.cfg.local_addr_width) - 1);
+    txn.dests  = set_of(entry);
+    if (!txn.write || txn.dests.empty()) {
+      txn.refused = kSlverr;
+      txn.dests.clear();
+    }
+    return;
+  }
+}
+
+// Bursts answered without a packet. The specification gives no ERR_STATUS
+// kind for an empty set, so those two bits are left unchecked for the tile.
+void McastModel::refuse(const Txn& txn) {
+  if (!txn.write) {
+    model.err_status[txn.src] |= kErrMcastRead;
+    env.cover("mcast_read_slverr");
+  } else {
+    err_loose[txn.src] |= kErrMcastRead | kErrResp;
+    env.cover("mcast_empty_set_slverr");
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Trees
+// ----------------------------------------------------------------------------
+
+int McastModel::rows_per_copy() const {
+  const Config& cfg  = env.cfg;
+  int           bits = cfg.flit_width + cfg.flit_width / 8 - 128;
+  return std::min(8, bits / cfg.num_x);
+}
+
+LinkCount McastModel::tree_links(int src, const std::vector<int>& set) const {
+  const Config& cfg = env.cfg;
+  int           xs = cfg.tile_x(src), ys = cfg.tile_y(src);
+  int           size_x = cfg.num_x, size_y = cfg.num_y;
+  int           half_a = (size_y + 1) / 2;
+  int           fit    = rows_per_copy();
+
+  // Columns to reach in each row, relative to the source column
+  std::vector<std::vector<bool>> wanted(size_y, std::vector<bool>(size_x, false));
+  std::vector<bool>              row_used(size_y, false);
+  for (int tile : set) {
+    int row    = ((cfg.tile_y(tile) - ys) % size_y + size_y) % size_y;
+    int column = ((cfg.tile_x(tile) - xs) % size_x + size_x) % size_x;
+    wanted[row][column] = true;
+    row_used[row]       = true;
+  }
+
+  LinkCount links;
+  auto      walk = [&](int x, int y, int port, int hops) {
+    int step_x = port == kPortEast ? 1 : port == kPortWest ? -1 : 0;
+    int step_y = port == kPortNorth ? 1 : port == kPortSouth ? -1 : 0;
+    for (int hop = 0; hop < hops; ++hop)
+      links[LinkId(cfg.tile_at(x + step_x * hop, y + step_y * hop), port)]++;
+  };
+  auto branches = [&](int row) {
+    int y = ys + row, east = 0, west = 0;
+    for (int column = 1; column < size_x; ++column) {
+      if (!wanted[row][column]) continue;
+      if (column <= size_x / 2) east = std::max(east, column);
+      if (column > size_x / 2) west = std::max(west, size_x - column);
+    }
+    walk(xs, y, kPortEast, east);
+    walk(xs, y, kPortWest, west);
+  };
+
+  // Half B travels south and is sent first; half A climbs north from the source
+  for (int half = 0; half < 2; ++half) {
+    std::vector<int> travel;
+    if (half == 0)
+      for (int row = size_y - 1; row >= half_a; --row) travel.push_back(row);
+    else
+      for (int row = 0; row < half_a; ++row) travel.push_back(row);
+
+    size_t next = 0;
+    while (true) {
+      while (next < travel.size() && !row_used[travel[next]]) ++next;
+      if (next >= travel.size()) break;
+      size_t first = next, last = next;
+      for (size_t index = first; index < travel.size() && index < first + size_t(fit); ++index)
+        if (row_used[travel[index]]) last = index;
+      int end_row = travel[last];
+      int hops    = half == 0 ? size_y - end_row : end_row;
+      walk(xs, ys, half == 0 ? kPortSouth : kPortNorth, hops);
+      for (size_t index = first; index <= last; ++index)
+        if (row_used[travel[index]]) branches(travel[index]);
+      next = first + size_t(fit);
+    }
+  }
+  return links;
+}
+
+// ----------------------------------------------------------------------------
+// Link bookkeeping, one record per packet of the burst
+// ----------------------------------------------------------------------------
+
+void McastModel::issue(const TxnPtr& txn) {
+  LinkCount tree = tree_links(txn->src, txn->dests);
+  for (const Packet& packet : txn->packets) {
+    if (packet.tile != txn->dests[0]) continue;
+    Record record;
+    record.txn  = txn;
+    record.addr = packet.addr;
+    record.owed = tree;
+    records_[std::make_pair(txn->src, packet.addr)].push_back(record);
+  }
+  env.cover("mcast_write");
+  if (txn->dests.size() == size_t(env.cfg.tiles())) env.cover("mcast_broadcast");
+  if (txn->packets.size() > txn->dests.size()) env.cover("mcast_multi_packet");
+  if (txn->bresp != kOkay) env.cover("mcast_error_ack");
+}
+
+void McastModel::complete(const TxnPtr& txn) {
+  int crossed = 0;
+  for (auto& entry : records_) {
+    auto& list = entry.second;
+    for (auto record = list.begin(); record != list.end();) {
+      if (record->txn != txn) {
+        ++record;
+        continue;
+      }
+      for (const auto& owed : record->owed) {
+        if (owed.second <= 0) continue;
+        env.error("tile %d multicast write id %u addr 0x%llx: B returned, but its packet at local "
+                  "0x%llx has not crossed link %d of tile %d (%d more head flits expected)",
+                  txn->src, txn->id, (unsigned long long)txn->addr,
+                  (unsigned long long)record->addr, owed.first.second, owed.first.first,
+                  owed.second);
+        break;
+      }
+      crossed += record->crossed;
+      record = list.erase(record);
+    }
+  }
+  links_of_[txn->serial] = crossed;
+  if (txn->measure) measured.push_back(txn);
+}
+
+void McastModel::link_head(int tile, int port, int src, uint64_t addr) {
+  heads_seen++;
+  auto found = records_.find(std::make_pair(src, addr));
+  if (found != records_.end()) {
+    for (Record& record : found->second) {
+      auto owed = record.owed.find(LinkId(tile, port));
+      if (owed == record.owed.end() || owed->second <= 0) continue;
+      owed->second--;
+      record.crossed++;
+      return;
+    }
+  }
+  env.error("multicast packet from tile %d local 0x%llx crossed link %d of tile %d, which no "
+            "open copy of it needs",
+            src, (unsigned long long)addr, port, tile);
+}
+
+void McastModel::hold_end(int tile) {
+  env.note("NOTE   tile %d target port opens at network cycle %llu", tile,
+           (unsigned long long)env.noc_cycle);
+  if (model.only_to(tile)) {
+    env.cover("hold_others_complete");
+    return;
+  }
+  env.error("tile %d ends its hold while traffic that does not involve it is still open", tile);
+  model.dump_expected(8);
+}
+
+// ----------------------------------------------------------------------------
+// Broadcast figures
+// ----------------------------------------------------------------------------
+
+void McastModel::report() {
+  if (measured.empty()) return;
+  const Config& cfg    = env.cfg;
+  bool          judged = cfg.num_x == 8 && cfg.num_y == 8 && cfg.tile_sync && cfg.link_stages == 0;
+  double        period = double(env.noc_period_ps);
+  env.note("");
+  env.note("make perf : zero-load multicast, %dx%d, tile_sync %d, link_stages %d (network cycles)",
+           cfg.num_x, cfg.num_y, int(cfg.tile_sync), cfg.link_stages);
+  env.note("  %-5s %-6s %-7s %-7s %-11s %-10s %-7s %s", "src", "dests", "links", "model",
+           "W->last W", "W->last AW", "target", judged ? "result" : "figure only");
+  double worst = 0;
+  for (const TxnPtr& txn : measured) {
+    int    links = links_of_[txn->serial];
+    int    tree  = 0;
+    for (const auto& entry : tree_links(txn->src, txn->dests)) tree += entry.second;
+    double last_w  = double(txn->last_w_ps - txn->accept_ps) / period;
+    double last_aw = double(txn->last_aw_ps - txn->accept_ps) / period - 1.0;
+    bool   whole   = txn->dests.size() == size_t(cfg.tiles()) &&
+                 txn->packets.size() == txn->dests.size() &&
+                 rows_per_copy() >= (cfg.num_y + 1) / 2;
+    bool   met     = links == tree && (!whole || links == cfg.tiles() - 1) && last_w <= 48.0;
+    worst          = std::max(worst, last_w);
+    env.note("  %-5d %-6zu %-7d %-7d %-11.1f %-10.1f %-7d %s", txn->src, txn->dests.size(), links,
+             tree, last_w, last_aw, 48, !judged ? "-" : met ? "met" : "MISSED");
+    if (links != tree || (whole && links != cfg.tiles() - 1))
+      env.error("broadcast from tile %d crossed %d links, expected %d", txn->src, links,
+                whole ? cfg.tiles() - 1 : tree);
+    if (judged && whole && last_w > 48.0)
+      env.error("broadcast from tile %d reached its last tile after %.1f cycles, above the "
+                "target 48",
+                txn->src, last_w);
+  }
+  env.note("  worst W->last W %.1f cycles over %zu broadcasts", worst, measured.size());
+}
+
+}  // namespace tb
+
+// ----------------------------------------------------------------------------
+// DPI entry point of the link monitor
+// ----------------------------------------------------------------------------
+
+void tb_link_head(int tile, int port, int src_x, int src_y, long long addr) {
+  tb::mcast.link_head(tile, port, tb::env.cfg.tile_at(src_x, src_y), uint64_t(addr));
+}
