@@ -525,4 +525,24 @@ module tb_noc (
   `undef TB_LINK_CHECK
   `undef TB_PORT_CHECK
 
+  // --------------------------------------------------------------------------
+  // Multicast head flits on every request link
+  // --------------------------------------------------------------------------
+
+  for (genvar i = 0; i < NumTiles; i++) begin : g_link_monitor
+    for (genvar d = 1; d <= 4; d++) begin : g_port
+      if ((d <= 2) ? Cfg.num_x > 1 : Cfg.num_y > 1) begin : g_used
+        tb_link_monitor #(
+            .Tile  (i),
+            .Port  (d),
+            .flit_t(flit_t)
+        ) u_monitor (
+            .clk_i (clk_noc_i),
+            .rst_ni(rst_noc_ni),
+            .flit_i(u_dut.g_tile[i].u_tile.req_out_flit_o[d])
+        );
+      end
+    end
+  end
+
 endmodule
