@@ -52,11 +52,27 @@ module tb_monitor
     expect_data = wide[FlitWidth-1:0];
     got_data    = flit.data;
     if (idx == 0) begin
-      hdr                        = make_hdr(id, '0);
+      hdr = make_hdr(id, '0);
+      if (db[id].mcast) begin
+        hdr.mc    = '0;
+        hdr.dst_x = '0;
+        hdr.dst_y = '0;
+      end
       expect_data[WnHdrBits-1:0] = hdr;
       hdr                        = wn_hdr_t'(flit.data[WnHdrBits-1:0]);
       hdr.route                  = '0;
-      got_data[WnHdrBits-1:0]    = hdr;
+      if (db[id].mcast) begin
+        hdr.mc    = '0;
+        hdr.dst_x = '0;
+        hdr.dst_y = '0;
+      end
+      got_data[WnHdrBits-1:0] = hdr;
+      // A multicast header carries its row map above the header, and the
+      // crossbar rewrites it per output
+      if (db[id].mcast) begin
+        expect_data[FlitWidth-1:WnHdrBits] = '0;
+        got_data[FlitWidth-1:WnHdrBits]    = '0;
+      end
     end
     if (got_data != expect_data) begin
       tb_error($sformatf(
@@ -68,7 +84,7 @@ module tb_monitor
                expect_data
                ));
     end
-    if (flit.be != be_wide[FlitWidth/8-1:0]) begin
+    if (flit.be != be_wide[FlitWidth/8-1:0] && !(idx == 0 && db[id].mcast)) begin
       tb_error($sformatf(
                "%s: packet %0d flit %0d byte enables %h, expected %h",
                where(),
@@ -86,6 +102,11 @@ module tb_monitor
           $sformatf(
           "%s: packet %0d flit %0d of %0d tail bit %0b", where(), id, idx, db[id].len, flit.tail));
     end
+  endfunction
+
+  function automatic void mc_end(input int unsigned id);
+    if (single_mode) mc_tail(id, Port);
+    else if (Port == WnPortLocal) mc_eject_tail(Cfg, id, X, Y);
   endfunction
 
   function automatic void check_space();
@@ -167,12 +188,17 @@ module tb_monitor
             end
             if (db.exists(id)) begin
               check_contents(id, 0, flit_i);
-              if (Port == WnPortLocal) eject_head(id, X, Y);
+              if (db[id].mcast && single_mode) mc_head(Cfg, id, X, Y, Port, vc);
+              else if (db[id].mcast && Port == WnPortLocal) mc_eject_head(Cfg, id, X, Y);
+              else if (db[id].mcast) mc_link_head(Cfg, id, X, Y, Port, vc);
+              else if (Port == WnPortLocal) eject_head(id, X, Y);
               else link_head(Cfg, id, X, Y, Port, vc, hdr.route);
               if (db[id].len > 1) begin
                 open_q[vc] = 1'b1;
                 id_q[vc]   = id;
                 idx_q[vc]  = 1;
+              end else if (db[id].mcast) begin
+                mc_end(id);
               end else if (Port == WnPortLocal) begin
                 eject_tail(Cfg, id);
               end else begin
@@ -189,7 +215,8 @@ module tb_monitor
             idx_q[vc]++;
             if (idx_q[vc] == db[id].len || flit_i.tail) begin
               open_q[vc] = 1'b0;
-              if (Port == WnPortLocal) eject_tail(Cfg, id);
+              if (db[id].mcast) mc_end(id);
+              else if (Port == WnPortLocal) eject_tail(Cfg, id);
               else link_tail(id, Port);
             end
           end

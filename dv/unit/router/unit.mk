@@ -4,7 +4,8 @@
 
 ROUTER_BUILD := $(BUILD)/router
 
-ROUTER_TB := dv/router/tb_router_pkg.sv \
+ROUTER_TB := dv/unit/mctree/tb_mctree_ref_pkg.sv \
+             dv/router/tb_router_pkg.sv \
              dv/router/tb_inject.sv \
              dv/router/tb_receive.sv \
              dv/router/tb_monitor.sv \
@@ -18,6 +19,8 @@ ROUTER_RTL := rtl/wn_router.f rtl/sim_models.f \
 # ----------------------------------------------------------------------------
 
 ROUTER_CFG_single  := -DTB_SINGLE=1
+ROUTER_CFG_single2 := -DTB_SINGLE=1 -DTB_FLIT=128 -DTB_VC_ADAPTIVE=2 -DTB_VC_ESCAPE=2 \
+                      -DTB_VC_MCAST=2 -DTB_BUF_PACKETS=8
 ROUTER_CFG_ring8x1 := -DTB_NUM_X=8 -DTB_NUM_Y=1
 ROUTER_CFG_ring1x8 := -DTB_NUM_X=1 -DTB_NUM_Y=8
 ROUTER_CFG_t3x3    := -DTB_NUM_X=3 -DTB_NUM_Y=3
@@ -49,6 +52,12 @@ ROUTER_RUNS := single:race:1:0 \
                single:random:2:150 \
                single:random:3:150:x \
                single:reset:1:100 \
+               single:mc_block:1:0 \
+               single:mc_random:1:150 \
+               single:mc_random:2:150:x \
+               single2:mc_block:1:0 \
+               single2:mc_random:1:150 \
+               single2:random:1:100 \
                ring8x1:ring_escape:1:150 \
                ring8x1:random:1:150 \
                ring8x1:latency:1:0 \
@@ -78,7 +87,23 @@ ROUTER_RUNS := single:race:1:0 \
                ring16:random:1:60 \
                ring16:latency:1:0 \
                big:random:1:150 \
-               big:latency:1:0
+               big:latency:1:0 \
+               t3x3:mc_tree:1:40 \
+               t3x3:mc_tree:2:40:x \
+               t3x3:mc_stuck:1:0 \
+               t4x4:mc_tree:1:30 \
+               t4x4:mc_broadcast:1:0 \
+               t4x4:mc_stuck:1:0 \
+               t2x3:mc_tree:1:40 \
+               t2x3:mc_broadcast:1:0 \
+               t1x5:mc_tree:1:40 \
+               ring8x1:mc_tree:1:40 \
+               f128:mc_tree:1:40 \
+               f512:mc_tree:1:40 \
+               link2:mc_tree:1:40 \
+               big:mc_tree:1:40 \
+               big:mc_broadcast:1:0 \
+               big:mc_stuck:1:0
 
 ROUTER_CONFIGS := $(sort $(foreach run,$(ROUTER_RUNS),$(word 1,$(subst :, ,$(run)))))
 
