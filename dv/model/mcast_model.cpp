@@ -13,7 +13,6 @@ namespace tb {
 McastModel mcast;
 
 static const uint32_t kErrMcastRead = 1u << 1;
-static const uint32_t kErrResp      = 1u << 2;
 
 static const int kPortEast  = 1;
 static const int kPortWest  = 2;
@@ -26,7 +25,6 @@ void McastModel::init() {
   off.map.assign(cfg.tiles(), false);
   tables.assign(cfg.tiles(), {});
   for (auto& table : tables) table.fill(off);
-  err_loose.assign(cfg.tiles(), 0);
 }
 
 // A reset of both domains clears the tables, so windows are programmed again
@@ -95,16 +93,9 @@ void McastModel::decode(Txn& txn) const {
   }
 }
 
-// Bursts answered without a packet. The specification gives no ERR_STATUS
-// kind for an empty set, so those two bits are left unchecked for the tile.
 void McastModel::refuse(const Txn& txn) {
-  if (!txn.write) {
-    model.err_status[txn.src] |= kErrMcastRead;
-    env.cover("mcast_read_slverr");
-  } else {
-    err_loose[txn.src] |= kErrMcastRead | kErrResp;
-    env.cover("mcast_empty_set_slverr");
-  }
+  model.err_status[txn.src] |= kErrMcastRead;
+  env.cover(txn.write ? "mcast_empty_set_slverr" : "mcast_read_slverr");
 }
 
 // ----------------------------------------------------------------------------

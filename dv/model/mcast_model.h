@@ -62,7 +62,6 @@ class McastModel {
   void report();
 
   std::vector<std::array<McEntry, kMcEntries>> tables;
-  std::vector<uint32_t>                        err_loose;
   std::vector<TxnPtr>                          measured;
   uint64_t                                     heads_seen = 0;
 

@@ -134,10 +134,12 @@ void TestCase::mcast_window(const Command& command) {
       int pick = env.rand_range(0, 99);
       if (pick < 45) {
         value.rect = true;
-        value.x0   = env.rand_range(0, cfg.num_x - 1);
-        value.y0   = env.rand_range(0, cfg.num_y - 1);
-        value.x1   = env.rand_range(0, cfg.num_x - 1);
-        value.y1   = env.rand_range(0, cfg.num_y - 1);
+        // A bound at or above the size now and then, which selects nothing
+        auto bound = [&](int size) { return env.rand_range(0, env.chance(10) ? 15 : size - 1); };
+        value.x0   = bound(cfg.num_x);
+        value.y0   = bound(cfg.num_y);
+        value.x1   = bound(cfg.num_x);
+        value.y1   = bound(cfg.num_y);
         if (value.x0 > value.x1 || value.y0 > value.y1) env.cover("mcast_rect_wrap");
       } else if (pick < 90) {
         static const int density[] = {5, 25, 50, 90};

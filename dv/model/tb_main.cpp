@@ -226,7 +226,7 @@ void queue_error_checks(int tile) {
   ApbOp    read;
   read.addr = 0x020;
   read.data = status;
-  read.mask = 0xF & ~mcast.err_loose[tile];
+  read.mask = 0xF;
   read.name = "ERR_STATUS";
   ops.push_back(read);
   ApbOp irq;
