@@ -88,6 +88,103 @@ whose reset net starts low sees no reset event and takes its reset value at the
 first clock edge, so the strict port check of ``power_on`` starts at the second
 edge.
 
+3.1 Multicast
+-------------
+
+The reference model decodes the multicast windows of the source tile's
+register table ahead of the network region, as the interface specification,
+section 5, orders them. A write to a window is expected once at every tile of
+the window's set, at the same local address and as the same bursts as a
+unicast write to one tile, and at no other tile. The memory image is written
+at every tile of the set. The single B carries the most severe status over
+every packet at every tile of the set, and is expected only after every
+destination has performed its packets. A multicast read and a write to an
+empty set are answered with SLVERR on every beat without a packet, and set
+``ERR_STATUS.MCAST_READ``. The block locks of the model count a multicast
+write as going to every tile of its set, so every read has one answer while
+the hazard hold orders same-ID writes.
+
+Tests program each window over APB (``MC_BASE``, ``MC_MASK``, ``MC_RECT``,
+``MC_MAP`` and then ``MC_CTRL``) and read every register back. Address bits
+above ``axi_addr_width`` and map bits of missing tiles are written as noise
+and must read as zero. Window *n* sits outside the network region with *n* in
+its X field, or over the network region of one tile to check that a window
+takes precedence.
+
+A link monitor (``tb_link_monitor``) on each ``req_out_flit_o`` port of every
+tile reports each multicast header flit to the model. The model derives the
+links of every copy from the microarchitecture, section 8 (the two halves
+along Y, the bands of ``mc_rows_fit`` rows, the Y trunks from the source
+column and the east and west row branches), and fails the test when a
+multicast header crosses a link that no open copy of it needs, or when a B
+returns while a copy still owes a link. An isolated broadcast on X by Y tiles
+with one copy per half crosses X * Y - 1 links, so 63 on the default 8x8.
+
+The multicast tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus
+   * - mcast_directed
+     - bitmap, row, column, list and wrapping rectangle windows, a window over
+       a tile's network region, multi-packet, WRAP, FIXED and narrow writes,
+       multicast reads, an empty set and a disabled window, same-ID writes to
+       one block, then a read-back at every tile
+   * - mcast_random, mcast_random_short
+     - random windows (bitmap, rectangle with wrap and out-of-range bounds,
+       empty, disabled) with multicast writes, multicast reads and unicast
+       traffic mixed at every tile
+   * - mcast_dateline
+     - sources at x and y of 0 and ``num_x - 1``, ``num_y - 1`` with rows,
+       columns and rectangles whose branches and trunks cross the datelines,
+       then whole rows and columns of sources at once
+   * - mcast_storm
+     - every tile of one column, then every tile, broadcasting at once, under
+       the watchdog
+   * - mcast_broadcast
+     - isolated 256-byte broadcasts from corner, middle and dateline tiles,
+       with the link count checked
+   * - mcast_hold, mcast_hold_short
+     - the SRAM of tile 1 accepts nothing for 10,000 (4x4) or 1,500 (8x8)
+       cycles after its own writes fill its ejection path, while a broadcast
+       from tile 0 passes through it. When the tile opens, only traffic that
+       involves it may still be open. Unicast traffic between the other
+       tiles runs during the hold
+   * - perf_broadcast
+     - a 256-byte broadcast from every tile in turn (``make perf``)
+
+The configurations run the multicast tests listed below, in addition to the
+tests of section 3. The 7x1 build is a ring in X with one link stage, and
+the 4x3 build has three rows, so its halves hold two rows and one, with
+128-bit flits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Build
+     - Multicast tests
+   * - 2x2, 1x7, 7x1, 4x3, 3x5
+     - mcast_directed, mcast_random, mcast_dateline, mcast_storm
+   * - 4x4
+     - the above, mcast_broadcast and mcast_hold
+   * - 8x8
+     - mcast_random_short, mcast_broadcast and mcast_hold_short
+   * - 16x16
+     - mcast_random_short
+   * - perf8x8
+     - perf_broadcast
+
+``perf_broadcast`` reports for every source the links crossed, the cycles from
+the network clock edge that completes the last W handshake at the source to
+the edge that completes the last W beat at the last destination's target
+port, and the cycles to the last AW valid. It judges the target of 63 links
+and 48 cycles on the default 8x8 with ``tile_sync`` and no link stages, and
+prints the figures only on other builds.
+
 4. Router tests
 ===============
 
