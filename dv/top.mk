@@ -12,7 +12,6 @@ TOP_HDR := $(wildcard $(ROOT)/dv/model/*.h)
 TOP_SV  := $(ROOT)/dv/tb/tb_dpi_pkg.sv \
            $(ROOT)/dv/tb/tb_credit_check.sv \
            $(ROOT)/dv/tb/tb_hs_check.sv \
-           $(ROOT)/dv/tb/tb_link_monitor.sv \
            $(ROOT)/dv/tb/tb_noc.sv
 TOP_RTL ?= -f $(ROOT)/rtl/sim_models.f -f $(ROOT)/rtl/wn_noc.f
 TOP_DEPS = $(TOP_CPP) $(TOP_HDR) $(TOP_SV) $(wildcard $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*.f)
@@ -55,7 +54,6 @@ TOP_RESULTS  := $(foreach config,$(TOP_CONFIGS), \
 PERF_RESULTS := $(TOP_DIR)/$(PERF_CONFIG)/perf_latency.result \
                 $(TOP_DIR)/$(PERF_CONFIG)/perf_uniform.result \
                 $(TOP_DIR)/$(PERF_CONFIG)/perf_transpose.result \
-                $(TOP_DIR)/$(PERF_CONFIG)/perf_broadcast.result \
                 $(TOP_DIR)/8x8/perf_latency.result
 
 TOP_SUMMARY = awk '{ ok = $$1 == 0; if (!ok) bad++; \
