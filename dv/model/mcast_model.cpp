@@ -258,27 +258,32 @@ void McastModel::report() {
   env.note("  %-5s %-6s %-7s %-7s %-11s %-10s %-7s %s", "src", "dests", "links", "model",
            "W->last W", "W->last AW", "target", judged ? "result" : "figure only");
   double worst = 0;
+  int    wrong = 0, late = 0;
   for (const TxnPtr& txn : measured) {
-    int    links = links_of_[txn->serial];
-    int    tree  = 0;
+    int tree = 0;
     for (const auto& entry : tree_links(txn->src, txn->dests)) tree += entry.second;
+    tree *= int(txn->packets.size() / txn->dests.size());
+    int    links   = links_of_[txn->serial];
     double last_w  = double(txn->last_w_ps - txn->accept_ps) / period;
     double last_aw = double(txn->last_aw_ps - txn->accept_ps) / period - 1.0;
     bool   whole   = txn->dests.size() == size_t(cfg.tiles()) &&
                  txn->packets.size() == txn->dests.size() &&
                  rows_per_copy() >= (cfg.num_y + 1) / 2;
-    bool   met     = links == tree && (!whole || links == cfg.tiles() - 1) && last_w <= 48.0;
+    bool   counted = links == tree && (!whole || links == cfg.tiles() - 1);
+    bool   in_time = !judged || !whole || last_w <= 48.0;
     worst          = std::max(worst, last_w);
+    wrong += !counted;
+    late += !in_time;
     env.note("  %-5d %-6zu %-7d %-7d %-11.1f %-10.1f %-7d %s", txn->src, txn->dests.size(), links,
-             tree, last_w, last_aw, 48, !judged ? "-" : met ? "met" : "MISSED");
-    if (links != tree || (whole && links != cfg.tiles() - 1))
-      env.error("broadcast from tile %d crossed %d links, expected %d", txn->src, links,
-                whole ? cfg.tiles() - 1 : tree);
-    if (judged && whole && last_w > 48.0)
-      env.error("broadcast from tile %d reached its last tile after %.1f cycles, above the "
-                "target 48",
-                txn->src, last_w);
+             tree, last_w, last_aw, 48, !judged ? "-" : counted && in_time ? "met" : "MISSED");
   }
+  if (wrong)
+    env.error("%d of %zu broadcasts crossed a number of links other than their tree's", wrong,
+              measured.size());
+  if (late)
+    env.error("%d of %zu broadcasts reached their last tile after more than 48 cycles (worst "
+              "%.1f)",
+              late, measured.size(), worst);
   env.note("  worst W->last W %.1f cycles over %zu broadcasts", worst, measured.size());
 }
 

@@ -69,6 +69,12 @@ std::vector<int> TestCase::source_list(const std::string& token) const {
     if (token.rfind("row:", 0) == 0) take = cfg.tile_y(tile) == coord(token.substr(4), cfg.num_y);
     if (take) tiles.push_back(tile);
   }
+  if (token.rfind("xy:", 0) == 0) {
+    size_t comma = token.find(',');
+    int    x     = coord(token.substr(3, comma - 3), cfg.num_x);
+    int    y     = coord(token.substr(comma + 1), cfg.num_y);
+    tiles.push_back(cfg.tile_at(x, y));
+  }
   if (tiles.empty() && token != "all" && token.find(':') == std::string::npos)
     tiles.push_back(source_tile(token));
   return tiles;
@@ -220,7 +226,8 @@ void TestCase::mcast_access(const Command& command, bool write) {
     uint64_t       addr   = (window.base & window.mask) | (local & ~window.mask);
     int            size   = words[5] == "max" ? cfg.max_size() : int(value_of(words[5]));
     size                  = std::min(size, cfg.max_size());
-    int      len          = int(value_of(words[4]));
+    // LEN "block" is one 256-byte block of full beats
+    int len = words[4] == "block" ? 256 / cfg.data_bytes() - 1 : int(value_of(words[4]));
     int      burst        = words[6] == "fixed" ? kFixed : words[6] == "wrap" ? kWrap : kIncr;
     uint32_t id = words[7] == "rand" ? uint32_t(env.rand_below(uint64_t(ids)))
                                      : uint32_t(value_of(words[7]));
