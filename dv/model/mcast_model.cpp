@@ -240,7 +240,7 @@ void McastModel::hold_end(int tile) {
     return;
   }
   env.error("tile %d ends its hold while traffic that does not involve it is still open", tile);
-  model.dump_expected(8);
+  model.dump_open_except(tile);
 }
 
 // ----------------------------------------------------------------------------

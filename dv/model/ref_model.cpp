@@ -325,13 +325,51 @@ void RefModel::target_response(const TxnPtr& txn) {
   }
 }
 
-// True when every packet still owed and every open transaction involves the tile
+// A transaction waits on a tile when an older one of its ID goes there,
+// because responses of one ID return in issue order and same-ID writes to one
+// block are held at the source. With itself set, its own set counts too.
+bool RefModel::waits_on(const TxnPtr& txn, int tile, bool itself) const {
+  auto found = by_id_.find(std::make_tuple(txn->src, txn->write, txn->id));
+  if (found == by_id_.end()) return false;
+  for (const TxnPtr& older : found->second) {
+    if (older == txn && !itself) break;
+    if (std::find(older->dests.begin(), older->dests.end(), tile) != older->dests.end())
+      return true;
+    if (older == txn) break;
+  }
+  return false;
+}
+
+// True when every packet still owed and every open transaction waits on the tile
 bool RefModel::only_to(int tile) const {
   for (size_t other = 0; other < expected_.size(); ++other)
-    if (int(other) != tile && !expected_[other].empty()) return false;
+    for (const Expected& entry : expected_[other])
+      if (int(other) != tile && !waits_on(entry.txn, tile, false)) return false;
   for (const TxnPtr& txn : in_flight_)
-    if (std::find(txn->dests.begin(), txn->dests.end(), tile) == txn->dests.end()) return false;
+    if (!waits_on(txn, tile, true)) return false;
   return true;
+}
+
+void RefModel::dump_open_except(int tile) const {
+  int shown = 0;
+  for (size_t other = 0; other < expected_.size(); ++other) {
+    for (const Expected& entry : expected_[other]) {
+      if (int(other) == tile || waits_on(entry.txn, tile, false)) continue;
+      if (++shown > 8) return;
+      const Packet& packet = entry.txn->packets[entry.index];
+      env.note("       undelivered: %s%s from tile %d to tile %zu addr 0x%llx beats %d %s",
+               entry.txn->mcast ? "multicast " : "", entry.txn->write ? "write" : "read",
+               entry.txn->src, other, (unsigned long long)packet.addr, packet.beats,
+               burst_name(packet.burst));
+    }
+  }
+  for (const TxnPtr& txn : in_flight_) {
+    if (waits_on(txn, tile, true)) continue;
+    if (++shown > 8) return;
+    env.note("       open: %s from tile %d id %u addr 0x%llx, %d of %zu packets performed",
+             txn->write ? "write" : "read", txn->src, txn->id, (unsigned long long)txn->addr,
+             txn->delivered, txn->packets.size());
+  }
 }
 
 size_t RefModel::expected_packets() const {

@@ -123,6 +123,8 @@ class RefModel {
   int    beat_status(int tile, uint64_t addr) const;
   size_t expected_packets() const;
   bool   only_to(int tile) const;
+  void   dump_open_except(int tile) const;
+  bool   waits_on(const TxnPtr& txn, int tile, bool itself) const;
   void   dump_expected(int limit) const;
 
   std::vector<std::vector<ErrorRange>> error_ranges;
