@@ -145,14 +145,15 @@ The multicast tests are listed below.
      - every tile of one column, then every tile, broadcasting at once, under
        the watchdog
    * - mcast_broadcast
-     - isolated 256-byte broadcasts from corner, middle and dateline tiles,
-       with the link count checked
+     - isolated 256-byte broadcasts from the four corners and the middle
+       tile, with the link count checked
    * - mcast_hold, mcast_hold_short
      - the SRAM of tile 1 accepts nothing for 10,000 (4x4) or 1,500 (8x8)
        cycles after its own writes fill its ejection path, while a broadcast
-       from tile 0 passes through it. When the tile opens, only traffic that
-       involves it may still be open. Unicast traffic between the other
-       tiles runs during the hold
+       from tile 0 passes through it and unicast traffic runs between the
+       other tiles. When the tile opens, every copy to another tile must have
+       arrived, and a transaction may still be open only if it, or an older
+       one of its ID, goes to tile 1
    * - perf_broadcast
      - a 256-byte broadcast from every tile in turn (``make perf``)
 
