@@ -4,6 +4,8 @@
 
 #include "ref_model.h"
 
+#include "mcast_model.h"
+
 #include <algorithm>
 #include <set>
 
@@ -51,16 +53,18 @@ void RefModel::prepare(Txn& txn) {
   txn.local  = txn.addr & ((1ull << low) - 1);
   txn.dests.clear();
   if (!txn.decerr) txn.dests.push_back(cfg.tile_at(x, y));
+  mcast.decode(txn);
 
   txn.beat_addr = beat_addresses(txn.local, txn.len, txn.size, txn.burst);
   txn.beat_resp.assign(txn.len + 1, kOkay);
   txn.packet_end.assign(txn.len + 1, false);
   txn.packets.clear();
 
-  if (txn.decerr) {
-    txn.beat_resp.assign(txn.len + 1, kDecerr);
+  if (txn.no_packet()) {
+    int status = txn.decerr ? kDecerr : txn.refused;
+    txn.beat_resp.assign(txn.len + 1, status);
     txn.packet_end.assign(txn.len + 1, true);
-    txn.bresp = kDecerr;
+    txn.bresp = status;
     return;
   }
 
@@ -131,7 +135,7 @@ std::vector<uint64_t> RefModel::lock_keys(const Txn& txn) const {
 }
 
 bool RefModel::can_issue(const Txn& txn) const {
-  if (txn.decerr) return true;
+  if (txn.no_packet()) return true;
   for (uint64_t key : lock_keys(txn)) {
     auto found = locks_.find(key);
     if (found == locks_.end()) continue;
@@ -154,9 +158,10 @@ void RefModel::issue(const TxnPtr& txn) {
   by_id_[std::make_tuple(txn->src, txn->write, txn->id)].push_back(txn);
   in_flight_.push_back(txn);
 
-  if (txn->decerr) {
-    err_status[txn->src] |= kErrDecode;
-    env.cover(txn->write ? "decerr_write" : "decerr_read");
+  if (txn->no_packet()) {
+    if (txn->decerr) err_status[txn->src] |= kErrDecode;
+    if (txn->decerr) env.cover(txn->write ? "decerr_write" : "decerr_read");
+    if (txn->mcast) mcast.refuse(*txn);
     txn->check.assign(txn->len + 1, Bytes(data_bytes, 1));
     if (!txn->write) txn->data.assign(txn->len + 1, Bytes(data_bytes, 0));
     reset_model.on_issue(txn);
@@ -176,14 +181,16 @@ void RefModel::issue(const TxnPtr& txn) {
 
   int tile = txn->dests[0];
   if (txn->write) {
-    for (int beat = 0; beat <= txn->len; ++beat) {
-      if (beat_status(tile, txn->beat_addr[beat]) != kOkay) continue;
-      uint64_t bus = txn->beat_addr[beat] & ~uint64_t(data_bytes - 1);
-      for (int lane = 0; lane < data_bytes; ++lane) {
-        if (!txn->strb[beat][lane]) continue;
-        MemByte& byte = mem_byte(tile, bus + lane);
-        byte.value    = txn->data[beat][lane];
-        byte.state    = kKnown;
+    for (int dest : txn->dests) {
+      for (int beat = 0; beat <= txn->len; ++beat) {
+        if (beat_status(dest, txn->beat_addr[beat]) != kOkay) continue;
+        uint64_t bus = txn->beat_addr[beat] & ~uint64_t(data_bytes - 1);
+        for (int lane = 0; lane < data_bytes; ++lane) {
+          if (!txn->strb[beat][lane]) continue;
+          MemByte& byte = mem_byte(dest, bus + lane);
+          byte.value    = txn->data[beat][lane];
+          byte.state    = kKnown;
+        }
       }
     }
   } else {
@@ -207,6 +214,7 @@ void RefModel::issue(const TxnPtr& txn) {
 
   for (size_t index = 0; index < txn->packets.size(); ++index)
     expected_[txn->packets[index].tile].push_back(Expected{txn, int(index)});
+  if (txn->mcast) mcast.issue(txn);
   reset_model.on_issue(txn);
 }
 
@@ -250,7 +258,8 @@ void RefModel::complete(const TxnPtr& txn) {
               txn->src, txn->write ? "write" : "read", txn->id, (unsigned long long)txn->addr,
               txn->delivered, txn->packets.size());
 
-  if (!txn->decerr) {
+  if (txn->mcast && !txn->no_packet()) mcast.complete(txn);
+  if (!txn->no_packet()) {
     for (uint64_t key : lock_keys(*txn)) {
       auto found = locks_.find(key);
       if (found == locks_.end()) continue;
@@ -314,13 +323,15 @@ TxnPtr RefModel::target_burst(int tile, const TargBurst& burst) {
     Packet& packet = txn->packets[entry->index];
     if (!match(*txn, packet, burst)) continue;
 
-      packet.delivered = true;
+    packet.delivered = true;
     txn->delivered++;
     if (!txn->target_seen) {
       txn->target_seen = true;
       txn->target_ps   = burst.valid_ps;
     }
     int index = entry->index;
+    txn->last_aw_ps = std::max(txn->last_aw_ps, burst.valid_ps);
+    txn->last_w_ps  = std::max(txn->last_w_ps, env.time_ps);
     list.erase(entry);
     if (txn->delivered == int(txn->packets.size())) order_cover(txn);
     reset_model.on_delivery(txn, index, tile);
@@ -357,6 +368,53 @@ void RefModel::target_response(const TxnPtr& txn) {
   }
 }
 
+// A transaction waits on a tile when an older one of its ID goes there,
+// because responses of one ID return in issue order and same-ID writes to one
+// block are held at the source. With itself set, its own set counts too.
+bool RefModel::waits_on(const TxnPtr& txn, int tile, bool itself) const {
+  auto found = by_id_.find(std::make_tuple(txn->src, txn->write, txn->id));
+  if (found == by_id_.end()) return false;
+  for (const TxnPtr& older : found->second) {
+    if (older == txn && !itself) break;
+    if (std::find(older->dests.begin(), older->dests.end(), tile) != older->dests.end())
+      return true;
+    if (older == txn) break;
+  }
+  return false;
+}
+
+// True when every packet still owed and every open transaction waits on the tile
+bool RefModel::only_to(int tile) const {
+  for (size_t other = 0; other < expected_.size(); ++other)
+    for (const Expected& entry : expected_[other])
+      if (int(other) != tile && !waits_on(entry.txn, tile, false)) return false;
+  for (const TxnPtr& txn : in_flight_)
+    if (!waits_on(txn, tile, true)) return false;
+  return true;
+}
+
+void RefModel::dump_open_except(int tile) const {
+  int shown = 0;
+  for (size_t other = 0; other < expected_.size(); ++other) {
+    for (const Expected& entry : expected_[other]) {
+      if (int(other) == tile || waits_on(entry.txn, tile, false)) continue;
+      if (++shown > 8) return;
+      const Packet& packet = entry.txn->packets[entry.index];
+      env.note("       undelivered: %s%s from tile %d to tile %zu addr 0x%llx beats %d %s",
+               entry.txn->mcast ? "multicast " : "", entry.txn->write ? "write" : "read",
+               entry.txn->src, other, (unsigned long long)packet.addr, packet.beats,
+               burst_name(packet.burst));
+    }
+  }
+  for (const TxnPtr& txn : in_flight_) {
+    if (waits_on(txn, tile, true)) continue;
+    if (++shown > 8) return;
+    env.note("       open: %s from tile %d id %u addr 0x%llx, %d of %zu packets performed",
+             txn->write ? "write" : "read", txn->src, txn->id, (unsigned long long)txn->addr,
+             txn->delivered, txn->packets.size());
+  }
+}
+
 size_t RefModel::expected_packets() const {
   size_t count = 0;
   for (const auto& list : expected_) count += list.size();
@@ -383,14 +441,16 @@ void RefModel::dump_expected(int limit) const {
 void RefModel::reset() {
   const int data_bytes = env.cfg.data_bytes();
   for (const TxnPtr& txn : in_flight_) {
-    if (!txn->write || txn->decerr) continue;
-    int tile = txn->dests[0];
-    for (int beat = 0; beat <= txn->len; ++beat) {
-      uint64_t bus = txn->beat_addr[beat] & ~uint64_t(data_bytes - 1);
-      for (int lane = 0; lane < data_bytes; ++lane)
-        if (txn->strb[beat][lane]) mem_byte(tile, bus + lane).state = kUnknown;
+    if (!txn->write || txn->no_packet()) continue;
+    for (int tile : txn->dests) {
+      for (int beat = 0; beat <= txn->len; ++beat) {
+        uint64_t bus = txn->beat_addr[beat] & ~uint64_t(data_bytes - 1);
+        for (int lane = 0; lane < data_bytes; ++lane)
+          if (txn->strb[beat][lane]) mem_byte(tile, bus + lane).state = kUnknown;
+      }
     }
   }
+  mcast.reset();
   in_flight_.clear();
   locks_.clear();
   by_id_.clear();

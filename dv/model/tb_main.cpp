@@ -9,6 +9,7 @@
 
 #include "Vtb_noc.h"
 #include "Vtb_noc__Dpi.h"
+#include "mcast_model.h"
 #include "reset_plan.h"
 #include "tb_checks.h"
 #include "test_case.h"
@@ -395,6 +396,7 @@ int main(int argc, char** argv) {
     bench.srams.back()->reset();
   }
   model.init();
+  mcast.init();
   env.test_name = test_path;
   if (!test.load(test_path)) return 1;
   env.test_name = test.name;
@@ -557,6 +559,7 @@ int main(int argc, char** argv) {
   if (test.latency_run) report_latency();
   if (!test.throughput.empty()) report_throughput();
   qos_final();
+  mcast.report();
   for (const auto& required : test.cover_min) {
     uint64_t seen = env.covers.count(required.first) ? env.covers[required.first] : 0;
     if (seen < required.second)
