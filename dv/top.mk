@@ -55,7 +55,8 @@ TOP_RESULTS  := $(foreach config,$(TOP_CONFIGS), \
                   $(foreach test,$(TOP_TESTS_$(config)),$(TOP_DIR)/$(config)/$(test).result))
 PERF_CI      := $(TOP_DIR)/$(PERF_CONFIG)/perf_latency.result \
                 $(TOP_DIR)/$(PERF_CONFIG)/perf_uniform.result \
-                $(TOP_DIR)/$(PERF_CONFIG)/perf_transpose.result
+                $(TOP_DIR)/$(PERF_CONFIG)/perf_transpose.result \
+                $(TOP_DIR)/$(PERF_CONFIG)/perf_broadcast.result
 PERF_RESULTS := $(PERF_CI) $(TOP_DIR)/8x8/perf_latency.result
 
 # A prefix for every run, such as a timer (TOP_WRAP='/usr/bin/time -o $@.cpu')

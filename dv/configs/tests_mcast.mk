@@ -13,7 +13,6 @@ TOP_TESTS_4x4   += $(MCAST_TESTS) mcast_broadcast mcast_hold
 TOP_TESTS_8x8   += mcast_random_short mcast_broadcast mcast_hold_short
 TOP_TESTS_16x16 += mcast_random_short
 
-# Link monitor, and the broadcast target in the performance runs
+# Link monitor
 TOP_SV += $(ROOT)/dv/tb/tb_link_monitor.sv
 
-perf: $(TOP_DIR)/$(PERF_CONFIG)/perf_broadcast.result

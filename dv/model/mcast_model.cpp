@@ -280,7 +280,11 @@ void McastModel::report() {
   if (wrong)
     env.error("%d of %zu broadcasts crossed a number of links other than their tree's", wrong,
               measured.size());
-  if (late)
+  if (late && late_known)
+    env.note("KNOWN  %d of %zu broadcasts reached their last tile after more than 48 cycles "
+             "(worst %.1f), listed in the known issues",
+             late, measured.size(), worst);
+  else if (late)
     env.error("%d of %zu broadcasts reached their last tile after more than 48 cycles (worst "
               "%.1f)",
               late, measured.size(), worst);

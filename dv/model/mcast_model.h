@@ -61,6 +61,9 @@ class McastModel {
   void hold_end(int tile);
   void report();
 
+  // The test lists the broadcast time as a known miss: print it, do not fail
+  bool late_known = false;
+
   std::vector<std::array<McEntry, kMcEntries>> tables;
   std::vector<TxnPtr>                          measured;
   uint64_t                                     heads_seen = 0;

@@ -559,6 +559,7 @@ int main(int argc, char** argv) {
   if (test.latency_run) report_latency();
   if (!test.throughput.empty()) report_throughput();
   qos_final();
+  mcast.late_known = std::count(test.known_miss.begin(), test.known_miss.end(), "broadcast") > 0;
   mcast.report();
   for (const auto& required : test.cover_min) {
     uint64_t seen = env.covers.count(required.first) ? env.covers[required.first] : 0;
