@@ -81,8 +81,12 @@ module wn_cdc_ini_guard
   // Writes of a new epoch wait until no older request is unanswered
   assign req_hold    = req_head_i && req_write && old_busy_q;
 
-  // A packet cut off by a tile reset is completed with zero-enable entries
-  assign pad         = req_open_q && !tile_up_i;
+  // A packet cut off by a tile reset is completed with zero-enable entries.
+  // Padding goes on to the packet's end even when the tile is up again first,
+  // because a long packet behind a busy queue can outlast a short reset.
+  logic req_cut_q;
+
+  assign pad = req_open_q && (req_cut_q || !tile_up_i);
 
   always_comb begin
     req_hdr_out           = req_hdr;
@@ -122,6 +126,16 @@ module wn_cdc_ini_guard
         req_open_q <= (req_left_q != LeftBits'(1));
         req_left_q <= req_left_q - 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_cut_q <= 1'b0;
+    end else if (pad && req_fire && req_last_o) begin
+      req_cut_q <= 1'b0;
+    end else if (pad) begin
+      req_cut_q <= 1'b1;
     end
   end
 
@@ -232,6 +246,10 @@ module wn_cdc_ini_guard
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      rsp_fire && rsp_head_i && rsp_hdr.tag.epoch == WnEpochBits'(e) |->
                      count_q[e] != '0);
+    a_no_overflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     req_fire && req_head_o && epoch_q == WnEpochBits'(e) |->
+                     {1'b0, count_q[e]} + (CountBits + 1)'(req_hdr.resp_count) < (CountBits + 1)'(2 ** CountBits));
   end
 `endif
 
