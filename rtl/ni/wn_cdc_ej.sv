@@ -103,6 +103,7 @@ module wn_cdc_ej
   ) u_pack (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
       .in_valid_i (front_valid && open_i),
       .in_ready_o (pack_ready),
       .in_head_i  (front.head),

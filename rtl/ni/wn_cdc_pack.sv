@@ -10,6 +10,7 @@ module wn_cdc_pack #(
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
+    input  logic                clear_i,
     input  logic                in_valid_i,
     output logic                in_ready_o,
     input  logic                in_head_i,
@@ -28,12 +29,18 @@ module wn_cdc_pack #(
 
   if (Ratio == 1) begin : g_pass
 
-    assign out_valid_o = in_valid_i;
-    assign in_ready_o  = out_ready_i;
-    assign out_head_o  = in_head_i;
-    assign out_last_o  = in_last_i;
-    assign out_be_o    = in_be_i;
-    assign out_data_o  = in_data_i;
+    // A whole word holds no partial state to clear
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_clear;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_clear = clear_i;
+
+    assign out_valid_o  = in_valid_i;
+    assign in_ready_o   = out_ready_i;
+    assign out_head_o   = in_head_i;
+    assign out_last_o   = in_last_i;
+    assign out_be_o     = in_be_i;
+    assign out_data_o   = in_data_i;
 
   end else begin : g_pack
 
@@ -85,6 +92,8 @@ module wn_cdc_pack #(
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         index_q <= '0;
+      end else if (clear_i) begin
+        index_q <= '0;
       end else if (fire && !in_head_i) begin
         index_q <= closes ? '0 : index_q + 1'b1;
       end
@@ -113,7 +122,7 @@ module wn_cdc_pack #(
   end
 
   a_out_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
                    out_valid_o && !out_ready_i |=> out_valid_o);
 `endif
 

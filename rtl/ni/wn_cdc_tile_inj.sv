@@ -42,6 +42,7 @@ module wn_cdc_tile_inj
   logic [  EntryBytes-1:0] packed_be;
   logic [EntryBytes*8-1:0] packed_data;
   logic                    data_ready_raw;
+  logic                    in_data_q;
   // Headers bypass the packer and its head output stays low
   /* verilator lint_off UNUSEDSIGNAL */
   logic                    packed_head;
@@ -53,6 +54,7 @@ module wn_cdc_tile_inj
   ) u_pack (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .clear_i    (!in_data_q && !open_i),
       .in_valid_i (data_valid_i),
       .in_ready_o (data_ready_raw),
       .in_head_i  (1'b0),
@@ -75,8 +77,9 @@ module wn_cdc_tile_inj
 
   // While the network is in reset every packet is accepted and dropped, and a
   // packet that has started to drop is dropped to its end, so the crossing
-  // never sees part of a packet.
-  logic                 in_data_q;
+  // never sees part of a packet. Pieces packed ahead of a header that has not
+  // been taken are cleared then, because the port never offers that header
+  // again and they would otherwise be joined to the next packet.
   logic                 drop_q;
   logic                 dropping;
   logic [ImageBits-1:0] image;
@@ -128,12 +131,12 @@ module wn_cdc_tile_inj
 
 `ifndef SYNTHESIS
   a_hdr_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !open_i)
                    hdr_valid_i && !hdr_ready_o |=> hdr_valid_i && $stable(
       hdr_i
   ));
   a_data_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !open_i)
                    data_valid_i && !data_ready_o |=> data_valid_i && $stable(
       data_i
   ));

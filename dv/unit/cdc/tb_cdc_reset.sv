@@ -11,8 +11,9 @@ module tb_cdc_reset;
   // Configurations and results
   // --------------------------------------------------------------------------
 
-  localparam int NumCfgs = 2;
-  localparam bit TileSyncs[NumCfgs] = '{1'b0, 1'b1};
+  localparam int NumCfgs = 3;
+  localparam bit TileSyncs[NumCfgs] = '{1'b0, 1'b1, 1'b0};
+  localparam bit Narrow[NumCfgs] = '{1'b0, 1'b0, 1'b1};
 
   int passed = 0;
   int failed = 0;
@@ -31,6 +32,14 @@ module tb_cdc_reset;
     wn_cfg_t cfg;
     cfg           = WnCfgDefault;
     cfg.tile_sync = TileSyncs[c];
+
+    // Two tile words to a flit, so the tile half packs
+    if (Narrow[c]) begin
+      cfg.flit_width     = 128;
+      cfg.axi_data_width = 64;
+      cfg.buf_packets    = 3;
+      cfg.link_stages    = 1;
+    end
     return cfg;
   endfunction
 
@@ -363,6 +372,49 @@ module tb_cdc_reset;
       noc_cycles(10);
 
       // ----------------------------------------------------------------------
+      // Network reset with a word packed ahead of a header never offered
+      // ----------------------------------------------------------------------
+
+      req_inj_log.delete();
+      ini_req_data_valid <= 1'b1;
+      ini_req_data       <= {(DataBits / 8) {8'hee}};
+      ini_req_be         <= '1;
+      ini_req_last       <= 1'b0;
+      repeat (3) @(posedge clk_tile);
+      fork
+        noc_reset(4);
+        begin
+          wait (!net_up);
+          ini_req_data_valid <= 1'b0;
+        end
+      join
+      wait (net_ready);
+      noc_cycles(10);
+      send_request(make_hdr(WnPktWriteReq, FullLen, 1, 8'h2e), FullWords);
+      noc_cycles(40);
+      check(req_inj_log.size() == FullLen, $sformatf(
+            "cfg %0d write after the orphan word has %0d flits", c, req_inj_log.size()));
+      if (req_inj_log.size() > 1) begin
+        check(req_inj_log[1].data[7:0] == 8'h01, $sformatf(
+              "cfg %0d first payload byte is the new write's", c));
+        count = 0;
+        foreach (req_inj_log[k]) begin
+          for (int b = 0; b < F; b++) if (k != 0 && req_inj_log[k].data[b*8+:8] == 8'hee) count++;
+        end
+        check(count == 0, $sformatf("cfg %0d no orphan byte in the new write", c));
+      end
+
+      // Its ack leaves the counts as they were
+      if (req_inj_log.size() != 0) begin
+        hdr         = make_hdr(WnPktWriteAck, 1, 0, 8'h2e);
+        hdr.hdr.tag = flit_hdr(req_inj_log[0]).tag;
+        eject(1'b1, hdr, 99);
+        noc_cycles(20);
+      end
+      req_inj_log.delete();
+      ini_hdr_log.delete();
+
+      // ----------------------------------------------------------------------
       // Initiator: tile reset in mid-packet, epoch discard and write hold
       // ----------------------------------------------------------------------
 
@@ -492,7 +544,7 @@ module tb_cdc_reset;
       hdr = make_hdr(WnPktMcastWrite, 2, 3, 8'h43);
       eject(1'b0, hdr, 99);
       eject(1'b0, make_hdr(WnPktReadReq, 1, 1, 8'h44), 99);
-      noc_cycles(30);
+      noc_cycles(30 + 2 * FullWords);
       check(targ_hdr_log.size() == 4, $sformatf("cfg %0d four requests reach the tile", c));
 
       // The tile answers the last read whole, and is reset in the middle of
@@ -598,7 +650,7 @@ module tb_cdc_reset;
             "cfg %0d nothing left over from seen_before the network reset", c));
       targ_word_count = 0;
       eject(1'b0, make_hdr(WnPktWriteReq, FullLen, 1, 8'h67), 99);
-      noc_cycles(30);
+      noc_cycles(30 + 2 * FullWords);
       check(targ_hdr_log.size() == 1 && targ_word_count == FullWords, $sformatf(
             "cfg %0d whole request ejected after network reset", c));
       hdr           = make_hdr(WnPktWriteAck, 1, 0, 8'h67);
