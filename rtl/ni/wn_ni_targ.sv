@@ -555,6 +555,9 @@ module wn_ni_targ
                    rsp_hdr_valid_o && !rsp_hdr_ready_i && net_up_i |=> rsp_hdr_valid_o && $stable(
       rsp_hdr_o
   ));
+  a_lost_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rsp_hdr_valid_o && rsp_hdr_ready_i && net_up_i |-> !lost_q[rsp_id_q]);
   a_release_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_id |-> busy_q[release_index]);
 `endif

@@ -93,10 +93,11 @@ module tb_ni_targ_netrst;
   int w_last = 0;
   int aw_count = 0;
   int ar_count = 0;
-  int b_due         [$];
-  int r_due         [$];
+  int b_due          [$];
+  int r_due          [$];
   int r_left = 0;
   int rsp_count = 0;
+  bit r_stall = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -134,7 +135,7 @@ module tb_ni_targ_netrst;
           r_left--;
           axi_resp.r.last <= (r_left == 1);
         end
-      end else if (!axi_resp.r_valid && r_due.size() != 0) begin
+      end else if (!axi_resp.r_valid && r_due.size() != 0 && !r_stall) begin
         axi_resp.r_valid <= 1'b1;
         axi_resp.r.id    <= 5'(r_due.pop_front());
         axi_resp.r.data  <= '0;
@@ -225,6 +226,36 @@ module tb_ni_targ_netrst;
       waited++;
     end
     check(rsp_count == 1 && rsp_hdr.hdr.tag == 8'h13, "new read answered");
+
+    // A read finished by the SRAM long after a short network reset, then a
+    // read with the same source and tag: only the new one is answered
+    rsp_count = 0;
+    ar_count  = 0;
+    r_stall   = 1'b1;
+    offer_header(make_hdr(1'b0, 8'h21));
+    repeat (8) @(posedge clk);
+    check(ar_count == 1, "stalled read issued");
+    net_up <= 1'b0;
+    repeat (3) @(posedge clk);
+    net_up <= 1'b1;
+    repeat (4) @(posedge clk);
+    fork
+      offer_header(make_hdr(1'b0, 8'h21));
+      begin
+        repeat (40) @(posedge clk);
+        check(ar_count == 1, "same tag waits for the stale read");
+        r_stall = 1'b0;
+      end
+    join
+    waited = 0;
+    while (rsp_count == 0 && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (40) @(posedge clk);
+    check(ar_count == 2, $sformatf("%0d reads issued", ar_count));
+    check(rsp_count == 1 && rsp_hdr.hdr.tag == 8'h21, $sformatf(
+          "one response for the reused tag, %0d seen", rsp_count));
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ni_targ_netrst failed");
