@@ -186,11 +186,17 @@ module tb_cdc_reset;
     // Network side: injection logs with one credit back per flit
     // ------------------------------------------------------------------------
 
-    flit_t req_inj_log[$];
-    flit_t rsp_inj_log[$];
+    flit_t      req_inj_log            [$];
+    flit_t      rsp_inj_log            [$];
+    wn_credit_t req_owed               [$];
+    bit         req_credit_hold = 1'b0;
 
+    // Request credits can be held back to model a congested local input
     always @(posedge clk_noc) begin
-      req_inj_credit <= '{valid: req_inj_flit.valid, vc: req_inj_flit.vc};
+      if (req_inj_flit.valid) req_owed.push_back('{valid: 1'b1, vc: req_inj_flit.vc});
+      if (!rst_noc_n) req_owed.delete();
+      if (!req_credit_hold && req_owed.size() != 0) req_inj_credit <= req_owed.pop_front();
+      else req_inj_credit <= '0;
       rsp_inj_credit <= '{valid: rsp_inj_flit.valid, vc: rsp_inj_flit.vc};
       if (rst_noc_n && req_inj_flit.valid) req_inj_log.push_back(req_inj_flit);
       if (rst_noc_n && rsp_inj_flit.valid) rsp_inj_log.push_back(rsp_inj_flit);
@@ -361,6 +367,7 @@ module tb_cdc_reset;
       wn_hdr_t     seen;
       int          count;
       int          seen_before;
+      int          old_writes;
 
       #1ps;
       rst_noc_n  = 1'b0;
@@ -370,6 +377,59 @@ module tb_cdc_reset;
       rst_tile_n = 1'b1;
       wait (net_ready);
       noc_cycles(10);
+
+      // ----------------------------------------------------------------------
+      // Old writes queued at a congested input drain after a tile reset, and
+      // only the new write is held for their acks
+      // ----------------------------------------------------------------------
+
+      req_inj_log.delete();
+      req_credit_hold = 1'b1;
+      old_writes      = 0;
+      while (old_writes < 16 && req_inj_log.size() == old_writes * FullLen) begin
+        send_request(make_hdr(WnPktWriteReq, FullLen, 1, 8'(8'h60 + old_writes)), FullWords);
+        old_writes++;
+        noc_cycles(20 + FullLen);
+      end
+      check(req_inj_log.size() < old_writes * FullLen, $sformatf(
+            "cfg %0d old writes queued behind held credits", c));
+      tile_reset(4);
+      wait (net_ready);
+      fork
+        send_request(make_hdr(WnPktWriteReq, FullLen, 1, 8'h75), FullWords);
+      join_none
+      noc_cycles(20);
+      req_credit_hold = 1'b0;
+      noc_cycles(100 + 4 * FullLen);
+      count       = 0;
+      seen_before = 0;
+      foreach (req_inj_log[k]) begin
+        if (req_inj_log[k].head) begin
+          seen = flit_hdr(req_inj_log[k]);
+          if (seen.tag.epoch == 2'd0) count++;
+          else seen_before++;
+        end
+      end
+      check(count == old_writes, $sformatf(
+            "cfg %0d %0d of %0d old writes drained", c, count, old_writes));
+      check(seen_before == 0, $sformatf("cfg %0d new write held for the old acks", c));
+      for (int k = 0; k < old_writes; k++) begin
+        hdr               = make_hdr(WnPktWriteAck, 1, 0, 8'(8'h60 + k));
+        hdr.hdr.tag.epoch = 2'd0;
+        eject(1'b1, hdr, 99);
+      end
+      wait fork;
+      noc_cycles(40 + FullLen);
+      seen_before = 0;
+      foreach (req_inj_log[k]) begin
+        if (req_inj_log[k].head && flit_hdr(req_inj_log[k]).tag.epoch == 2'd1) seen_before++;
+      end
+      check(seen_before == 1, $sformatf("cfg %0d new write released after the old acks", c));
+      hdr               = make_hdr(WnPktWriteAck, 1, 0, 8'h75);
+      hdr.hdr.tag.epoch = 2'd1;
+      eject(1'b1, hdr, 99);
+      noc_cycles(20);
+      ini_hdr_log.delete();
 
       // ----------------------------------------------------------------------
       // Network reset with a word packed ahead of a header never offered
