@@ -37,6 +37,7 @@ module wn_cdc_inj
   localparam int unsigned QueueMc = 1;
   localparam int unsigned EscapeVc = vc_escape_id(Cfg, 0, 0);
   localparam int unsigned McastVc = HasMcast ? vc_mcast_id(Cfg, 0, 0) : 0;
+  localparam int unsigned McastVcs = 2 * Cfg.vc_mcast;
 
   // --------------------------------------------------------------------------
   // Queue steering
@@ -165,8 +166,13 @@ module wn_cdc_inj
       q_fits[q] = 1'b0;
       q_vc[q]   = '0;
       if (q == QueueMc) begin
-        q_fits[q] = can_max[McastVc];
-        q_vc[q]   = WnVcBits'(McastVc);
+        // The local input has no dateline, so every multicast VC of it will do
+        for (int v = McastVcs - 1; v >= 0; v--) begin
+          if (can_max[McastVc+v]) begin
+            q_fits[q] = 1'b1;
+            q_vc[q]   = WnVcBits'(McastVc + v);
+          end
+        end
       end else begin
         if (room[EscapeVc]) begin
           q_fits[q] = 1'b1;

@@ -257,6 +257,14 @@ module tb_cdc;
           1: pkt.hdr.hdr.ptype = WnPktWriteReq;
           default: pkt.hdr.hdr.ptype = WnPktMcastWrite;
         endcase
+
+        // Counts within what the reorder buffer can have outstanding, taken
+        // from the random header bits so that the random sequence is kept
+        if (pkt.hdr.hdr.ptype == WnPktMcastWrite) begin
+          pkt.hdr.hdr.resp_count = WnRespCntBits'(pkt.hdr.hdr.resp_count[2:0]) + 1'b1;
+        end else begin
+          pkt.hdr.hdr.resp_count = WnRespCntBits'(1);
+        end
       end
       pkt.data = new[(len - 1) * F];
       pkt.be   = new[(len - 1) * F];
@@ -486,7 +494,8 @@ module tb_cdc;
               inj_latency_min = noc_cycle - expected.mark;
             end
             if (expected.hdr.hdr.ptype == WnPktMcastWrite) begin
-              check(flit.vc == vc_mcast_id(Cfg, 0, 0), $sformatf("cfg %0d mcast VC", c));
+              check(flit.vc >= vc_mcast_id(Cfg, 0, 0) && flit.vc < num_vcs(Cfg), $sformatf(
+                    "cfg %0d mcast VC %0d", c, flit.vc));
             end else begin
               check(flit.vc < Cfg.vc_adaptive || flit.vc == vc_escape_id(Cfg, 0, 0), $sformatf(
                     "cfg %0d unicast VC %0d", c, flit.vc));
