@@ -341,8 +341,12 @@ follows the others with a gap, which the routers accept. Ejection crossings are 
 header and each data word as soon as they have crossed, so that the latency
 budget holds for writes.
 
-The two channels of a stream are independent. A header must not wait for its
-data to be accepted, and data may be offered before its header.
+The two channels of a stream are independent at the port. A header must not
+wait for its data to be accepted, and data may be offered before its header.
+Inside the crossing they share one FIFO, in which a header always precedes
+its data entries. Words offered ahead of their header stop at the tile half,
+where at most one partly packed entry is held until the header has been
+taken.
 
 3.8 wn_ni_init and wn_rob
 -------------------------
@@ -354,8 +358,10 @@ the burst into packets, one per cycle. A read packet's header is offered in
 the cycle after its AR handshake. W beats are placed by byte address into one
 of two 256-byte packet buffers. A write packet's header is offered in the
 cycle of its last W beat and its words from the next cycle, because the
-injection crossing takes a header ahead of its words and lets it into the
-network with the last word. A packet takes its reorder slot when its header
+injection crossing takes a header ahead of its words. The crossing lets the
+header into the network by the rule of section 3.7, with the last word or,
+for the cut-through writes, once the first word is in the network domain. A
+packet takes its reorder slot when its header
 is sent, after the hazard check against the slots of that cycle. The figures
 at the default configuration are listed below.
 
@@ -433,10 +439,10 @@ every tile of the same ID and block.
 3.8.2 Network reset
 -------------------
 
-``net_up_i`` is the network out of reset, synchronized to the tile clock by
-``wn_cdc``. While it is low the port keeps AR, AW and W closed, offers no
-request header or word, and drops every response header and word it is
-given. Each side of the port then ends what the reset cut off:
+``net_up_i`` is ``net_ready_o`` of ``wn_cdc``, the network out of reset as
+seen in the tile clock with the initiator guard open (section 7.1). While it
+is low the port keeps AR, AW and W closed, offers no request header or word,
+and drops every response header and word it is given. Each side of the port then ends what the reset cut off:
 
 .. list-table::
    :header-rows: 1
@@ -483,9 +489,11 @@ has arrived, and only then offers the header, except for the cut-through
 writes of section 3.7. A multicast packet waits in a queue of its own, so a
 copy that cannot be admitted never holds up unicast injection. The injection
 port admits a unicast packet to the first adaptive VC that can take it, else
-to escape VC0 of pair 0, and a multicast copy to multicast VC 0 of pair 0
-only when that VC's whole reservation is free (``can_max_o``), whatever the
-copy's length. It drives the header into the router's local input register in
+to escape VC0 of pair 0, and a multicast copy to the lowest multicast VC
+of the local input whose whole reservation is free (``can_max_o``), whatever
+the copy's length. The local input has no dateline, so every multicast VC of
+it can be used, and a second copy does not wait for the first copy's region
+to drain. It drives the header into the router's local input register in
 the next cycle. The input register of the local port is the injection port's
 output register. Ejection passes the header and each data word on as soon as
 they cross.
@@ -508,7 +516,8 @@ response injection paths. The sizes are given in the table below.
    * - ejection buffer
      - ``2 * max_pkt`` flits, one registered credit per flit
    * - port opening, asynchronous mode
-     - about 4 network cycles and 2 tile cycles after both resets end
+     - at most 6 network cycles and 3 tile cycles after both resets end
+       (section 7.5)
    * - port opening, ``tile_sync`` set
      - first cycle after both resets end
    * - expected-response counters
@@ -797,15 +806,25 @@ crossings are reset by the same link reset, so a packet cut off in the
 crossing never continues after the reset. The tile halves of the injection
 crossings keep their own reset. While the network is in reset they accept and
 drop whole packets, and a packet that has started to drop is dropped to its
-end, so the target port can hand over its responses and finish.
+end, so the target port can hand over its responses and finish. The decision
+is taken per packet at its header and binds all of its words. Words packed
+ahead of a header that has not been taken are cleared when the network goes
+down, because neither port offers that header again.
+
+The tile side uses one synchronizer output, ``net_up_o``, for three things:
+the release of its link reset, the end of the drop mode and the opening of
+the target port. The initiator port opens on ``net_ready_o``, which is
+``net_up_o`` together with the initiator guard's open flag brought back to
+the tile clock, so it never opens before the link reset of its crossing has
+been released.
 
 A packet cut off by a tile reset is handled in the network half as follows:
 
 - A request packet that has entered the injection queue is completed with
-  zero-enable entries. The target performs it as a write with zero strobes
-  for the missing bytes, and its ack is discarded by the epoch rule. This is
-  also the outcome for a cut-through write whose header has already entered
-  the network.
+  zero-enable entries, to its end even when the tile is up again first. The
+  target performs it as a write with zero strobes for the missing bytes, and
+  its ack is discarded by the epoch rule. This is also the outcome for a
+  cut-through write whose header has already entered the network.
 - A response packet that has not been taken whole into the injection queue is
   removed from it. The target guard then answers its request with SLVERR.
 - The rest of a packet being ejected into the tile is dropped.
@@ -823,11 +842,23 @@ an older epoch is counted and discarded, and so is every response that
 arrives while the tile is in reset, so the ejection port stays a sink.
 
 The initiator port reopens when the tile leaves reset, unless the current
-epoch still counts responses from four resets earlier. It then stays closed
-until that count is zero. After a tile reset, write requests are held at the
+epoch still counts responses from four resets earlier. It then stays closed,
+and every response that arrives meanwhile is counted and discarded, until
+that count is zero. After a tile reset, write requests are held at the
 crossing until the count of every older epoch is zero, so an old write still
 in the network can never land after a newer write to the same address. A
 held write also holds the reads queued behind it.
+
+The hold acts where the guard stamps the epoch, ahead of both injection
+queues. Every header held there belongs to the current epoch, because the
+crossing FIFO is emptied by the reset. Headers already in the unicast or
+multicast injection queue have been counted and are never held, so the old
+writes drain ahead of the new ones.
+
+Each count is 16 bits wide. The counts of one epoch never exceed the reorder
+slots times the largest ``resp_count`` (8224 at the default configuration),
+and assertions check that no count overflows and that no response arrives
+for an epoch whose count is zero.
 
 7.3 Target guard
 ----------------
@@ -856,10 +887,61 @@ A network reset alone loses every packet in the network and resets both
 guards. ``wn_cdc`` gives the tile domain the level ``net_up_o``, the network
 out of reset, synchronized to the tile clock. Each reorder buffer completes
 its outstanding transactions with SLVERR in ID order (section 3.8.2). Each target port
-finishes every burst it has accepted: a write whose payload was cut off is
-completed with zero-strobe W beats, and every response is handed to the
-crossing, which drops it. The target port accepts no new request until every
-target ID is free again.
+finishes every burst it has accepted, and a write whose payload was cut off
+is completed with zero-strobe W beats. Every target ID that is busy while
+``net_up_i`` is low is marked lost. The port drops the response of a lost ID
+whenever it is ready, also long after the network is up again, and accepts no
+new request until no ID is lost. A late response can therefore never reach a
+new request with the same source and tag, and the target guard never sees a
+response without its slot.
+
+The initiator port holds AR and AW low while ``net_ready_o`` is low, and
+drains the W beats of bursts that it had accepted. Packets that it cuts
+while the network is down are not sent, and their slots are completed with
+SLVERR (section 3.8.2). ``net_ready_o`` also stays low after a tile reset
+while the guard waits for old responses, and the reorder buffer is empty
+then, so this completes nothing.
+
+7.5 Reset rules
+---------------
+
+The rules below settle the cases that sections 7.1 to 7.4 leave open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Rule
+   * - scope of the network reset
+     - one reset for the whole array. A network reset of part of the array
+       is not supported, because it would break the credit and VC state of
+       the links at its edge.
+   * - parts cleared by each reset
+     - Only the network reset clears the injection queues, ``wn_outport``,
+       the ejection buffers and both guards, which hold or return credits.
+       The link resets clear the FIFO pointers and the tile halves of the
+       ejection crossings. The tile reset clears the tile halves of the
+       injection crossings. FIFO storage is never reset.
+   * - epoch advance
+     - on the fall of the tile level as synchronized to the network clock.
+       The level is cleared asynchronously by the tile reset and held low
+       by its synchronizer, so even a pulse shorter than one clock advances
+       the epoch exactly once.
+   * - port opening, asynchronous mode
+     - at most 6 network cycles and 3 tile cycles after both synchronized
+       resets end, when no response of four resets earlier is owed. The
+       figure follows from the synchronizer depths.
+   * - ``tile_sync``
+     - the tile clock is the network clock. No other ratio is supported.
+   * - request that finds no free target guard slot
+     - it waits in the ejection buffer. It is passed to the tile or answered
+       with SLVERR according to the tile's state when it takes a slot.
+   * - target reset during a target reset
+     - slots that already wait for their error response stay pending and
+       are answered once. Only slots kept in the tile become pending.
+   * - response for a free reorder slot
+     - cannot occur, and assertions in ``wn_rob`` check it
 
 8. Multicast
 ============

@@ -242,7 +242,9 @@ logic behind a port is out of reset, that port accepts nothing:
 ``aw_ready``, ``w_ready``, ``ar_ready``, ``b_valid`` and ``r_valid`` of the
 initiator port, ``aw_valid``, ``w_valid``, ``ar_valid``, ``b_ready`` and
 ``r_ready`` of the target port and ``pready`` of the register port are low.
-An initiator port also accepts nothing while the network is in reset.
+An initiator port also accepts nothing while the network is in reset, and
+opens at most 6 network cycles and 3 tile cycles after both resets end. With
+``tile_sync`` set it opens in the first cycle after both resets end.
 
 The outcome of each reset is given in the table below.
 
@@ -273,6 +275,25 @@ The outcome of each reset is given in the table below.
        the missing bytes. The initiator port reopens when the tile leaves
        reset; a write is held there, with any request behind it, until every
        request of an older reset epoch has been answered.
+
+The outcome of a reset gives the following guarantees, which a testbench can
+check:
+
+- Every transaction accepted by an initiator port that stays out of reset
+  receives exactly one full response, and no response of an earlier
+  transaction with the same ID is returned in its place.
+- SLVERR after a reset does not mean that nothing was written. After a
+  network reset, a write answered with SLVERR may have been performed in
+  whole or in part at its targets, also after its B has been returned. After
+  a reset of the initiator tile, a write it had started may be performed with
+  zero strobes for the bytes that had not been sent.
+- Reads are not held after a reset of the initiator tile. A new read may see
+  the target memory before or after an old write of that tile lands.
+- A request that reaches a tile in reset, or that finds the tile in reset
+  when it takes its place at the target, is answered with SLVERR and never
+  reaches the target memory.
+- The write data of one packet is never joined to the header of another,
+  whichever reset cuts it.
 
 5. Address map
 ==============
