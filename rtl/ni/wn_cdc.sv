@@ -18,6 +18,7 @@ module wn_cdc
     input  logic        [WnCoordBits-1:0] tile_y_i,
     output logic                          net_up_o,
     output logic                          net_ready_o,
+    output logic                          mc_room_o,
     input  logic                          ini_req_hdr_valid_i,
     output logic                          ini_req_hdr_ready_o,
     input  wn_pkt_hdr_t                   ini_req_hdr_i,
@@ -173,6 +174,8 @@ module wn_cdc
   logic   req_inj_cross_ready;
   logic   req_inj_net_valid;
   logic   req_inj_net_ready;
+  logic   mc_enter;
+  logic   mc_leave;
 
   entry_t rsp_ej_net;
   entry_t rsp_ej_guard;
@@ -270,8 +273,95 @@ module wn_cdc
       .flit_o    (req_inj_flit_o),
       .credit_i  (req_inj_credit_i),
       .qos_cfg_i (qos_req_i),
-      .credits_o (req_inj_credits_o)
+      .credits_o (req_inj_credits_o),
+      .mc_enter_o(mc_enter),
+      .mc_leave_o(mc_leave)
   );
+
+  // --------------------------------------------------------------------------
+  // Multicast queue credits
+  // --------------------------------------------------------------------------
+
+  // The initiator offers a multicast copy only against a credit for the
+  // network-side multicast queue, so a held copy never stops the shared
+  // request crossing. A credit is one whole packet of payload room. Copies
+  // that were queued when the link reset fell leave without returning one,
+  // because the tile side starts again with every credit.
+  localparam int unsigned McCredits = 2;
+  localparam int unsigned McCountBits = 3;
+
+  logic [McCountBits-1:0] mc_held_q;
+  logic [McCountBits-1:0] mc_held_d;
+  logic [McCountBits-1:0] mc_old_q;
+  logic                   mc_return;
+  logic [McCountBits-1:0] mc_returned_q;
+  logic [McCountBits-1:0] mc_returned_gray_q;
+  logic [McCountBits-1:0] mc_returned_tile;
+  logic [McCountBits-1:0] mc_seen_q;
+  logic [McCountBits-1:0] mc_credits_q;
+  logic                   mc_take;
+
+  assign mc_held_d = mc_held_q + McCountBits'(mc_enter) - McCountBits'(mc_leave);
+  assign mc_return = mc_leave && (mc_old_q == '0) && link_noc_n;
+
+  always_ff @(posedge clk_noc_i or negedge rst_noc_ni) begin
+    if (!rst_noc_ni) begin
+      mc_held_q <= '0;
+      mc_old_q  <= '0;
+    end else begin
+      mc_held_q <= mc_held_d;
+      if (!link_noc_n) mc_old_q <= mc_held_d;
+      else if (mc_leave && mc_old_q != '0) mc_old_q <= mc_old_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_noc_i or negedge link_noc_n) begin
+    if (!link_noc_n) begin
+      mc_returned_q      <= '0;
+      mc_returned_gray_q <= '0;
+    end else if (mc_return) begin
+      mc_returned_q      <= mc_returned_q + 1'b1;
+      mc_returned_gray_q <= (mc_returned_q + 1'b1) ^ ((mc_returned_q + 1'b1) >> 1);
+    end
+  end
+
+  if (Sync) begin : g_mc_sync
+    assign mc_returned_tile = mc_returned_q;
+  end else begin : g_mc_async
+    logic [McCountBits-1:0] gray_tile;
+
+    wn_sync #(
+        .Width (McCountBits),
+        .Stages(2)
+    ) u_mc_returned_sync (
+        .clk_i (clk_tile_i),
+        .rst_ni(link_tile_n),
+        .d_i   (mc_returned_gray_q),
+        .q_o   (gray_tile)
+    );
+
+    always_comb begin
+      mc_returned_tile[McCountBits-1] = gray_tile[McCountBits-1];
+      for (int bit_index = McCountBits - 2; bit_index >= 0; bit_index--) begin
+        mc_returned_tile[bit_index] = mc_returned_tile[bit_index+1] ^ gray_tile[bit_index];
+      end
+    end
+  end
+
+  assign mc_take = ini_req_hdr_valid_i && ini_req_hdr_ready_o &&
+      (ini_req_hdr_i.hdr.ptype == WnPktMcastWrite);
+
+  always_ff @(posedge clk_tile_i or negedge link_tile_n) begin
+    if (!link_tile_n) begin
+      mc_seen_q    <= '0;
+      mc_credits_q <= McCountBits'(McCredits);
+    end else begin
+      mc_seen_q    <= mc_returned_tile;
+      mc_credits_q <= mc_credits_q + (mc_returned_tile - mc_seen_q) - McCountBits'(mc_take);
+    end
+  end
+
+  assign mc_room_o = (mc_credits_q != '0);
 
   // --------------------------------------------------------------------------
   // Response injection
@@ -287,6 +377,11 @@ module wn_cdc
   logic   rsp_inj_net_valid;
   logic   rsp_inj_net_ready;
   logic   rsp_inj_flush;
+  // Responses are never multicast
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   rsp_mc_enter;
+  logic   rsp_mc_leave;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   entry_t req_ej_net;
   entry_t req_ej_guard;
@@ -385,7 +480,9 @@ module wn_cdc
       .flit_o    (rsp_inj_flit_o),
       .credit_i  (rsp_inj_credit_i),
       .qos_cfg_i (qos_rsp_i),
-      .credits_o (rsp_inj_credits_o)
+      .credits_o (rsp_inj_credits_o),
+      .mc_enter_o(rsp_mc_enter),
+      .mc_leave_o(rsp_mc_leave)
   );
 
   // --------------------------------------------------------------------------
@@ -531,6 +628,13 @@ module wn_cdc
                    req_ej_occupancy_o <= WnCntBits'(eject_depth(
       Cfg
   )));
+  a_mc_credits :
+  assert property (@(posedge clk_tile_i) disable iff (!link_tile_n)
+                   mc_credits_q <= McCountBits'(McCredits));
+  a_mc_take :
+  assert property (@(posedge clk_tile_i) disable iff (!link_tile_n) mc_take |-> mc_room_o);
+  a_mc_return :
+  assert property (@(posedge clk_noc_i) disable iff (!rst_noc_ni) mc_leave |-> mc_held_q != '0);
   a_rsp_inj_credits :
   assert property (@(posedge clk_noc_i) disable iff (!rst_noc_ni)
                    rsp_inj_credits_o <= WnCntBits'(buf_depth(

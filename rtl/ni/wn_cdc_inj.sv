@@ -24,7 +24,9 @@ module wn_cdc_inj
     output flit_t                          flit_o,
     input  wn_credit_t                     credit_i,
     input  wn_qos_cfg_t                    qos_cfg_i,
-    output logic        [   WnCntBits-1:0] credits_o
+    output logic        [   WnCntBits-1:0] credits_o,
+    output logic                           mc_enter_o,
+    output logic                           mc_leave_o
 );
 
   localparam int unsigned NumVcs = num_vcs(Cfg);
@@ -288,8 +290,13 @@ module wn_cdc_inj
     end
   end
 
-  assign send      = stage_send || body_send;
-  assign send_vc   = stage_send ? stage_vc_q : body_vc_q;
+  // A multicast packet enters with its header and leaves with its tail
+  assign mc_enter_o = in_valid_i && in_ready_o && in_is_mc;
+  assign mc_leave_o = (stage_send && stage_mc_q && stage_len_q == WnLenBits'(1)) ||
+      (body_send && body_tail && body_mc_q);
+
+  assign send = stage_send || body_send;
+  assign send_vc = stage_send ? stage_vc_q : body_vc_q;
   assign send_tail = flit_d.tail;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

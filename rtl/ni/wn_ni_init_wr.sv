@@ -19,6 +19,7 @@ module wn_ni_init_wr
     input  logic          [WnCoordBits-1:0] tile_y_i,
     input  logic                            net_ready_i,
     input  logic                            net_up_i,
+    input  logic                            mc_room_i,
     input  logic                            aw_valid_i,
     output logic                            aw_ready_o,
     input  logic          [     IdBits-1:0] aw_id_i,
@@ -579,8 +580,9 @@ module wn_ni_init_wr
   always_comb begin
     pkt_valid_o = 1'b0;
     if (send_pending && net_up_i && !send_dead) begin
-      if (send_mcast) pkt_valid_o = copy_valid && (!first_copy || (!hazard_i && alloc_ready_i));
-      else pkt_valid_o = !alloc_o.local_resp && !hazard_i && alloc_ready_i;
+      if (send_mcast) begin
+        pkt_valid_o = copy_valid && mc_room_i && (!first_copy || (!hazard_i && alloc_ready_i));
+      end else pkt_valid_o = !alloc_o.local_resp && !hazard_i && alloc_ready_i;
     end
   end
 

@@ -105,6 +105,7 @@ module wn_tile
 
   logic                       net_ready;
   logic                       net_up;
+  logic                       mc_room;
 
   logic                       ini_req_hdr_valid;
   logic                       ini_req_hdr_ready;
@@ -135,6 +136,7 @@ module wn_tile
       .tile_y_i        (tile_y_i),
       .net_ready_i     (net_ready),
       .net_up_i        (net_ready),
+      .mc_room_i       (mc_room),
       .axi_req_i       (ini_req_i),
       .axi_resp_o      (ini_resp_o),
       .mc_table_i      (mc_table),
@@ -247,6 +249,7 @@ module wn_tile
       .tile_y_i             (tile_y_i),
       .net_up_o             (net_up),
       .net_ready_o          (net_ready),
+      .mc_room_o            (mc_room),
       .ini_req_hdr_valid_i  (ini_req_hdr_valid),
       .ini_req_hdr_ready_o  (ini_req_hdr_ready),
       .ini_req_hdr_i        (ini_req_hdr),

@@ -118,6 +118,7 @@ module tb_cdc;
     // ------------------------------------------------------------------------
 
     logic                                 net_ready;
+    logic                                 mc_room;
     logic                                 net_up;
     logic                                 ini_req_hdr_valid = 1'b0;
     logic                                 ini_req_hdr_ready;
@@ -179,6 +180,7 @@ module tb_cdc;
         .tile_y_i             (4'd1),
         .net_up_o             (net_up),
         .net_ready_o          (net_ready),
+        .mc_room_o            (mc_room),
         .ini_req_hdr_valid_i  (ini_req_hdr_valid),
         .ini_req_hdr_ready_o  (ini_req_hdr_ready),
         .ini_req_hdr_i        (ini_req_hdr),
@@ -381,6 +383,14 @@ module tb_cdc;
               do @(posedge clk_tile); while (!targ_rsp_hdr_ready);
               pkt.mark = noc_cycle;
             end else begin
+              // A multicast copy goes only against a credit, read one cycle
+              // after the last header so that its update is seen
+              if (pkt.hdr.hdr.ptype == WnPktMcastWrite) begin
+                do begin
+                  ini_req_hdr_valid <= 1'b0;
+                  @(posedge clk_tile);
+                end while (!mc_room);
+              end
               ini_req_hdr_valid <= 1'b1;
               ini_req_hdr       <= pkt.hdr;
               do @(posedge clk_tile); while (!ini_req_hdr_ready);

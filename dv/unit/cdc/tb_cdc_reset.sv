@@ -75,6 +75,7 @@ module tb_cdc_reset;
 
     logic                        net_up;
     logic                        net_ready;
+    logic                        mc_room;
     logic                        ini_req_hdr_valid = 1'b0;
     logic                        ini_req_hdr_ready;
     wn_pkt_hdr_t                 ini_req_hdr = '0;
@@ -134,6 +135,7 @@ module tb_cdc_reset;
         .tile_y_i             (4'd2),
         .net_up_o             (net_up),
         .net_ready_o          (net_ready),
+        .mc_room_o            (mc_room),
         .ini_req_hdr_valid_i  (ini_req_hdr_valid),
         .ini_req_hdr_ready_o  (ini_req_hdr_ready),
         .ini_req_hdr_i        (ini_req_hdr),
@@ -189,13 +191,23 @@ module tb_cdc_reset;
     flit_t      req_inj_log            [$];
     flit_t      rsp_inj_log            [$];
     wn_credit_t req_owed               [$];
+    wn_credit_t req_mc_owed            [$];
     bit         req_credit_hold = 1'b0;
+    bit         req_mc_hold = 1'b0;
 
     // Request credits can be held back to model a congested local input
     always @(posedge clk_noc) begin
-      if (req_inj_flit.valid) req_owed.push_back('{valid: 1'b1, vc: req_inj_flit.vc});
-      if (!rst_noc_n) req_owed.delete();
+      if (req_inj_flit.valid && req_mc_hold && req_inj_flit.vc >= vc_mcast_id(Cfg, 0, 0)) begin
+        req_mc_owed.push_back('{valid: 1'b1, vc: req_inj_flit.vc});
+      end else if (req_inj_flit.valid) begin
+        req_owed.push_back('{valid: 1'b1, vc: req_inj_flit.vc});
+      end
+      if (!rst_noc_n) begin
+        req_owed.delete();
+        req_mc_owed.delete();
+      end
       if (!req_credit_hold && req_owed.size() != 0) req_inj_credit <= req_owed.pop_front();
+      else if (!req_mc_hold && req_mc_owed.size() != 0) req_inj_credit <= req_mc_owed.pop_front();
       else req_inj_credit <= '0;
       rsp_inj_credit <= '{valid: rsp_inj_flit.valid, vc: rsp_inj_flit.vc};
       if (rst_noc_n && req_inj_flit.valid) req_inj_log.push_back(req_inj_flit);
@@ -368,6 +380,7 @@ module tb_cdc_reset;
       int          count;
       int          seen_before;
       int          old_writes;
+      int          waited;
 
       #1ps;
       rst_noc_n  = 1'b0;
@@ -377,6 +390,55 @@ module tb_cdc_reset;
       rst_tile_n = 1'b1;
       wait (net_ready);
       noc_cycles(10);
+
+      // ----------------------------------------------------------------------
+      // Multicast copies held at the router take every credit of the
+      // multicast queue, and a unicast read still passes
+      // ----------------------------------------------------------------------
+
+      req_inj_log.delete();
+      req_mc_hold = 1'b1;
+      count       = 0;
+      forever begin
+        waited = 0;
+        do begin
+          @(posedge clk_tile);
+          waited++;
+        end while (!mc_room && waited < 40);
+        if (!mc_room || count == 12) break;
+        send_request(make_hdr(WnPktMcastWrite, FullLen, 1, 8'(8'h40 + count)), FullWords);
+        count++;
+      end
+      check(count == 2 * Cfg.vc_mcast + 2, $sformatf(
+            "cfg %0d %0d copies sent before the multicast credits ran out", c, count));
+      seen_before = 0;
+      foreach (req_inj_log[k]) if (req_inj_log[k].head) seen_before++;
+      check(seen_before == 2 * Cfg.vc_mcast, $sformatf(
+            "cfg %0d %0d copies admitted, one to each multicast VC", c, seen_before));
+      send_request(make_hdr(WnPktReadReq, 1, 1, 8'h4f), 0);
+      noc_cycles(20);
+      check(req_inj_log.size() != 0 && req_inj_log[$].head && req_inj_log[$].tail && flit_hdr(
+            req_inj_log[$]).ptype == WnPktReadReq, $sformatf(
+            "cfg %0d read passes the held copies", c));
+      req_mc_hold = 1'b0;
+      noc_cycles(40 + 4 * FullLen);
+      seen_before = 0;
+      foreach (req_inj_log[k]) if (req_inj_log[k].head) seen_before++;
+      check(seen_before == count + 1, $sformatf("cfg %0d held copies injected", c));
+      check(mc_room, $sformatf("cfg %0d multicast credits returned", c));
+
+      // Answer them all, so that no count is left in this epoch
+      foreach (req_inj_log[k]) begin
+        if (req_inj_log[k].head) begin
+          seen = flit_hdr(req_inj_log[k]);
+          hdr = make_hdr(seen.ptype == WnPktReadReq ? WnPktReadResp : WnPktWriteAck, 1, 0, 8'h00);
+          hdr.hdr.tag = seen.tag;
+          eject(1'b1, hdr, 99);
+        end
+      end
+      noc_cycles(20);
+      req_inj_log.delete();
+      ini_hdr_log.delete();
 
       // ----------------------------------------------------------------------
       // Old writes queued at a congested input drain after a tile reset, and

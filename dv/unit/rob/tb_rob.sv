@@ -476,6 +476,7 @@ module tb_rob;
       .tile_y_i        (OwnY),
       .net_ready_i     (net_ready),
       .net_up_i        (net_up),
+      .mc_room_i       (1'b1),
       .axi_req_i       (axi_req),
       .axi_resp_o      (axi_resp),
       .mc_table_i      (mc_table),
