@@ -424,7 +424,8 @@ is already buffered.
 A multicast packet is cut and buffered like a unicast one. When its buffer is
 full and is the next to send, the port starts ``wn_mc_split`` with the set.
 The first copy is offered two cycles later and the others follow one per
-cycle while the crossing takes them. Each copy header carries ``ptype``
+cycle while the crossing takes them and a multicast credit is free
+(section 3.9). Each copy header carries ``ptype``
 multicast write, ``mc``, ``route``, ``dst_x``, ``dst_y`` and ``resp_count``
 from the split, and the band's row map travels in ``wn_pkt_hdr_t.mc_map``. The
 first copy takes the reorder slot with the popcount of the whole set as its
@@ -487,7 +488,13 @@ ejection and response ejection. Packets cross as entries of
 words. Injection holds each packet in the network domain until its last entry
 has arrived, and only then offers the header, except for the cut-through
 writes of section 3.7. A multicast packet waits in a queue of its own, so a
-copy that cannot be admitted never holds up unicast injection. The injection
+copy that cannot be admitted never holds up unicast injection. The
+initiator port offers a copy only against a credit for that queue, so a
+copy never waits at the head of the shared crossing either. There are two
+credits, one whole packet of payload room each. A credit is taken as the
+copy's header enters the crossing and returned through a Gray-coded count
+when the copy's tail leaves the queue. Copies that were queued when a link
+reset fell return no credit, because the tile side starts again with both. The injection
 port admits a unicast packet to the first adaptive VC that can take it, else
 to escape VC0 of pair 0, and a multicast copy to the lowest multicast VC
 of the local input whose whole reservation is free (``can_max_o``), whatever
@@ -920,8 +927,8 @@ The rules below settle the cases that sections 7.1 to 7.4 leave open.
    * - parts cleared by each reset
      - Only the network reset clears the injection queues, ``wn_outport``,
        the ejection buffers and both guards, which hold or return credits.
-       The link resets clear the FIFO pointers and the tile halves of the
-       ejection crossings. The tile reset clears the tile halves of the
+       The link resets clear the FIFO pointers, the multicast credits and the
+       tile halves of the ejection crossings. The tile reset clears the tile halves of the
        injection crossings. FIFO storage is never reset.
    * - epoch advance
      - on the fall of the tile level as synchronized to the network clock.
