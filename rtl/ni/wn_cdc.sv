@@ -295,7 +295,6 @@ module wn_cdc
   logic [McCountBits-1:0] mc_old_q;
   logic                   mc_return;
   logic [McCountBits-1:0] mc_returned_q;
-  logic [McCountBits-1:0] mc_returned_gray_q;
   logic [McCountBits-1:0] mc_returned_tile;
   logic [McCountBits-1:0] mc_seen_q;
   logic [McCountBits-1:0] mc_credits_q;
@@ -316,19 +315,21 @@ module wn_cdc
   end
 
   always_ff @(posedge clk_noc_i or negedge link_noc_n) begin
-    if (!link_noc_n) begin
-      mc_returned_q      <= '0;
-      mc_returned_gray_q <= '0;
-    end else if (mc_return) begin
-      mc_returned_q      <= mc_returned_q + 1'b1;
-      mc_returned_gray_q <= (mc_returned_q + 1'b1) ^ ((mc_returned_q + 1'b1) >> 1);
-    end
+    if (!link_noc_n) mc_returned_q <= '0;
+    else if (mc_return) mc_returned_q <= mc_returned_q + 1'b1;
   end
 
   if (Sync) begin : g_mc_sync
     assign mc_returned_tile = mc_returned_q;
   end else begin : g_mc_async
+    logic [McCountBits-1:0] gray_q;
     logic [McCountBits-1:0] gray_tile;
+
+    // The count crosses in Gray code from a register of its own
+    always_ff @(posedge clk_noc_i or negedge link_noc_n) begin
+      if (!link_noc_n) gray_q <= '0;
+      else gray_q <= mc_returned_q ^ (mc_returned_q >> 1);
+    end
 
     wn_sync #(
         .Width (McCountBits),
@@ -336,7 +337,7 @@ module wn_cdc
     ) u_mc_returned_sync (
         .clk_i (clk_tile_i),
         .rst_ni(link_tile_n),
-        .d_i   (mc_returned_gray_q),
+        .d_i   (gray_q),
         .q_o   (gray_tile)
     );
 
