@@ -118,6 +118,7 @@ module tb_cdc;
     // ------------------------------------------------------------------------
 
     logic                                 net_ready;
+    logic                                 mc_room;
     logic                                 net_up;
     logic                                 ini_req_hdr_valid = 1'b0;
     logic                                 ini_req_hdr_ready;
@@ -179,6 +180,7 @@ module tb_cdc;
         .tile_y_i             (4'd1),
         .net_up_o             (net_up),
         .net_ready_o          (net_ready),
+        .mc_room_o            (mc_room),
         .ini_req_hdr_valid_i  (ini_req_hdr_valid),
         .ini_req_hdr_ready_o  (ini_req_hdr_ready),
         .ini_req_hdr_i        (ini_req_hdr),
@@ -257,6 +259,14 @@ module tb_cdc;
           1: pkt.hdr.hdr.ptype = WnPktWriteReq;
           default: pkt.hdr.hdr.ptype = WnPktMcastWrite;
         endcase
+
+        // Counts within what the reorder buffer can have outstanding, taken
+        // from the random header bits so that the random sequence is kept
+        if (pkt.hdr.hdr.ptype == WnPktMcastWrite) begin
+          pkt.hdr.hdr.resp_count = WnRespCntBits'(pkt.hdr.hdr.resp_count[2:0]) + 1'b1;
+        end else begin
+          pkt.hdr.hdr.resp_count = WnRespCntBits'(1);
+        end
       end
       pkt.data = new[(len - 1) * F];
       pkt.be   = new[(len - 1) * F];
@@ -373,6 +383,14 @@ module tb_cdc;
               do @(posedge clk_tile); while (!targ_rsp_hdr_ready);
               pkt.mark = noc_cycle;
             end else begin
+              // A multicast copy goes only against a credit, read one cycle
+              // after the last header so that its update is seen
+              if (pkt.hdr.hdr.ptype == WnPktMcastWrite) begin
+                do begin
+                  ini_req_hdr_valid <= 1'b0;
+                  @(posedge clk_tile);
+                end while (!mc_room);
+              end
               ini_req_hdr_valid <= 1'b1;
               ini_req_hdr       <= pkt.hdr;
               do @(posedge clk_tile); while (!ini_req_hdr_ready);
@@ -486,7 +504,8 @@ module tb_cdc;
               inj_latency_min = noc_cycle - expected.mark;
             end
             if (expected.hdr.hdr.ptype == WnPktMcastWrite) begin
-              check(flit.vc == vc_mcast_id(Cfg, 0, 0), $sformatf("cfg %0d mcast VC", c));
+              check(flit.vc >= vc_mcast_id(Cfg, 0, 0) && flit.vc < num_vcs(Cfg), $sformatf(
+                    "cfg %0d mcast VC %0d", c, flit.vc));
             end else begin
               check(flit.vc < Cfg.vc_adaptive || flit.vc == vc_escape_id(Cfg, 0, 0), $sformatf(
                     "cfg %0d unicast VC %0d", c, flit.vc));

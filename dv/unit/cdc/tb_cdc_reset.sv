@@ -11,8 +11,9 @@ module tb_cdc_reset;
   // Configurations and results
   // --------------------------------------------------------------------------
 
-  localparam int NumCfgs = 2;
-  localparam bit TileSyncs[NumCfgs] = '{1'b0, 1'b1};
+  localparam int NumCfgs = 3;
+  localparam bit TileSyncs[NumCfgs] = '{1'b0, 1'b1, 1'b0};
+  localparam bit Narrow[NumCfgs] = '{1'b0, 1'b0, 1'b1};
 
   int passed = 0;
   int failed = 0;
@@ -31,6 +32,14 @@ module tb_cdc_reset;
     wn_cfg_t cfg;
     cfg           = WnCfgDefault;
     cfg.tile_sync = TileSyncs[c];
+
+    // Two tile words to a flit, so the tile half packs
+    if (Narrow[c]) begin
+      cfg.flit_width     = 128;
+      cfg.axi_data_width = 64;
+      cfg.buf_packets    = 3;
+      cfg.link_stages    = 1;
+    end
     return cfg;
   endfunction
 
@@ -66,6 +75,7 @@ module tb_cdc_reset;
 
     logic                        net_up;
     logic                        net_ready;
+    logic                        mc_room;
     logic                        ini_req_hdr_valid = 1'b0;
     logic                        ini_req_hdr_ready;
     wn_pkt_hdr_t                 ini_req_hdr = '0;
@@ -125,6 +135,7 @@ module tb_cdc_reset;
         .tile_y_i             (4'd2),
         .net_up_o             (net_up),
         .net_ready_o          (net_ready),
+        .mc_room_o            (mc_room),
         .ini_req_hdr_valid_i  (ini_req_hdr_valid),
         .ini_req_hdr_ready_o  (ini_req_hdr_ready),
         .ini_req_hdr_i        (ini_req_hdr),
@@ -177,11 +188,27 @@ module tb_cdc_reset;
     // Network side: injection logs with one credit back per flit
     // ------------------------------------------------------------------------
 
-    flit_t req_inj_log[$];
-    flit_t rsp_inj_log[$];
+    flit_t      req_inj_log            [$];
+    flit_t      rsp_inj_log            [$];
+    wn_credit_t req_owed               [$];
+    wn_credit_t req_mc_owed            [$];
+    bit         req_credit_hold = 1'b0;
+    bit         req_mc_hold = 1'b0;
 
+    // Request credits can be held back to model a congested local input
     always @(posedge clk_noc) begin
-      req_inj_credit <= '{valid: req_inj_flit.valid, vc: req_inj_flit.vc};
+      if (req_inj_flit.valid && req_mc_hold && req_inj_flit.vc >= vc_mcast_id(Cfg, 0, 0)) begin
+        req_mc_owed.push_back('{valid: 1'b1, vc: req_inj_flit.vc});
+      end else if (req_inj_flit.valid) begin
+        req_owed.push_back('{valid: 1'b1, vc: req_inj_flit.vc});
+      end
+      if (!rst_noc_n) begin
+        req_owed.delete();
+        req_mc_owed.delete();
+      end
+      if (!req_credit_hold && req_owed.size() != 0) req_inj_credit <= req_owed.pop_front();
+      else if (!req_mc_hold && req_mc_owed.size() != 0) req_inj_credit <= req_mc_owed.pop_front();
+      else req_inj_credit <= '0;
       rsp_inj_credit <= '{valid: rsp_inj_flit.valid, vc: rsp_inj_flit.vc};
       if (rst_noc_n && req_inj_flit.valid) req_inj_log.push_back(req_inj_flit);
       if (rst_noc_n && rsp_inj_flit.valid) rsp_inj_log.push_back(rsp_inj_flit);
@@ -352,6 +379,8 @@ module tb_cdc_reset;
       wn_hdr_t     seen;
       int          count;
       int          seen_before;
+      int          old_writes;
+      int          waited;
 
       #1ps;
       rst_noc_n  = 1'b0;
@@ -361,6 +390,151 @@ module tb_cdc_reset;
       rst_tile_n = 1'b1;
       wait (net_ready);
       noc_cycles(10);
+
+      // ----------------------------------------------------------------------
+      // Multicast copies held at the router take every credit of the
+      // multicast queue, and a unicast read still passes
+      // ----------------------------------------------------------------------
+
+      req_inj_log.delete();
+      req_mc_hold = 1'b1;
+      count       = 0;
+      forever begin
+        waited = 0;
+        do begin
+          @(posedge clk_tile);
+          waited++;
+        end while (!mc_room && waited < 40);
+        if (!mc_room || count == 12) break;
+        send_request(make_hdr(WnPktMcastWrite, FullLen, 1, 8'(8'h40 + count)), FullWords);
+        count++;
+      end
+      check(count == 2 * Cfg.vc_mcast + 2, $sformatf(
+            "cfg %0d %0d copies sent before the multicast credits ran out", c, count));
+      seen_before = 0;
+      foreach (req_inj_log[k]) if (req_inj_log[k].head) seen_before++;
+      check(seen_before == 2 * Cfg.vc_mcast, $sformatf(
+            "cfg %0d %0d copies admitted, one to each multicast VC", c, seen_before));
+      send_request(make_hdr(WnPktReadReq, 1, 1, 8'h4f), 0);
+      noc_cycles(20);
+      check(req_inj_log.size() != 0 && req_inj_log[$].head && req_inj_log[$].tail && flit_hdr(
+            req_inj_log[$]).ptype == WnPktReadReq, $sformatf(
+            "cfg %0d read passes the held copies", c));
+      req_mc_hold = 1'b0;
+      noc_cycles(40 + 4 * FullLen);
+      seen_before = 0;
+      foreach (req_inj_log[k]) if (req_inj_log[k].head) seen_before++;
+      check(seen_before == count + 1, $sformatf("cfg %0d held copies injected", c));
+      check(mc_room, $sformatf("cfg %0d multicast credits returned", c));
+
+      // Answer them all, so that no count is left in this epoch
+      foreach (req_inj_log[k]) begin
+        if (req_inj_log[k].head) begin
+          seen = flit_hdr(req_inj_log[k]);
+          hdr = make_hdr(seen.ptype == WnPktReadReq ? WnPktReadResp : WnPktWriteAck, 1, 0, 8'h00);
+          hdr.hdr.tag = seen.tag;
+          eject(1'b1, hdr, 99);
+        end
+      end
+      noc_cycles(20);
+      req_inj_log.delete();
+      ini_hdr_log.delete();
+
+      // ----------------------------------------------------------------------
+      // Old writes queued at a congested input drain after a tile reset, and
+      // only the new write is held for their acks
+      // ----------------------------------------------------------------------
+
+      req_inj_log.delete();
+      req_credit_hold = 1'b1;
+      old_writes      = 0;
+      while (old_writes < 16 && req_inj_log.size() == old_writes * FullLen) begin
+        send_request(make_hdr(WnPktWriteReq, FullLen, 1, 8'(8'h60 + old_writes)), FullWords);
+        old_writes++;
+        noc_cycles(20 + FullLen);
+      end
+      check(req_inj_log.size() < old_writes * FullLen, $sformatf(
+            "cfg %0d old writes queued behind held credits", c));
+      tile_reset(4);
+      wait (net_ready);
+      fork
+        send_request(make_hdr(WnPktWriteReq, FullLen, 1, 8'h75), FullWords);
+      join_none
+      noc_cycles(20);
+      req_credit_hold = 1'b0;
+      noc_cycles(100 + 4 * FullLen);
+      count       = 0;
+      seen_before = 0;
+      foreach (req_inj_log[k]) begin
+        if (req_inj_log[k].head) begin
+          seen = flit_hdr(req_inj_log[k]);
+          if (seen.tag.epoch == 2'd0) count++;
+          else seen_before++;
+        end
+      end
+      check(count == old_writes, $sformatf(
+            "cfg %0d %0d of %0d old writes drained", c, count, old_writes));
+      check(seen_before == 0, $sformatf("cfg %0d new write held for the old acks", c));
+      for (int k = 0; k < old_writes; k++) begin
+        hdr               = make_hdr(WnPktWriteAck, 1, 0, 8'(8'h60 + k));
+        hdr.hdr.tag.epoch = 2'd0;
+        eject(1'b1, hdr, 99);
+      end
+      wait fork;
+      noc_cycles(40 + FullLen);
+      seen_before = 0;
+      foreach (req_inj_log[k]) begin
+        if (req_inj_log[k].head && flit_hdr(req_inj_log[k]).tag.epoch == 2'd1) seen_before++;
+      end
+      check(seen_before == 1, $sformatf("cfg %0d new write released after the old acks", c));
+      hdr               = make_hdr(WnPktWriteAck, 1, 0, 8'h75);
+      hdr.hdr.tag.epoch = 2'd1;
+      eject(1'b1, hdr, 99);
+      noc_cycles(20);
+      ini_hdr_log.delete();
+
+      // ----------------------------------------------------------------------
+      // Network reset with a word packed ahead of a header never offered
+      // ----------------------------------------------------------------------
+
+      req_inj_log.delete();
+      ini_req_data_valid <= 1'b1;
+      ini_req_data       <= {(DataBits / 8) {8'hee}};
+      ini_req_be         <= '1;
+      ini_req_last       <= 1'b0;
+      repeat (3) @(posedge clk_tile);
+      fork
+        noc_reset(4);
+        begin
+          wait (!net_up);
+          ini_req_data_valid <= 1'b0;
+        end
+      join
+      wait (net_ready);
+      noc_cycles(10);
+      send_request(make_hdr(WnPktWriteReq, FullLen, 1, 8'h2e), FullWords);
+      noc_cycles(40);
+      check(req_inj_log.size() == FullLen, $sformatf(
+            "cfg %0d write after the orphan word has %0d flits", c, req_inj_log.size()));
+      if (req_inj_log.size() > 1) begin
+        check(req_inj_log[1].data[7:0] == 8'h01, $sformatf(
+              "cfg %0d first payload byte is the new write's", c));
+        count = 0;
+        foreach (req_inj_log[k]) begin
+          for (int b = 0; b < F; b++) if (k != 0 && req_inj_log[k].data[b*8+:8] == 8'hee) count++;
+        end
+        check(count == 0, $sformatf("cfg %0d no orphan byte in the new write", c));
+      end
+
+      // Its ack leaves the counts as they were
+      if (req_inj_log.size() != 0) begin
+        hdr         = make_hdr(WnPktWriteAck, 1, 0, 8'h2e);
+        hdr.hdr.tag = flit_hdr(req_inj_log[0]).tag;
+        eject(1'b1, hdr, 99);
+        noc_cycles(20);
+      end
+      req_inj_log.delete();
+      ini_hdr_log.delete();
 
       // ----------------------------------------------------------------------
       // Initiator: tile reset in mid-packet, epoch discard and write hold
@@ -492,7 +666,7 @@ module tb_cdc_reset;
       hdr = make_hdr(WnPktMcastWrite, 2, 3, 8'h43);
       eject(1'b0, hdr, 99);
       eject(1'b0, make_hdr(WnPktReadReq, 1, 1, 8'h44), 99);
-      noc_cycles(30);
+      noc_cycles(30 + 2 * FullWords);
       check(targ_hdr_log.size() == 4, $sformatf("cfg %0d four requests reach the tile", c));
 
       // The tile answers the last read whole, and is reset in the middle of
@@ -598,7 +772,7 @@ module tb_cdc_reset;
             "cfg %0d nothing left over from seen_before the network reset", c));
       targ_word_count = 0;
       eject(1'b0, make_hdr(WnPktWriteReq, FullLen, 1, 8'h67), 99);
-      noc_cycles(30);
+      noc_cycles(30 + 2 * FullWords);
       check(targ_hdr_log.size() == 1 && targ_word_count == FullWords, $sformatf(
             "cfg %0d whole request ejected after network reset", c));
       hdr           = make_hdr(WnPktWriteAck, 1, 0, 8'h67);
