@@ -275,3 +275,80 @@ microarchitecture. The findings are listed below with their outcome.
      - Section 3.8 limits that to a read of a window or a write to an empty
        set.
      - ``make test-rob``; ``make test-top`` (``mcast_directed``)
+
+4. Single-domain resets and cut-through injection
+=================================================
+
+The reset scheme of the microarchitecture, section 7, and the cut-through
+write injection of sections 3.7 and 3.9 were reviewed by a reviewer who read
+only the requirements and the microarchitecture. The findings are listed
+below with their outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 27 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 30
+     - After a short network reset a target port still finishing an old read
+       hands over its response once the network is up again. It carries the
+       same source and tag as a new request from the same initiator, which
+       takes the old data as its own.
+     - critical
+     - Every target ID busy during a network reset is marked lost, its
+       response is dropped whenever it is handed over, and no new request is
+       taken until no ID is lost.
+     - ``make test-targ-netrst`` (late read followed by a read with the same
+       tag); ``a_lost_dropped`` in ``wn_ni_targ``
+   * - 31
+     - After four tile resets the epoch wraps, and an old response whose
+       epoch equals the current one reaches an empty reorder buffer.
+     - major
+     - While the port waits for responses of four resets earlier, responses
+       of the current epoch are counted and dropped.
+     - ``make test-cdc-reset`` (four resets with a read outstanding)
+   * - 32
+     - A write hold that tested every queued write would hold the old epoch's
+       own writes, whose acks the hold waits for.
+     - major
+     - The hold sits before the epoch is stamped and counted, so it only
+       holds writes of the current epoch. Older writes drain ahead of it.
+     - ``make test-cdc-reset`` (old writes behind withheld credits);
+       ``make test-top`` (``reset_stale_write``)
+   * - 33
+     - The first access after a tile reset could enter a crossing whose
+       pointers were still held by the link reset, and be lost.
+     - major
+     - One synchronizer output releases the tile-side link reset, ends the
+       drop mode and opens the ports.
+     - ``make test-cdc-reset``; ``make test-top`` (``reset_first_access``)
+   * - 34
+     - Requests accepted around a network reset could be dropped without a
+       response or answered twice.
+     - major
+     - The initiator port holds AR and AW low while the network is down, and
+       packets cut while it is down are completed with SLVERR.
+     - ``make test-rob`` (network resets mid-traffic); ``make test-top``
+       (``reset_net``)
+   * - 35
+     - A partly packed payload word that crossed ahead of its header survives
+       a network reset and is joined to the next header.
+     - major
+     - The partial word is cleared while the network is down and no header
+       has been taken.
+     - ``make test-cdc-reset`` (128-bit flits with 64-bit words)
+   * - 36
+     - The initiator section said a cut-through write enters the network with
+       its last word, against the crossing section.
+     - minor
+     - Section 3.8 follows the crossing rule.
+     - not applicable (text)
+
+A fault found while testing the fixes is entered here as well. Padding of a
+request cut by a tile reset stopped when the tile came back up, so a long
+packet was left without its tail. Padding now continues to the packet's end,
+and ``make test-cdc-reset`` covers it with 17-flit packets.
