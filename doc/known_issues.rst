@@ -118,3 +118,8 @@ open; a release has all its features and no known data corruption or hang.
        section 10). At saturation most of the delay is spent in the injection
        queues and at the target ports, which serve in arrival order. The test
        is listed in ``TOP_KNOWN_FAIL`` and kept out of the CI pass criterion.
+   * - 16
+     - ``make test`` takes longer than the aim of ten minutes.
+     - ``perf_uniform`` and ``perf_transpose`` each simulate 23,000 cycles of
+       the 8x8 network and take 11 to 12 processor minutes on one core, and
+       the 16x16 testbench build more than 12 (Verification, section 3.5).

@@ -369,8 +369,8 @@ processor second and perf8x8, without them, about 57 at zero load.
      - regs_short, 71
    * - 16x16
      - 1
-     - not measured
-     - random_short, build not finished during the measurement
+     - 139
+     - random_short, 139
    * - 2x2
      - 20
      - 271
@@ -413,17 +413,16 @@ processor second and perf8x8, without them, about 57 at zero load.
      - widths, 46
    * - perf8x8
      - 3
-     - 183 for perf_latency
-     - perf_uniform and perf_transpose not timed
+     - 1,588
+     - perf_transpose, 725
 
-The measured tests take about 2,700 processor seconds together, about six
-minutes on eight cores. Builds of the small arrays take under a minute of
-processor time each and 16x16 far longer. ``perf_uniform`` and
-``perf_transpose`` simulate 23,000 cycles of saturated 8x8 traffic each and
-were not timed. At the zero-load speed of perf8x8 each takes at least 400
-processor seconds, and with the 16x16 build they form the longest chains of
-``make -j``, so ``make lint elab test`` is likely to run past the aim of ten
-minutes while the throughput runs are part of ``make test``.
+The tests take about 4,300 processor seconds together, about nine minutes on
+eight cores. Builds of the small arrays take under a minute of processor time
+each, and the 16x16 build more than 12 minutes. The throughput runs simulate
+23,000 cycles of saturated 8x8 traffic each and take 11 to 12 processor
+minutes, so they and the 16x16 build set the wall time of ``make -j``, and
+``make lint elab test`` runs past the aim of ten minutes while the throughput
+runs are part of ``make test``.
 
 4. Router tests
 ===============
