@@ -1,0 +1,51 @@
+# ============================================================================
+# inbuf_mc.sby : input buffer with one multicast VC pair
+# ============================================================================
+
+[tasks]
+bmc
+prove
+prove_credit
+prove_occupancy
+prove_branch
+prove_pick
+prove_ready
+prove_flags
+prove_data
+prove_free
+
+[options]
+bmc: mode bmc
+bmc: depth 16
+~bmc: mode prove
+
+[engines]
+bmc: abc bmc3
+~bmc: abc pdr
+
+[script]
+read_slang -D FORMAL -I . --top fv_inbuf_mc fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_ram_1r1w.sv wn_inbuf.sv fv_inbuf_mc_check.sv fv_inbuf_mc.sv
+prep -top fv_inbuf_mc
+prove_credit: chformal -assert -remove t:$check n:u_check.f_mc_credit %d
+prove_occupancy: chformal -assert -remove t:$check n:u_check.f_mc_occupancy %d
+prove_branch: chformal -assert -remove t:$check n:u_check.f_mc_branch %d
+prove_pick: chformal -assert -remove t:$check n:u_check.f_mc_pick %d
+prove_ready: chformal -assert -remove t:$check n:u_check.f_mc_ready %d
+prove_flags: chformal -assert -remove t:$check n:u_check.f_mc_flags %d
+prove_data: chformal -assert -remove t:$check n:u_check.f_mc_data %d
+prove_free: chformal -assert -remove t:$check n:u_check.f_mc_free %d
+memory_map
+setundef -init -zero w:*mem_q*
+opt -full
+opt_clean -purge
+
+[files]
+wn_typedef.svh ../../rtl/include/wn_typedef.svh
+../../rtl/macro_models/fakeregfile_32x46.sv
+../../rtl/macro_models/fakeregfile_64x64.sv
+../../rtl/macro_models/fakeregfile_128x64.sv
+../../rtl/common/wn_pkg.sv
+../../rtl/common/wn_ram_1r1w.sv
+../../rtl/router/wn_inbuf.sv
+fv_inbuf_mc_check.sv
+fv_inbuf_mc.sv
