@@ -7,12 +7,16 @@ FORMAL_TIMEOUT ?= 3600
 
 # Jobs as file:task of the .sby files in dv/formal. The inbuf prove tasks are
 # the unbounded proofs that close. The other jobs are bounded and check every
-# property of their harness.
-FORMAL_JOBS := inbuf:bmc \
-               inbuf:prove_s2_valid \
-               inbuf:prove_credit_vc \
-               inbuf:prove_credit_prompt \
-               inbuf:prove_head \
+# property of their harness. The CI list holds the jobs that take a few
+# minutes each.
+FORMAL_CI_JOBS := inbuf:bmc \
+                  inbuf:prove_s2_valid \
+                  inbuf:prove_credit_vc \
+                  inbuf:prove_credit_prompt \
+                  inbuf:prove_head \
+                  inbuf_mc:bmc
+
+FORMAL_JOBS := $(FORMAL_CI_JOBS) \
                router:safety \
                router:drain
 
@@ -47,9 +51,31 @@ endef
 
 $(foreach job,$(FORMAL_JOBS),$(eval $(call FORMAL_RULE,$(job))))
 
-.PHONY: formal
-formal: $(foreach job,$(FORMAL_JOBS),$(call formal_result,$(job)))
-	@cat $^
-	@pass=$$(cat $^ | grep -c '^PASS '); \
-	  echo "formal: $$pass of $(words $(FORMAL_JOBS)) passed"; \
-	  test $$pass -eq $(words $(FORMAL_JOBS))
+# $(1) target, $(2) jobs
+define FORMAL_SET
+.PHONY: $(1)
+$(1): $(foreach job,$(2),$(call formal_result,$(job)))
+	@cat $$^
+	@pass=$$$$(cat $$^ | grep -c '^PASS '); \
+	  echo "$(1): $$$$pass of $(words $(2)) passed"; \
+	  test $$$$pass -eq $(words $(2))
+endef
+
+$(eval $(call FORMAL_SET,formal,$(FORMAL_JOBS)))
+$(eval $(call FORMAL_SET,formal-ci,$(FORMAL_CI_JOBS)))
+
+# ----------------------------------------------------------------------------
+# Checkers bound into the input buffer test
+# ----------------------------------------------------------------------------
+
+FORMAL_SIM_BUILD := $(BUILD)/formal/sim_inbuf
+FORMAL_CHECKERS  := $(ROOT)/dv/formal/fv_inbuf_check.sv \
+                    $(ROOT)/dv/formal/fv_inbuf_mc_check.sv \
+                    $(ROOT)/dv/formal/fv_inbuf_bind.sv \
+                    $(ROOT)/dv/formal/fv_bind_inbuf.sv
+
+.PHONY: formal-sim
+formal-sim:
+	$(SIM_VERILATE) --binary $(VFLAGS) --top-module tb_inbuf --Mdir $(FORMAL_SIM_BUILD) \
+	  -o Vtb_inbuf -f $(ROOT)/rtl/sim_models.f $(INBUF_SOURCES) $(FORMAL_CHECKERS)
+	$(FORMAL_SIM_BUILD)/Vtb_inbuf +verilator+rand+reset+2 +verilator+seed+1

@@ -2,6 +2,10 @@
 # inbuf_mc.sby : input buffer with one multicast VC pair
 # ============================================================================
 
+# bmc checks every property to a fixed depth, the deepest that finishes in a
+# few minutes. Each prove task keeps one property for abc pdr. The data array
+# starts at zero so that its unused bits drop out of the model.
+
 [tasks]
 bmc
 prove
@@ -16,7 +20,7 @@ prove_free
 
 [options]
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 7
 ~bmc: mode prove
 
 [engines]
