@@ -14,7 +14,8 @@ FORMAL_CI_JOBS := inbuf:bmc \
                   inbuf:prove_credit_vc \
                   inbuf:prove_credit_prompt \
                   inbuf:prove_head \
-                  inbuf_mc:bmc
+                  inbuf_mc:bmc \
+                  inbuf_mc:cover
 
 FORMAL_JOBS := $(FORMAL_CI_JOBS) \
                router:safety \
@@ -43,8 +44,11 @@ $(call formal_result,$(1)): $(FORMAL_DEPS)
 	  status=$$$$(cat $$$$dir/status 2>/dev/null | cut -d' ' -f1); \
 	  mode=$$$$(awk '$$$$1 == "mode" { print $$$$2 }' $$$$dir/config.sby 2>/dev/null); \
 	  depth=$$$$(awk '$$$$1 == "depth" { print $$$$2 }' $$$$dir/config.sby 2>/dev/null); \
-	  if [ "$$$$mode" = bmc ]; then scope="bounded to depth $$$${depth:-20}"; \
-	  else scope="unbounded proof"; fi; \
+	  case "$$$$mode" in \
+	    bmc) scope="bounded to depth $$$${depth:-20}" ;; \
+	    cover) scope="every cover reached within depth $$$${depth:-20}" ;; \
+	    *) scope="unbounded proof" ;; \
+	  esac; \
 	  echo "$$$${status:-ERROR} $(1) $$$$scope" > $$@
 	@cat $$@
 endef

@@ -413,6 +413,13 @@ module fv_inbuf_mc_check #(
     end
   end
 
+  logic mc_reuse;
+
+  always_comb begin
+    mc_reuse = 1'b0;
+    for (int m = 0; m < McVcs; m++) if (mc_start[m] && mc_len_q[m] != '0) mc_reuse = 1'b1;
+  end
+
   logic p_mc_credit;
   logic p_mc_occupancy;
   logic p_mc_model;
@@ -457,6 +464,14 @@ module fv_inbuf_mc_check #(
   assert property (@(posedge clk_i) !rst_ni || p_mc_data);
   f_mc_free :
   assert property (@(posedge clk_i) !rst_ni || p_mc_free);
+
+  // A release while another live branch is ahead of the readers
+  c_mc_behind :
+  cover property (@(posedge clk_i) rst_ni && mc_release && (rd_live & ~rd_branch_i) != '0);
+
+  // A second packet in a region
+  c_mc_reuse :
+  cover property (@(posedge clk_i) rst_ni && mc_reuse);
 `else
   a_mc_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

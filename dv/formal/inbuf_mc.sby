@@ -8,24 +8,28 @@
 
 [tasks]
 bmc
-prove
-prove_credit
-prove_occupancy
-prove_branch
-prove_pick
-prove_ready
-prove_flags
-prove_data
-prove_free
+cover
+prove pdr
+prove_credit pdr
+prove_occupancy pdr
+prove_branch pdr
+prove_pick pdr
+prove_ready pdr
+prove_flags pdr
+prove_data pdr
+prove_free pdr
 
 [options]
 bmc: mode bmc
 bmc: depth 7
-~bmc: mode prove
+cover: mode cover
+cover: depth 7
+pdr: mode prove
 
 [engines]
 bmc: abc bmc3
-~bmc: abc pdr
+cover: smtbmc yices
+pdr: abc pdr
 
 [script]
 read_slang -D FORMAL -I . --top fv_inbuf_mc fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_ram_1r1w.sv wn_inbuf.sv fv_inbuf_mc_check.sv fv_inbuf_mc.sv
