@@ -6,11 +6,11 @@ FORMAL_DIR     := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 3600
 
 # Jobs as file:task of the .sby files in dv/formal. The inbuf prove tasks are
-# the unbounded proofs that close. The other jobs are bounded and check every
-# property of their harness. The CI list holds the jobs that take a few
+# the unbounded proofs that close. The inbuf_mc prove tasks are left out,
+# because abc pdr did not decide them. The other jobs are bounded and check
+# every property of their harness. The CI list holds the jobs that take a few
 # minutes each.
-FORMAL_CI_JOBS := inbuf:bmc \
-                  inbuf:prove_s2_valid \
+FORMAL_CI_JOBS := inbuf:prove_s2_valid \
                   inbuf:prove_credit_vc \
                   inbuf:prove_credit_prompt \
                   inbuf:prove_head \
@@ -18,6 +18,7 @@ FORMAL_CI_JOBS := inbuf:bmc \
                   inbuf_mc:cover
 
 FORMAL_JOBS := $(FORMAL_CI_JOBS) \
+               inbuf:bmc \
                router:safety \
                router:drain
 
