@@ -22,11 +22,13 @@ open; a release has all its features and no known data corruption or hang.
      - Table decode, set expansion, the split into two halves, trunk and
        row branches and ack counting at the top level are later work.
    * - 2
-     - The multicast release rule of the router (a region flit is freed only
-       after every branch has read it) is not proved.
-     - The router and input buffer proofs run with no multicast VCs. The rule
-       is checked by assertions in every router simulation and by the input
-       buffer and router testbenches.
+     - The multicast release rule (a region flit is freed only after every
+       branch has read it) is proved on the input buffer only to a bounded
+       depth, and not at router level.
+     - The input buffer harness with a multicast pair checks the rule to depth
+       7. Unbounded runs of abc pdr did not close within 23 minutes.
+       The router proofs run with no multicast VCs. The rule is also checked
+       by assertions in every router simulation and in the input buffer test.
    * - 3
      - The reset of one domain alone (port guard, reset epochs, flush
        handshake, SLVERR completion after a network reset, target bursts
@@ -79,12 +81,16 @@ open; a release has all its features and no known data corruption or hang.
        make targets, but not part of CI.
      - The coverage build of the top-level harness with plain Verilator takes
        tens of minutes per configuration, the top-level harness does not yet
-       write coverage data, and the bounded router proofs run for many
-       minutes. The mutant run is part of CI.
+       write coverage data, and the bounded router proofs and the unicast
+       input buffer bmc run for many minutes. The input buffer jobs that take
+       a few minutes each are grouped as ``make formal-ci``, which CI does not
+       yet call. The mutant run is part of CI.
    * - 11
-     - The router proofs are bounded at depths 7 and 8, and the 2x2 network
-       is not proved.
-     - Deeper runs did not finish in the time available.
+     - The router proofs are bounded at depths 7 and 8, have no multicast
+       VCs, and the 2x2 network is not proved. No router-level proof covers
+       the multicast service bound of the microarchitecture, section 4.3.
+     - Deeper runs did not finish in the time available, and the multicast
+       input buffer harness alone reaches only depth 7 in a few minutes.
    * - 12
      - The whole tile is synthesized but not laid out or proved equivalent,
        and the gate-level test from an unknown start state was not run.

@@ -198,45 +198,159 @@ microarchitecture, section 4.3, holds either way.
 7. Formal proofs
 ================
 
-``make formal`` runs every SymbiYosys job of ``dv/formal/formal.mk``. A
-failed, undecided or timed-out job fails the target. Each harness drives its
-unit from an environment that obeys the credit protocol and whole-packet
-admission, and follows one marked flit or packet at a time. The jobs are
-listed below, with the results of their last runs.
+``make formal`` runs every SymbiYosys job listed in ``FORMAL_JOBS`` of
+``dv/formal/formal.mk``, and ``make formal-ci`` runs the jobs that finish in
+a few minutes each (the inbuf prove jobs and both inbuf_mc jobs, but not the
+inbuf bmc). A failed, undecided or timed-out job fails either target. Each
+harness drives its unit from an environment that obeys the credit protocol and
+whole-packet admission. The jobs are listed below with the
+results and wall times of their last runs. The times were taken on a shared
+machine of 8 cores under a load average of about 30, with up to nine of these
+jobs at once, so they are upper bounds.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 58 26
+   :widths: 18 48 20 14
 
    * - Job
      - Properties
      - Result
+     - Time
    * - inbuf prove
      - stage-2 flit valid one cycle after each read, its head flag, credits
        only for freed flits, every credit returned on the next cycle
      - proved (abc pdr)
+     - 11 to 14 s each
    * - inbuf bmc
      - the above, and the marked flit read exactly once, whole and in VC
        order, occupancy, ready flags and header summary
      - bounded, depth 12
+     - 890 s
+   * - inbuf_mc bmc
+     - the multicast properties of section 7.1
+     - bounded, depth 7
+     - 162 s
+   * - inbuf_mc cover
+     - a release while another live branch is ahead, and a second packet in
+       one region
+     - both reached by step 6
+     - 31 s
    * - router safety
      - credit invariant on every port, framing per VC, minimal output for
        every header, marked packet once and in order on one output and VC
      - bounded, depth 8
+     - not timed
    * - router drain
      - a packet through an idle router leaves within 4 cycles of its header
      - bounded, depth 7
+     - not timed
 
-The input buffer harness has 3 VCs, 8 slots, 128-bit flits and packets of 1 to
-3 flits. The router harness is one router of a 2x2 torus with 512-bit flits,
-which give the smallest buffers, one VC per class, 2 shared packets, packets of
-1 to 2 flits and traffic on the local, east and north inputs. The bounded
-depths let one or two packets through, and the 2x2 network is not yet proved.
-Every property also has a concurrent form for simulation: adding
-``dv/formal/fv_bind.sv`` and the two checkers to a testbench build binds them
-into every ``wn_inbuf`` and ``wn_router``, where the environment rules become
-assertions on the neighbours. This was run with the input buffer test and the
-single-router tests with no failure.
+The input buffer harness ``fv_inbuf`` has 3 unicast VCs, 8 slots, 128-bit
+flits and packets of 1 to 3 flits. The router harness is one router of a 2x2
+torus with 512-bit flits, which give the smallest buffers, one VC per class,
+no multicast VCs, 2 shared packets, packets of 1 to 2 flits and traffic on the
+local, east and north inputs. The bounded depths let one or two packets
+through, and the 2x2 network is not yet proved.
+
+7.1 Multicast input buffer
+--------------------------
+
+The harness ``fv_inbuf_mc`` takes the smallest buffer in which multicast
+matters: 512-bit flits, so a region has 5 slots, unicast VC 0 with 3 shared
+slots, and the multicast pair on VCs 1 and 2 (13 slots in all). Packets have
+1 to 5 flits and a multicast header any non-empty branch set. Unicast traffic
+shares the credit port and the stage-2 register with the regions, and only
+its credits are checked here, because ``fv_inbuf`` covers the list order. The compared
+data are the header length, branch set and packet type and a 4-bit signature
+above the header, and the other data bits are tied to zero. The data array
+starts at zero in the proof so that the unused bits drop out. A read of a
+wrong or unwritten slot still shows, because the signature is free.
+
+The environment keeps the rules of the router and of the upstream port:
+
+* a multicast header is sent only to a region whose whole reservation has
+  been credited back, and a unicast header only against the shared credits;
+* ``vc_held_i`` holds only live branches, is clear in the header's arrival
+  cycle, stays set until the branch reads the tail, and is set for every
+  branch that has read a flit;
+* a read names a ready VC, and for a multicast VC a non-empty subset of
+  ``vc_pick_o``, or of the live branches without a VC when ``vc_pick_o`` is
+  empty.
+
+The checker ``fv_inbuf_mc_check`` keeps a reference model of each region from
+the port specification alone: the packet length, the flits arrived, the live
+bits, a cursor per branch, the flits released (those below every live cursor)
+and the compared bits of every flit. A flit on ``in_flit_i`` arrives in the
+input register one cycle later. The properties are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Property
+     - Rule
+   * - ``f_mc_credit``
+     - ``credit_o`` carries a credit, for the right VC, exactly one cycle after
+       each unicast read and each multicast read that the last live branch at
+       the lowest cursor takes part in, and at no other time. A region flit is
+       therefore never freed before every live branch has read it, no credit
+       is lost or invented, and at most one credit leaves per cycle.
+   * - ``f_mc_occupancy``
+     - ``occupancy_o`` plus the credit on ``credit_o`` equals the flits
+       received minus the credits returned
+   * - ``f_mc_model``
+     - upstream credits plus unsent flits of open packets plus flits received
+       and not credited equal ``Depth``
+   * - ``f_mc_branch``
+     - ``vc_branch_o`` equals the model's live branches from the header's
+       arrival on, and is zero on unicast VCs, as is ``vc_pick_o``
+   * - ``f_mc_pick``
+     - ``vc_pick_o`` is exactly the held live branches whose next flit has
+       arrived, at the lowest cursor among them
+   * - ``f_mc_ready``
+     - ``vc_ready_o`` of a multicast VC is high exactly when ``vc_pick_o`` is
+       non-empty, or the header has arrived and a live branch holds no VC
+   * - ``f_mc_flags``
+     - ``vc_head_o`` and ``vc_tail_o`` of a ready multicast VC mark the flit
+       at the readers' cursor
+   * - ``f_mc_data``
+     - the stage-2 flit of a multicast read is flit *k* of the packet, with
+       its VC, flags and compared bits, where *k* is the readers' cursor. With
+       the cursor rules this makes every branch read every flit of its packet
+       exactly once and in order.
+   * - ``f_mc_free``
+     - while the upstream sees a region fully credited, no branch is live, every
+       arrived flit is released and no credit is pending. The region is free
+       only after every branch has read the tail.
+
+Each property is a clocked ``assert property`` of one expression for the
+proof, and a concurrent assertion in simulation, where the environment rules
+become assertions on the neighbours.
+
+Within depth 7 the cover job reaches a release while another live branch is
+ahead of the readers (step 4) and a second header in a freed region (step 6).
+The reads of that second packet lie beyond the bound. The bounded run with all
+properties passed. The same run continued to a larger depth took 201 s to
+clear step 6 and had not cleared step 7 three minutes later. The job
+``inbuf_mc:prove`` runs abc pdr on all properties, and each job
+``inbuf_mc:prove_<name>`` on one. The credit, branch and free rules were each
+run alone for 23 minutes, and all properties together for 17 minutes, and
+none was decided, so the rules are not proved unbounded and these jobs are
+left out of both targets.
+
+7.2 Checkers in simulation
+--------------------------
+
+``make formal-sim`` builds the input buffer testbench (section 5) with
+``dv/formal/fv_bind_inbuf.sv``, which binds ``fv_inbuf_check`` into every
+``wn_inbuf`` without multicast VCs and ``fv_inbuf_mc_check`` into the others,
+and runs it. The last run of its six configurations passed, three of them with
+multicast VCs and between 2,565 and 5,488 multicast reads each. A build with
+``a_mc_branch`` inverted in a copy of the checker failed at cycle 45, which
+shows that the bound checker runs. ``dv/formal/fv_bind_router.sv`` binds
+``fv_router_check`` into every ``wn_router`` in the same way. It was run
+earlier with the single-router tests without multicast VCs, and was not run
+with multicast VCs.
 
 8. Coverage
 ===========
