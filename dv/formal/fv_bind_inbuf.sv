@@ -1,11 +1,10 @@
 // ============================================================================
-// fv_bind.sv : formal checkers bound into simulation builds
+// fv_bind_inbuf.sv : input buffer checkers bound into simulation builds
 // ============================================================================
 
 // The tracked flit follows data bit 0, so every flit with that bit set is
-// followed in turn. The router checker follows no packet in simulation,
-// because the testbench cannot mark one.
-bind wn_inbuf fv_inbuf_check #(
+// followed in turn.
+bind wn_inbuf fv_inbuf_bind #(
     .Cfg   (Cfg),
     .flit_t(flit_t),
     .NumVcs(NumVcs),
@@ -13,12 +12,4 @@ bind wn_inbuf fv_inbuf_check #(
 ) u_fv_inbuf_check (
     .*,
     .track_i(in_flit_i.data[0])
-);
-
-bind wn_router fv_router_check #(
-    .Cfg   (Cfg),
-    .flit_t(flit_t)
-) u_fv_router_check (
-    .*,
-    .track_i(1'b0)
 );
