@@ -352,3 +352,62 @@ A fault found while testing the fixes is entered here as well. Padding of a
 request cut by a tile reset stopped when the tile came back up, so a long
 packet was left without its tail. Padding now continues to the packet's end,
 and ``make test-cdc-reset`` covers it with 17-flit packets.
+
+5. Proposed throughput changes
+==============================
+
+Two router changes and a new default were proposed to raise accepted
+throughput: a downstream VC released when its tail wins the switch, a
+per-input switch order that moves only on a tail, and two adaptive VCs with
+four shared packets as the default. They were measured on a router build
+without asynchronous multicast and reviewed by a reviewer who read only the
+requirements and the proposed text. None of them is in the design. The
+findings below must be settled before they are built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 27 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 37
+     - A one-flit packet admitted and read in the same cycle raises admission
+       and release of one VC on one edge. An admit-dominant busy bit stays set
+       with no tail left to clear it, and the VC is closed for good.
+     - major
+     - Busy becomes ``(busy | admit) & ~release``, with an assertion that a
+       VC is busy exactly while an admitted packet's tail is ungranted.
+     - not built
+   * - 38
+     - With the switch order moving only on a tail, a multicast VC whose
+       branches re-read from cursor 0 can put several packets' worth of reads
+       ahead of another VC, so the stated service bound does not hold.
+     - major
+     - Move a VC to the back of the order after its tail or after
+       ``max_pkt`` reads, whichever comes first.
+     - not built
+   * - 39
+     - The proposed default grows each request input buffer from 63 to 90
+       flits and crosses a macro row boundary, for 50 to 100 % more macro
+       area. The credit loop does not need the extra space.
+     - major
+     - Keep the default until synthesis gives the area and timing of the
+       larger buffer and the requirement owner accepts it.
+     - not built
+   * - 40
+     - The stage-1 argument counted the release as one gate. It is about
+       three levels after admission, and a second adaptive VC adds a compare
+       ahead of the candidate choice.
+     - minor
+     - Register a per-output adaptive free-space value and write the stage-1
+       level budget into section 4.
+     - not built
+
+The reviewer also reported that the credit invariant, the VC of body flits
+and the shared-space repayment could fail as the text was worded. The design
+keeps the per-flit credit counter apart from the admission charge, writes
+the downstream VC into every flit in stage 2, and repays shared space per VC,
+so these are covered by rows 21 and 22 and by the credit checks of every run.
