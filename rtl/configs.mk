@@ -4,15 +4,10 @@
 
 # Each build is a set of defines for wn_build_pkg. Together they cover 128-
 # and 512-bit flits, one and two VCs per class, two to eight shared packets,
-# every link stage count, every AXI width, sizes 1 and 2, and both clock
-# modes. The open build adds a request network without multicast VCs.
+# every link stage count, every AXI width, sizes 1 and 2, both clock modes,
+# and a request network without multicast VCs (5x1).
 
-CONFIGS := default 4x4 1x7 3x5 16x16 2x2 1x1
-
-# Builds that fail lint and elaboration today, listed in the known issues.
-# They are kept out of make lint and make elab until fixed and can be run
-# alone (make lint-5x1 elab-5x1).
-CONFIGS_OPEN := 5x1
+CONFIGS := default 4x4 1x7 3x5 16x16 2x2 1x1 5x1
 
 CFG_default :=
 CFG_4x4     := -DWN_NUM_X=4 -DWN_NUM_Y=4 -DWN_TILE_SYNC=1
