@@ -117,6 +117,7 @@ module fv_inbuf #(
       .vc_branch_o(vc_branch),
       .vc_pick_o  (vc_pick),
       .vc_held_i  ('0),
+      .offer_i    (rd_valid_i ? NumVcs'(1) << rd_vc_i : '0),
       .rd_valid_i (rd_valid_i),
       .rd_vc_i    (rd_vc_i),
       .rd_branch_i('0),

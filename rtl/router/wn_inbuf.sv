@@ -29,6 +29,7 @@ module wn_inbuf #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                 [            NumVcs-1:0][wn_pkg::WnNumPorts-1:0] vc_held_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                 [            NumVcs-1:0]                         offer_i,
     input  logic                                                                  rd_valid_i,
     input  logic                 [  wn_pkg::WnVcBits-1:0]                         rd_vc_i,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -169,6 +170,17 @@ module wn_inbuf #(
   free_ptr_t free_wr_q;
   count_t    free_count_q;
   slot_t     alloc_slot;
+  slot_t     offer_front;
+
+  // The slot at the write pointer is off the list, so it takes the front
+  // slot of the offered VC every cycle and a pop only moves the pointer.
+  // This keeps the switch grant off the data and enables of the list.
+  always_comb begin
+    offer_front = '0;
+    for (int vc = 0; vc < UcVcs; vc++) begin
+      if (offer_i[vc]) offer_front = offer_front | front_q[vc].slot;
+    end
+  end
 
   function automatic free_ptr_t next_slot(input free_ptr_t slot);
     return (slot == FreeBits'(FreeDepth - 1)) ? '0 : slot + 1'b1;
@@ -191,10 +203,8 @@ module wn_inbuf #(
       free_count_q <= CountBits'(FreeDepth);
     end else begin
       if (alloc) free_rd_q <= next_slot(free_rd_q);
-      if (pop_any) begin
-        free_slot_q[free_wr_q] <= popped.slot;
-        free_wr_q              <= next_slot(free_wr_q);
-      end
+      if (free_count_q != CountBits'(FreeDepth)) free_slot_q[free_wr_q] <= offer_front;
+      if (pop_any) free_wr_q <= next_slot(free_wr_q);
       if (alloc && !pop_any) free_count_q <= free_count_q - 1'b1;
       else if (pop_any && !alloc) free_count_q <= free_count_q + 1'b1;
     end
@@ -351,6 +361,7 @@ module wn_inbuf #(
   logic  [NumVcs-1:0]            mc_head;
   logic  [NumVcs-1:0]            mc_tail;
   slot_t [NumVcs-1:0]            mc_read_slot;
+  slot_t [NumVcs-1:0]            mc_pick_slot;
   slot_t [NumVcs-1:0]            mc_write_slot;
 
   // Region state as seen by the checks at the end, multicast VCs only
@@ -370,6 +381,7 @@ module wn_inbuf #(
     assign mc_head[vc]       = 1'b0;
     assign mc_tail[vc]       = 1'b0;
     assign mc_read_slot[vc]  = '0;
+    assign mc_pick_slot[vc]  = '0;
     assign mc_write_slot[vc] = '0;
     assign mc_cursor[vc]     = '0;
     assign mc_avail[vc]      = '0;
@@ -394,6 +406,7 @@ module wn_inbuf #(
     logic         [Ports-1:0]            pick;
     logic         [Ports-1:0]            lowest;
     pos_t                                pick_pos;
+    pos_t                                unheld_pos;
     pos_t                                read_pos;
     pos_t                                last_pos;
     logic         [Ports-1:0]            at_first;
@@ -440,10 +453,12 @@ module wn_inbuf #(
 
     always_comb begin
       pick_pos     = '0;
+      unheld_pos   = '0;
       read_pos     = '0;
       read_slot_vc = '0;
       for (int o = 0; o < Ports; o++) begin
         if (pick[o]) pick_pos = pick_pos | cursor_q[o];
+        if (branch[o] && !vc_held_i[vc][o]) unheld_pos = unheld_pos | cursor_q[o];
         if (rd_branch_i[o]) begin
           read_pos     = read_pos | cursor_q[o];
           read_slot_vc = read_slot_vc | cursor_slot[o];
@@ -465,6 +480,7 @@ module wn_inbuf #(
     assign mc_head[vc]       = rd_match[vc] && (|(rd_branch_i & at_first));
     assign mc_tail[vc]       = rd_match[vc] && read_tail;
     assign mc_read_slot[vc]  = read_slot_vc;
+    assign mc_pick_slot[vc]  = region_base(vc) + SlotBits'((pick == '0) ? unheld_pos : pick_pos);
     assign mc_write_slot[vc] = region_base(vc) + SlotBits'(stored);
     assign mc_cursor[vc]     = cursor_q;
     assign mc_avail[vc]      = avail;
@@ -499,9 +515,17 @@ module wn_inbuf #(
   // keep the write port off the grant path. A bypassed flit does not take
   // the slot, so the word is simply overwritten later. A multicast flit is
   // written at its place in its region.
+  //
+  // The read address follows the offered VC, whatever the switch grants, so
+  // that no other input's header reaches it. A read that is not granted, or
+  // that meets a write to its slot, returns a word that stage 2 ignores.
+  // The macro gives no value on such a meeting, so the read is dropped then.
   word_t ram_rdata;
+  logic  ram_we;
+  logic  ram_re;
   logic  mc_read;
   logic  mc_bypass_any;
+  slot_t offer_slot;
   slot_t read_slot;
   slot_t write_slot;
 
@@ -509,13 +533,18 @@ module wn_inbuf #(
   assign mc_read       = rd_valid_i && (32'(rd_vc_i) >= UcVcs) && !mc_bypass_any;
 
   always_comb begin
+    offer_slot = offer_front;
     read_slot  = popped.slot;
     write_slot = alloc_slot;
     for (int vc = UcVcs; vc < NumVcs; vc++) begin
+      if (offer_i[vc]) offer_slot = mc_pick_slot[vc];
       if (rd_match[vc]) read_slot = mc_read_slot[vc];
       if (in_match[vc]) write_slot = mc_write_slot[vc];
     end
   end
+
+  assign ram_we = in_valid_q && (!in_unicast || free_count_q != '0);
+  assign ram_re = (|offer_i) && !(ram_we && offer_slot == write_slot);
 
   wn_ram_1r1w #(
       .Depth(Depth),
@@ -523,11 +552,11 @@ module wn_inbuf #(
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (in_valid_q && (!in_unicast || free_count_q != '0)),
+      .we_i   (ram_we),
       .waddr_i(write_slot),
       .wdata_i(in_word_q),
-      .re_i   (pop_any || mc_read),
-      .raddr_i(read_slot),
+      .re_i   (ram_re),
+      .raddr_i(offer_slot),
       .rdata_o(ram_rdata)
   );
 
@@ -667,6 +696,13 @@ module wn_inbuf #(
   a_out_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s2_valid_q && 32'(s2_vc_q) < UcVcs |-> s2_head_q == !out_open_q[s2_vc_q]);
+  a_offer_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(offer_i));
+  a_read_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> offer_i == rd_match);
+  a_read_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (pop_any || mc_read) |-> ram_re && offer_slot == read_slot);
   a_one_refill :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(refill_due));
   a_read_not_written :

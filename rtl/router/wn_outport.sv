@@ -152,7 +152,6 @@ module wn_outport
   // charge, so that the late admission only selects among them.
   logic [NumVcs-1:0][    Steps-1:0][    Steps-1:0] split_hot;
   logic [NumVcs-1:0][    Steps-1:0][WnCntBits-1:0] charged_plus;
-  logic [NumVcs-1:0][    Steps-1:0][WnCntBits-1:0] room_minus;
   logic [ Steps-1:0][WnCntBits-1:0]                shared_plus;
 
   always_comb begin
@@ -166,7 +165,6 @@ module wn_outport
           split_hot[v][k][j] = McMask[v] ? (j == 0) : (over == WnCntBits'(j));
         end
         charged_plus[v][k] = charged_base[v] + WnCntBits'(k);
-        room_minus[v][k]   = room_base[v] - WnCntBits'(k);
       end
     end
   end
@@ -190,7 +188,6 @@ module wn_outport
   end
 
   logic [   NumVcs-1:0][WnCntBits-1:0] charged_next;
-  logic [   NumVcs-1:0][WnCntBits-1:0] room_next;
   logic [   NumVcs-1:0]                busy_next;
   logic [   NumVcs-1:0]                can_max_next;
   logic [   NumVcs-1:0]                can_one_next;
@@ -207,25 +204,13 @@ module wn_outport
 
     for (int v = 0; v < NumVcs; v++) begin
       logic [WnCntBits-1:0] charged_admit;
-      logic [WnCntBits-1:0] room_admit;
-      logic [    Steps-1:0] taken;
       logic                 kept;
       logic                 max_admit;
       logic                 one_admit;
 
-      if (vc_hit[v]) begin
-        taken = len_hot;
-      end else if (McMask[v]) begin
-        taken = Steps'(1);
-      end else begin
-        taken = charge_hot;
-      end
-
       charged_admit = '0;
-      room_admit    = '0;
       for (int k = 0; k < Steps; k++) begin
         charged_admit = charged_admit | ({WnCntBits{len_hot[k]}} & charged_plus[v][k]);
-        room_admit    = room_admit | ({WnCntBits{taken[k]}} & room_minus[v][k]);
       end
 
       kept            = busy_q[v] && !tail_hit[v];
@@ -233,7 +218,6 @@ module wn_outport
       one_admit       = !vc_hit[v] && (McMask[v] || |(charge_hot & one_after[v]));
 
       charged_next[v] = admit_hit[v] ? charged_admit : charged_base[v];
-      room_next[v]    = admit_i ? room_admit : room_base[v];
       busy_next[v]    = admit_hit[v] || kept;
       can_max_next[v] = !kept && fits_max[v] && (!admit_i || max_admit);
       can_one_next[v] = !kept && fits_one[v] && (!admit_i || one_admit);
@@ -253,28 +237,40 @@ module wn_outport
   end
 
   // --------------------------------------------------------------------------
-  // Registered admit flags and free space
+  // Registered admit flags
   // --------------------------------------------------------------------------
 
-  logic [NumVcs-1:0]                can_max_q;
-  logic [NumVcs-1:0]                can_one_q;
-  logic [NumVcs-1:0][WnCntBits-1:0] free_q;
+  logic [NumVcs-1:0] can_max_q;
+  logic [NumVcs-1:0] can_one_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       can_max_q <= '0;
       can_one_q <= '0;
-      free_q    <= '0;
     end else begin
       can_max_q <= can_max_next;
       can_one_q <= can_one_next;
-      free_q    <= room_next;
     end
   end
 
   assign can_max_o = can_max_q;
   assign can_one_o = can_one_q;
-  assign free_o    = free_q;
+
+  // --------------------------------------------------------------------------
+  // Free space
+  // --------------------------------------------------------------------------
+
+  // Free space after the last admission and returned credit, which is the
+  // charge held in the registers. It feeds only the registered output
+  // preference, so it is decoded here rather than after the admission grant.
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      logic [WnCntBits-1:0] res_left;
+
+      res_left  = (charged_q[v] >= Res) ? '0 : Res - charged_q[v];
+      free_o[v] = McMask[v] ? res_left : res_left + (Shared - shared_used_q);
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Assertions

@@ -47,6 +47,7 @@ module wn_router
   wn_hdr_info_t [Ports-1:0][NumVcs-1:0]            vc_info;
   logic         [Ports-1:0][NumVcs-1:0][Ports-1:0] vc_branch;
   logic         [Ports-1:0][NumVcs-1:0][Ports-1:0] vc_pick;
+  logic         [Ports-1:0][NumVcs-1:0]            offer;
   logic         [Ports-1:0]                        rd_valid;
   logic         [Ports-1:0][NumVcs-1:0]            rd_sel;
   vc_t          [Ports-1:0]                        rd_vc;
@@ -74,6 +75,7 @@ module wn_router
         .vc_branch_o(vc_branch[i]),
         .vc_pick_o  (vc_pick[i]),
         .vc_held_i  (held_q[i]),
+        .offer_i    (offer[i]),
         .rd_valid_i (rd_valid[i]),
         .rd_vc_i    (rd_vc[i]),
         .rd_branch_i(rd_branch[i]),
@@ -291,6 +293,7 @@ module wn_router
       .rank_i      (rank_q),
       .order_i     (va_order),
       .va_top_i    (va_top),
+      .offer_o     (offer),
       .rd_valid_o  (rd_valid),
       .rd_sel_o    (rd_sel),
       .rd_spec_o   (rd_spec),

@@ -21,6 +21,7 @@ module wn_swalloc
     input  logic [Ports-1:0][RankBits-1:0]            rank_i,
     input  logic [Ports-1:0][   Ports-1:0]            order_i,
     input  logic [Ports-1:0][   Ports-1:0]            va_top_i,
+    output logic [Ports-1:0][  NumVcs-1:0]            offer_o,
     output logic [Ports-1:0]                          rd_valid_o,
     output logic [Ports-1:0][  NumVcs-1:0]            rd_sel_o,
     output logic [Ports-1:0]                          rd_spec_o,
@@ -123,6 +124,8 @@ module wn_swalloc
       success[i] = |won[i];
     end
   end
+
+  assign offer_o = chosen_vc;
 
   always_comb begin
     for (int o = 0; o < Ports; o++) begin

@@ -57,6 +57,7 @@ module equiv_inbuf
       .vc_ready_o (vc_ready_o),
       .vc_head_o  (vc_head_o),
       .vc_info_o  (vc_info_o),
+      .offer_i    (rd_valid_i ? NumVcs'(1) << rd_vc_i : '0),
       .rd_valid_i (rd_valid_i),
       .rd_vc_i    (rd_vc_i),
       .s2_flit_o  (s2_flit),

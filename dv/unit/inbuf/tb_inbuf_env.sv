@@ -63,8 +63,11 @@ module tb_inbuf_env #(
   logic         [   NumVcs-1:0][Ports-1:0] vc_branch;
   logic         [   NumVcs-1:0][Ports-1:0] vc_pick;
   logic         [   NumVcs-1:0][Ports-1:0] vc_held;
+  logic         [   NumVcs-1:0][Ports-1:0] vc_held_q;
   logic                                    rd_valid;
   logic         [ WnVcBits-1:0]            rd_vc;
+  logic         [   NumVcs-1:0]            offer;
+  int unsigned                             idle_offer = 0;
   logic         [    Ports-1:0]            rd_branch;
   flit_t                                   s2_flit;
   logic         [WnCntBits-1:0]            occupancy;
@@ -85,13 +88,24 @@ module tb_inbuf_env #(
       .vc_info_o  (vc_info),
       .vc_branch_o(vc_branch),
       .vc_pick_o  (vc_pick),
-      .vc_held_i  (vc_held),
+      .vc_held_i  (vc_held_q),
+      .offer_i    (offer),
       .rd_valid_i (rd_valid),
       .rd_vc_i    (rd_vc),
       .rd_branch_i(rd_branch),
       .s2_flit_o  (s2_flit),
       .occupancy_o(occupancy)
   );
+
+  // The router holds its VC grants in flops. The reference changes them at
+  // the edge, so the buffer sees the change just after it.
+  assign #1 vc_held_q = vc_held;
+
+  // The read VC is offered with every read. Without a read the offer walks
+  // over every VC and none, so that ungranted reads are exercised too.
+  always @(posedge clk_i) idle_offer <= (idle_offer + 1) % (NumVcs + 1);
+
+  assign offer = rd_valid ? NumVcs'(1) << rd_vc : NumVcs'(1) << idle_offer;
 
   // --------------------------------------------------------------------------
   // Random source
