@@ -169,21 +169,39 @@ module wn_outport
     end
   end
 
+  // Shared space and the admit flags of VC v after a packet of k flits is
+  // admitted to VC u, for every u and k
+  logic [NumVcs-1:0][ Steps-1:0][WnCntBits-1:0] shared_after;
+  logic [NumVcs-1:0][NumVcs-1:0][    Steps-1:0] max_ok;
+  logic [NumVcs-1:0][NumVcs-1:0][    Steps-1:0] one_ok;
+
+  always_comb begin
+    for (int u = 0; u < NumVcs; u++) begin
+      for (int k = 0; k < Steps; k++) begin
+        shared_after[u][k] = '0;
+        for (int j = 0; j < Steps; j++) begin
+          if (split_hot[u][k][j]) shared_after[u][k] = shared_after[u][k] | shared_plus[j];
+        end
+        for (int v = 0; v < NumVcs; v++) begin
+          max_ok[v][u][k] = (u != v) && (McMask[v] || |(split_hot[u][k] & max_after[v]));
+          one_ok[v][u][k] = (u != v) && (McMask[v] || |(split_hot[u][k] & one_after[v]));
+        end
+      end
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Admission
   // --------------------------------------------------------------------------
 
-  // The outcome of an admission is built from the VC and length alone, and
-  // admit_i, the latest input, picks between it and the idle outcome last.
-  // charge_hot is one-hot in the flits the packet takes from shared space.
-  logic [Steps-1:0] charge_hot;
+  // The outcome of an admission is selected from the table above by the VC
+  // and length, and admit_i, the latest input, picks between it and the
+  // idle outcome last. admit_pick is one-hot in the VC and length.
+  logic [NumVcs-1:0][Steps-1:0] admit_pick;
 
   always_comb begin
-    charge_hot = '0;
-    for (int v = 0; v < NumVcs; v++) begin
-      for (int k = 0; k < Steps; k++) begin
-        charge_hot = charge_hot | ({Steps{vc_hit[v] && len_hot[k]}} & split_hot[v][k]);
-      end
+    for (int u = 0; u < NumVcs; u++) begin
+      for (int k = 0; k < Steps; k++) admit_pick[u][k] = vc_hit[u] && len_hot[k];
     end
   end
 
@@ -197,8 +215,10 @@ module wn_outport
     logic [WnCntBits-1:0] shared_admit;
 
     shared_admit = '0;
-    for (int k = 0; k < Steps; k++) begin
-      shared_admit = shared_admit | ({WnCntBits{charge_hot[k]}} & shared_plus[k]);
+    for (int u = 0; u < NumVcs; u++) begin
+      for (int k = 0; k < Steps; k++) begin
+        shared_admit = shared_admit | ({WnCntBits{admit_pick[u][k]}} & shared_after[u][k]);
+      end
     end
     shared_used_next = admit_i ? shared_admit : shared_base;
 
@@ -214,8 +234,8 @@ module wn_outport
       end
 
       kept            = busy_q[v] && !tail_hit[v];
-      max_admit       = !vc_hit[v] && (McMask[v] || |(charge_hot & max_after[v]));
-      one_admit       = !vc_hit[v] && (McMask[v] || |(charge_hot & one_after[v]));
+      max_admit       = |(admit_pick & max_ok[v]);
+      one_admit       = |(admit_pick & one_ok[v]);
 
       charged_next[v] = admit_hit[v] ? charged_admit : charged_base[v];
       busy_next[v]    = admit_hit[v] || kept;
