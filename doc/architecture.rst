@@ -129,6 +129,11 @@ ports marked multicast below are zero on unicast VCs.
      - multicast: the branches of ``vc_held_i`` whose next flit has arrived
        (in the array or the input register) and whose cursor is the lowest
        among them
+   * - ``offer_i[v]``
+     - in
+     - one-hot or zero: the VC that the switch allocator's input stage
+       offers this cycle. It addresses the data array, and a read must be of
+       this VC
    * - ``rd_valid_i``, ``rd_vc_i``
      - in
      - read the next flit of ``rd_vc_i`` this cycle; only when
@@ -164,9 +169,20 @@ VC can be read in every cycle, and ``vc_ready_o``, ``vc_head_o`` and
 ``vc_info_o`` come from flops and the input register through at most a 2:1
 multiplexer.
 
-A read frees the front slot, loads the credit register and registers the array
-address on the edge at the end of stage 1. A freed slot can be allocated from
-the next cycle on, so no slot is read on the edge that writes it.
+The data array is read in every cycle in which ``offer_i`` is set, at the
+front slot of the offered VC (for a multicast VC, at the cursor of its
+``vc_pick_o`` branches, or of its branches without a VC when ``vc_pick_o`` is
+empty). The grant only decides whether the read counts, and a read that does
+not count is dropped at stage 2. A read that would meet a write to its own
+slot is not issued, because the macro returns no value then. A counted read
+never meets a write, because a freed slot can be allocated only from the next
+cycle on.
+
+A counted read frees the front slot and loads the credit register. The free
+list is written at its write pointer in every cycle with the front slot of the
+offered VC, which is off the list while the list is not full, and a read only
+advances the pointer. The array address and the free-list data therefore
+depend on the input's own state and offer, never on another input's header.
 
 Multicast VCs do not use the lists. Each owns a fixed region of ``max_pkt``
 slots at the top of the array, outside the free list, and holds one packet at
@@ -311,7 +327,9 @@ port, so the port needs no multicast logic beyond the mask.
        reservation is free, so the downstream region is empty
    * - ``free_o[v]``
      - out
-     - registered free space usable by VC *v*, for adaptive preference
+     - free space usable by VC *v* after the admissions and credits of
+       earlier cycles, decoded from the charge registers, for adaptive
+       preference
    * - ``credits_o``
      - out
      - credit count plus the registered incoming credit (observation)
@@ -603,9 +621,30 @@ register, the stage-2 register and the output register. Stage 1 works from
 registered state only (admit flags, free-space counts, per-VC header
 summaries, incoming credits). A flit granted in its arrival cycle bypasses the
 data array into the stage-2 register. A flit that waited is read from the
-array with its address registered at the end of stage 1. One flit is read per
-input per cycle. Stage 2 crosses the crossbar, rewrites the header and loads
-the output register.
+array at the end of stage 1, at the address of the VC that its input offers to
+switch allocation, before the outputs have granted. One flit is read per input
+per cycle. Stage 2 crosses the crossbar, rewrites the header and loads the
+output register.
+
+Each output port keeps the outcome of an admission for every VC and length,
+computed from its registers, so the grant of VC allocation only selects among
+them. The table below lists the stage-1 signals that reach the buffer and
+output port state, from the earliest to the latest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - State it drives
+   * - offered VC (``offer_i``), from the input's own registers and header
+     - array read address, free-list push data
+   * - VC admission (``admit_i``, VC, length)
+     - selects the charge, shared use and admit flags of the output port
+       among precomputed outcomes
+   * - switch grant (``rd_valid_i``)
+     - whether the array read counts, free-list pointer, credit, stage-2
+       valid
 
 4.1 Allocation
 --------------
