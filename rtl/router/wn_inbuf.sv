@@ -140,8 +140,10 @@ module wn_inbuf #(
 
   assign in_unicast = in_valid_q && (32'(in_vc_q) < UcVcs);
 
+  // The read VC is the offered one, so the late grant meets only the offer
+  // here and never the decode of rd_vc_i
   for (genvar vc = 0; vc < NumVcs; vc++) begin : g_rd_match
-    assign rd_match[vc] = rd_valid_i && (rd_vc_i == WnVcBits'(vc));
+    assign rd_match[vc] = rd_valid_i && offer_i[vc];
   end
 
   for (genvar vc = 0; vc < UcVcs; vc++) begin : g_rd_list
@@ -362,6 +364,7 @@ module wn_inbuf #(
   logic  [NumVcs-1:0]            mc_tail;
   slot_t [NumVcs-1:0]            mc_read_slot;
   slot_t [NumVcs-1:0]            mc_pick_slot;
+  logic  [NumVcs-1:0]            read_safe;
   slot_t [NumVcs-1:0]            mc_write_slot;
 
   // Region state as seen by the checks at the end, multicast VCs only
@@ -382,6 +385,7 @@ module wn_inbuf #(
     assign mc_tail[vc]       = 1'b0;
     assign mc_read_slot[vc]  = '0;
     assign mc_pick_slot[vc]  = '0;
+    assign read_safe[vc]     = front_valid_q[vc];
     assign mc_write_slot[vc] = '0;
     assign mc_cursor[vc]     = '0;
     assign mc_avail[vc]      = '0;
@@ -407,6 +411,7 @@ module wn_inbuf #(
     logic         [Ports-1:0]            lowest;
     pos_t                                pick_pos;
     pos_t                                unheld_pos;
+    pos_t                                offer_pos;
     pos_t                                read_pos;
     pos_t                                last_pos;
     logic         [Ports-1:0]            at_first;
@@ -466,6 +471,8 @@ module wn_inbuf #(
       end
     end
 
+    assign offer_pos         = (pick == '0) ? unheld_pos : pick_pos;
+
     // Without a pick a read is a header read by branches without a VC
     assign vc_ready_o[vc]    = (|pick) || (|(branch & ~vc_held_i[vc]));
     assign vc_head_o[vc]     = (pick == '0) || (pick_pos == '0);
@@ -480,7 +487,8 @@ module wn_inbuf #(
     assign mc_head[vc]       = rd_match[vc] && (|(rd_branch_i & at_first));
     assign mc_tail[vc]       = rd_match[vc] && read_tail;
     assign mc_read_slot[vc]  = read_slot_vc;
-    assign mc_pick_slot[vc]  = region_base(vc) + SlotBits'((pick == '0) ? unheld_pos : pick_pos);
+    assign mc_pick_slot[vc]  = region_base(vc) + SlotBits'(offer_pos);
+    assign read_safe[vc]     = !(in_match[vc] && offer_pos == stored);
     assign mc_write_slot[vc] = region_base(vc) + SlotBits'(stored);
     assign mc_cursor[vc]     = cursor_q;
     assign mc_avail[vc]      = avail;
@@ -520,6 +528,8 @@ module wn_inbuf #(
   // that no other input's header reaches it. A read that is not granted, or
   // that meets a write to its slot, returns a word that stage 2 ignores.
   // The macro gives no value on such a meeting, so the read is dropped then.
+  // Only a unicast VC without a buffered front or a multicast VC read at its
+  // arrival count can meet the write, and both are known from registers.
   word_t ram_rdata;
   logic  ram_we;
   logic  ram_re;
@@ -544,7 +554,7 @@ module wn_inbuf #(
   end
 
   assign ram_we = in_valid_q && (!in_unicast || free_count_q != '0);
-  assign ram_re = (|offer_i) && !(ram_we && offer_slot == write_slot);
+  assign ram_re = |(offer_i & read_safe);
 
   wn_ram_1r1w #(
       .Depth(Depth),
@@ -699,7 +709,7 @@ module wn_inbuf #(
   a_offer_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(offer_i));
   a_read_offered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> offer_i == rd_match);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> offer_i == NumVcs'(1) << rd_vc_i);
   a_read_address :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (pop_any || mc_read) |-> ram_re && offer_slot == read_slot);
