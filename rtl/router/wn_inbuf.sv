@@ -264,7 +264,6 @@ module wn_inbuf #(
 
   for (genvar vc = 0; vc < UcVcs; vc++) begin : g_vc
     logic  all_visible;
-    logic  front_load;
     logic  front_valid_d;
     elem_t front_d;
     logic  second_valid_d;
@@ -278,10 +277,8 @@ module wn_inbuf #(
       front_d        = front_q[vc];
       second_valid_d = second_valid_q[vc];
       second_d       = second_q[vc];
-      front_load     = 1'b0;
 
       if (pop[vc]) begin
-        front_load = 1'b1;
         if (second_valid_q[vc]) begin
           front_d        = second_q[vc];
           second_valid_d = arrive[vc] && all_visible;
@@ -293,7 +290,6 @@ module wn_inbuf #(
           front_d       = arriving;
         end
       end else if (!front_valid_q[vc]) begin
-        front_load    = arrive[vc];
         front_valid_d = arrive[vc];
         front_d       = arriving;
       end else if (!second_valid_q[vc]) begin
@@ -305,6 +301,32 @@ module wn_inbuf #(
           second_d       = arriving;
         end
       end
+    end
+
+    // The packet summary follows the header to the front, bypass included.
+    // Both outcomes come from registers, so that the grant only picks one.
+    logic         next_head;
+    wn_hdr_info_t next_info;
+    logic         next_valid;
+    wn_hdr_info_t info_read;
+    wn_hdr_info_t info_kept;
+
+    always_comb begin
+      if (second_valid_q[vc]) begin
+        next_head = second_q[vc].head;
+        next_info = second_q[vc].info;
+      end else if (refill_due[vc]) begin
+        next_head = refill.head;
+        next_info = refill.info;
+      end else begin
+        next_head = in_head_q;
+        next_info = in_info;
+      end
+      next_valid = second_valid_q[vc] || refill_due[vc] || in_match[vc];
+      info_kept  = (!front_valid_q[vc] && in_match[vc] && in_head_q) ? in_info : pkt_info_q[vc];
+      if (!front_valid_q[vc]) info_read = in_head_q ? in_info : pkt_info_q[vc];
+      else if (next_valid && next_head) info_read = next_info;
+      else info_read = pkt_info_q[vc];
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -325,10 +347,7 @@ module wn_inbuf #(
         front_q[vc]        <= front_d;
         second_valid_q[vc] <= second_valid_d;
         second_q[vc]       <= second_d;
-
-        // The packet summary follows the header to the front, bypass included
-        if (front_load && front_valid_d && front_d.head) pkt_info_q[vc] <= front_d.info;
-        else if (bypass[vc] && in_head_q) pkt_info_q[vc] <= in_info;
+        pkt_info_q[vc]     <= rd_match[vc] ? info_read : info_kept;
       end
     end
 
