@@ -184,6 +184,28 @@ module wn_inbuf #(
     end
   end
 
+  // Free count and allocation with and without a granted read, so that the
+  // grant selects between them last
+  logic   offer_pop;
+  logic   offer_bypass;
+  logic   alloc_read;
+  count_t count_read;
+  count_t count_idle;
+
+  always_comb begin
+    offer_pop    = 1'b0;
+    offer_bypass = 1'b0;
+    for (int vc = 0; vc < UcVcs; vc++) begin
+      if (offer_i[vc] && front_valid_q[vc]) offer_pop = 1'b1;
+      if (offer_i[vc] && !front_valid_q[vc]) offer_bypass = 1'b1;
+    end
+    alloc_read = in_unicast && !offer_bypass;
+    count_idle = in_unicast ? free_count_q - 1'b1 : free_count_q;
+    if (alloc_read && !offer_pop) count_read = free_count_q - 1'b1;
+    else if (offer_pop && !alloc_read) count_read = free_count_q + 1'b1;
+    else count_read = free_count_q;
+  end
+
   function automatic free_ptr_t next_slot(input free_ptr_t slot);
     return (slot == FreeBits'(FreeDepth - 1)) ? '0 : slot + 1'b1;
   endfunction
@@ -204,11 +226,10 @@ module wn_inbuf #(
       free_wr_q    <= '0;
       free_count_q <= CountBits'(FreeDepth);
     end else begin
-      if (alloc) free_rd_q <= next_slot(free_rd_q);
+      if (rd_valid_i ? alloc_read : in_unicast) free_rd_q <= next_slot(free_rd_q);
       if (free_count_q != CountBits'(FreeDepth)) free_slot_q[free_wr_q] <= offer_front;
       if (pop_any) free_wr_q <= next_slot(free_wr_q);
-      if (alloc && !pop_any) free_count_q <= free_count_q - 1'b1;
-      else if (pop_any && !alloc) free_count_q <= free_count_q + 1'b1;
+      free_count_q <= rd_valid_i ? count_read : count_idle;
     end
   end
 
@@ -703,6 +724,9 @@ module wn_inbuf #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> 32'(rd_vc_i) < NumVcs);
   a_rd_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> ready_wide[rd_vc_i]);
+  a_alloc_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc == (rd_valid_i ? alloc_read : in_unicast));
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> free_count_q != '0);
   a_slots :
