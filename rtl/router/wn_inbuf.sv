@@ -29,6 +29,7 @@ module wn_inbuf #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                 [            NumVcs-1:0][wn_pkg::WnNumPorts-1:0] vc_held_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                 [            NumVcs-1:0]                         offer_i,
     input  logic                                                                  rd_valid_i,
     input  logic                 [  wn_pkg::WnVcBits-1:0]                         rd_vc_i,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -139,8 +140,10 @@ module wn_inbuf #(
 
   assign in_unicast = in_valid_q && (32'(in_vc_q) < UcVcs);
 
+  // The read VC is the offered one, so the late grant meets only the offer
+  // here and never the decode of rd_vc_i
   for (genvar vc = 0; vc < NumVcs; vc++) begin : g_rd_match
-    assign rd_match[vc] = rd_valid_i && (rd_vc_i == WnVcBits'(vc));
+    assign rd_match[vc] = rd_valid_i && offer_i[vc];
   end
 
   for (genvar vc = 0; vc < UcVcs; vc++) begin : g_rd_list
@@ -169,6 +172,39 @@ module wn_inbuf #(
   free_ptr_t free_wr_q;
   count_t    free_count_q;
   slot_t     alloc_slot;
+  slot_t     offer_front;
+
+  // The slot at the write pointer is off the list, so it takes the front
+  // slot of the offered VC every cycle and a pop only moves the pointer.
+  // This keeps the switch grant off the data and enables of the list.
+  always_comb begin
+    offer_front = '0;
+    for (int vc = 0; vc < UcVcs; vc++) begin
+      if (offer_i[vc]) offer_front = offer_front | front_q[vc].slot;
+    end
+  end
+
+  // Free count and allocation with and without a granted read, so that the
+  // grant selects between them last
+  logic   offer_pop;
+  logic   offer_bypass;
+  logic   alloc_read;
+  count_t count_read;
+  count_t count_idle;
+
+  always_comb begin
+    offer_pop    = 1'b0;
+    offer_bypass = 1'b0;
+    for (int vc = 0; vc < UcVcs; vc++) begin
+      if (offer_i[vc] && front_valid_q[vc]) offer_pop = 1'b1;
+      if (offer_i[vc] && !front_valid_q[vc]) offer_bypass = 1'b1;
+    end
+    alloc_read = in_unicast && !offer_bypass;
+    count_idle = in_unicast ? free_count_q - 1'b1 : free_count_q;
+    if (alloc_read && !offer_pop) count_read = free_count_q - 1'b1;
+    else if (offer_pop && !alloc_read) count_read = free_count_q + 1'b1;
+    else count_read = free_count_q;
+  end
 
   function automatic free_ptr_t next_slot(input free_ptr_t slot);
     return (slot == FreeBits'(FreeDepth - 1)) ? '0 : slot + 1'b1;
@@ -190,13 +226,10 @@ module wn_inbuf #(
       free_wr_q    <= '0;
       free_count_q <= CountBits'(FreeDepth);
     end else begin
-      if (alloc) free_rd_q <= next_slot(free_rd_q);
-      if (pop_any) begin
-        free_slot_q[free_wr_q] <= popped.slot;
-        free_wr_q              <= next_slot(free_wr_q);
-      end
-      if (alloc && !pop_any) free_count_q <= free_count_q - 1'b1;
-      else if (pop_any && !alloc) free_count_q <= free_count_q + 1'b1;
+      if (rd_valid_i ? alloc_read : in_unicast) free_rd_q <= next_slot(free_rd_q);
+      if (free_count_q != CountBits'(FreeDepth)) free_slot_q[free_wr_q] <= offer_front;
+      if (pop_any) free_wr_q <= next_slot(free_wr_q);
+      free_count_q <= rd_valid_i ? count_read : count_idle;
     end
   end
 
@@ -252,7 +285,6 @@ module wn_inbuf #(
 
   for (genvar vc = 0; vc < UcVcs; vc++) begin : g_vc
     logic  all_visible;
-    logic  front_load;
     logic  front_valid_d;
     elem_t front_d;
     logic  second_valid_d;
@@ -266,10 +298,8 @@ module wn_inbuf #(
       front_d        = front_q[vc];
       second_valid_d = second_valid_q[vc];
       second_d       = second_q[vc];
-      front_load     = 1'b0;
 
       if (pop[vc]) begin
-        front_load = 1'b1;
         if (second_valid_q[vc]) begin
           front_d        = second_q[vc];
           second_valid_d = arrive[vc] && all_visible;
@@ -281,7 +311,6 @@ module wn_inbuf #(
           front_d       = arriving;
         end
       end else if (!front_valid_q[vc]) begin
-        front_load    = arrive[vc];
         front_valid_d = arrive[vc];
         front_d       = arriving;
       end else if (!second_valid_q[vc]) begin
@@ -293,6 +322,32 @@ module wn_inbuf #(
           second_d       = arriving;
         end
       end
+    end
+
+    // The packet summary follows the header to the front, bypass included.
+    // Both outcomes come from registers, so that the grant only picks one.
+    logic         next_head;
+    wn_hdr_info_t next_info;
+    logic         next_valid;
+    wn_hdr_info_t info_read;
+    wn_hdr_info_t info_kept;
+
+    always_comb begin
+      if (second_valid_q[vc]) begin
+        next_head = second_q[vc].head;
+        next_info = second_q[vc].info;
+      end else if (refill_due[vc]) begin
+        next_head = refill.head;
+        next_info = refill.info;
+      end else begin
+        next_head = in_head_q;
+        next_info = in_info;
+      end
+      next_valid = second_valid_q[vc] || refill_due[vc] || in_match[vc];
+      info_kept  = (!front_valid_q[vc] && in_match[vc] && in_head_q) ? in_info : pkt_info_q[vc];
+      if (!front_valid_q[vc]) info_read = in_head_q ? in_info : pkt_info_q[vc];
+      else if (next_valid && next_head) info_read = next_info;
+      else info_read = pkt_info_q[vc];
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -313,10 +368,7 @@ module wn_inbuf #(
         front_q[vc]        <= front_d;
         second_valid_q[vc] <= second_valid_d;
         second_q[vc]       <= second_d;
-
-        // The packet summary follows the header to the front, bypass included
-        if (front_load && front_valid_d && front_d.head) pkt_info_q[vc] <= front_d.info;
-        else if (bypass[vc] && in_head_q) pkt_info_q[vc] <= in_info;
+        pkt_info_q[vc]     <= rd_match[vc] ? info_read : info_kept;
       end
     end
 
@@ -351,6 +403,8 @@ module wn_inbuf #(
   logic  [NumVcs-1:0]            mc_head;
   logic  [NumVcs-1:0]            mc_tail;
   slot_t [NumVcs-1:0]            mc_read_slot;
+  slot_t [NumVcs-1:0]            mc_pick_slot;
+  logic  [NumVcs-1:0]            read_safe;
   slot_t [NumVcs-1:0]            mc_write_slot;
 
   // Region state as seen by the checks at the end, multicast VCs only
@@ -370,6 +424,8 @@ module wn_inbuf #(
     assign mc_head[vc]       = 1'b0;
     assign mc_tail[vc]       = 1'b0;
     assign mc_read_slot[vc]  = '0;
+    assign mc_pick_slot[vc]  = '0;
+    assign read_safe[vc]     = front_valid_q[vc];
     assign mc_write_slot[vc] = '0;
     assign mc_cursor[vc]     = '0;
     assign mc_avail[vc]      = '0;
@@ -394,6 +450,8 @@ module wn_inbuf #(
     logic         [Ports-1:0]            pick;
     logic         [Ports-1:0]            lowest;
     pos_t                                pick_pos;
+    pos_t                                unheld_pos;
+    pos_t                                offer_pos;
     pos_t                                read_pos;
     pos_t                                last_pos;
     logic         [Ports-1:0]            at_first;
@@ -440,16 +498,20 @@ module wn_inbuf #(
 
     always_comb begin
       pick_pos     = '0;
+      unheld_pos   = '0;
       read_pos     = '0;
       read_slot_vc = '0;
       for (int o = 0; o < Ports; o++) begin
         if (pick[o]) pick_pos = pick_pos | cursor_q[o];
+        if (branch[o] && !vc_held_i[vc][o]) unheld_pos = unheld_pos | cursor_q[o];
         if (rd_branch_i[o]) begin
           read_pos     = read_pos | cursor_q[o];
           read_slot_vc = read_slot_vc | cursor_slot[o];
         end
       end
     end
+
+    assign offer_pos         = (pick == '0) ? unheld_pos : pick_pos;
 
     // Without a pick a read is a header read by branches without a VC
     assign vc_ready_o[vc]    = (|pick) || (|(branch & ~vc_held_i[vc]));
@@ -465,6 +527,8 @@ module wn_inbuf #(
     assign mc_head[vc]       = rd_match[vc] && (|(rd_branch_i & at_first));
     assign mc_tail[vc]       = rd_match[vc] && read_tail;
     assign mc_read_slot[vc]  = read_slot_vc;
+    assign mc_pick_slot[vc]  = region_base(vc) + SlotBits'(offer_pos);
+    assign read_safe[vc]     = !(in_match[vc] && offer_pos == stored);
     assign mc_write_slot[vc] = region_base(vc) + SlotBits'(stored);
     assign mc_cursor[vc]     = cursor_q;
     assign mc_avail[vc]      = avail;
@@ -499,9 +563,19 @@ module wn_inbuf #(
   // keep the write port off the grant path. A bypassed flit does not take
   // the slot, so the word is simply overwritten later. A multicast flit is
   // written at its place in its region.
+  //
+  // The read address follows the offered VC, whatever the switch grants, so
+  // that no other input's header reaches it. A read that is not granted, or
+  // that meets a write to its slot, returns a word that stage 2 ignores.
+  // The macro gives no value on such a meeting, so the read is dropped then.
+  // Only a unicast VC without a buffered front or a multicast VC read at its
+  // arrival count can meet the write, and both are known from registers.
   word_t ram_rdata;
+  logic  ram_we;
+  logic  ram_re;
   logic  mc_read;
   logic  mc_bypass_any;
+  slot_t offer_slot;
   slot_t read_slot;
   slot_t write_slot;
 
@@ -509,13 +583,18 @@ module wn_inbuf #(
   assign mc_read       = rd_valid_i && (32'(rd_vc_i) >= UcVcs) && !mc_bypass_any;
 
   always_comb begin
+    offer_slot = offer_front;
     read_slot  = popped.slot;
     write_slot = alloc_slot;
     for (int vc = UcVcs; vc < NumVcs; vc++) begin
+      if (offer_i[vc]) offer_slot = mc_pick_slot[vc];
       if (rd_match[vc]) read_slot = mc_read_slot[vc];
       if (in_match[vc]) write_slot = mc_write_slot[vc];
     end
   end
+
+  assign ram_we = in_valid_q && (!in_unicast || free_count_q != '0);
+  assign ram_re = |(offer_i & read_safe);
 
   wn_ram_1r1w #(
       .Depth(Depth),
@@ -523,11 +602,11 @@ module wn_inbuf #(
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (in_valid_q && (!in_unicast || free_count_q != '0)),
+      .we_i   (ram_we),
       .waddr_i(write_slot),
       .wdata_i(in_word_q),
-      .re_i   (pop_any || mc_read),
-      .raddr_i(read_slot),
+      .re_i   (ram_re),
+      .raddr_i(offer_slot),
       .rdata_o(ram_rdata)
   );
 
@@ -645,6 +724,9 @@ module wn_inbuf #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> 32'(rd_vc_i) < NumVcs);
   a_rd_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> ready_wide[rd_vc_i]);
+  a_alloc_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc == (rd_valid_i ? alloc_read : in_unicast));
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> free_count_q != '0);
   a_slots :
@@ -667,6 +749,13 @@ module wn_inbuf #(
   a_out_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s2_valid_q && 32'(s2_vc_q) < UcVcs |-> s2_head_q == !out_open_q[s2_vc_q]);
+  a_offer_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(offer_i));
+  a_read_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> offer_i == NumVcs'(1) << rd_vc_i);
+  a_read_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (pop_any || mc_read) |-> ram_re && offer_slot == read_slot);
   a_one_refill :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(refill_due));
   a_read_not_written :

@@ -152,7 +152,6 @@ module wn_outport
   // charge, so that the late admission only selects among them.
   logic [NumVcs-1:0][    Steps-1:0][    Steps-1:0] split_hot;
   logic [NumVcs-1:0][    Steps-1:0][WnCntBits-1:0] charged_plus;
-  logic [NumVcs-1:0][    Steps-1:0][WnCntBits-1:0] room_minus;
   logic [ Steps-1:0][WnCntBits-1:0]                shared_plus;
 
   always_comb begin
@@ -166,7 +165,27 @@ module wn_outport
           split_hot[v][k][j] = McMask[v] ? (j == 0) : (over == WnCntBits'(j));
         end
         charged_plus[v][k] = charged_base[v] + WnCntBits'(k);
-        room_minus[v][k]   = room_base[v] - WnCntBits'(k);
+      end
+    end
+  end
+
+  // Shared space and the admit flags of VC v after a packet of k flits is
+  // admitted to VC u, for every u and k
+  logic [NumVcs-1:0][ Steps-1:0][WnCntBits-1:0] shared_after;
+  logic [NumVcs-1:0][NumVcs-1:0][    Steps-1:0] max_ok;
+  logic [NumVcs-1:0][NumVcs-1:0][    Steps-1:0] one_ok;
+
+  always_comb begin
+    for (int u = 0; u < NumVcs; u++) begin
+      for (int k = 0; k < Steps; k++) begin
+        shared_after[u][k] = '0;
+        for (int j = 0; j < Steps; j++) begin
+          if (split_hot[u][k][j]) shared_after[u][k] = shared_after[u][k] | shared_plus[j];
+        end
+        for (int v = 0; v < NumVcs; v++) begin
+          max_ok[v][u][k] = (u != v) && (McMask[v] || |(split_hot[u][k] & max_after[v]));
+          one_ok[v][u][k] = (u != v) && (McMask[v] || |(split_hot[u][k] & one_after[v]));
+        end
       end
     end
   end
@@ -175,22 +194,18 @@ module wn_outport
   // Admission
   // --------------------------------------------------------------------------
 
-  // The outcome of an admission is built from the VC and length alone, and
-  // admit_i, the latest input, picks between it and the idle outcome last.
-  // charge_hot is one-hot in the flits the packet takes from shared space.
-  logic [Steps-1:0] charge_hot;
+  // The outcome of an admission is selected from the table above by the VC
+  // and length, and admit_i, the latest input, picks between it and the
+  // idle outcome last. admit_pick is one-hot in the VC and length.
+  logic [NumVcs-1:0][Steps-1:0] admit_pick;
 
   always_comb begin
-    charge_hot = '0;
-    for (int v = 0; v < NumVcs; v++) begin
-      for (int k = 0; k < Steps; k++) begin
-        charge_hot = charge_hot | ({Steps{vc_hit[v] && len_hot[k]}} & split_hot[v][k]);
-      end
+    for (int u = 0; u < NumVcs; u++) begin
+      for (int k = 0; k < Steps; k++) admit_pick[u][k] = vc_hit[u] && len_hot[k];
     end
   end
 
   logic [   NumVcs-1:0][WnCntBits-1:0] charged_next;
-  logic [   NumVcs-1:0][WnCntBits-1:0] room_next;
   logic [   NumVcs-1:0]                busy_next;
   logic [   NumVcs-1:0]                can_max_next;
   logic [   NumVcs-1:0]                can_one_next;
@@ -200,40 +215,29 @@ module wn_outport
     logic [WnCntBits-1:0] shared_admit;
 
     shared_admit = '0;
-    for (int k = 0; k < Steps; k++) begin
-      shared_admit = shared_admit | ({WnCntBits{charge_hot[k]}} & shared_plus[k]);
+    for (int u = 0; u < NumVcs; u++) begin
+      for (int k = 0; k < Steps; k++) begin
+        shared_admit = shared_admit | ({WnCntBits{admit_pick[u][k]}} & shared_after[u][k]);
+      end
     end
     shared_used_next = admit_i ? shared_admit : shared_base;
 
     for (int v = 0; v < NumVcs; v++) begin
       logic [WnCntBits-1:0] charged_admit;
-      logic [WnCntBits-1:0] room_admit;
-      logic [    Steps-1:0] taken;
       logic                 kept;
       logic                 max_admit;
       logic                 one_admit;
 
-      if (vc_hit[v]) begin
-        taken = len_hot;
-      end else if (McMask[v]) begin
-        taken = Steps'(1);
-      end else begin
-        taken = charge_hot;
-      end
-
       charged_admit = '0;
-      room_admit    = '0;
       for (int k = 0; k < Steps; k++) begin
         charged_admit = charged_admit | ({WnCntBits{len_hot[k]}} & charged_plus[v][k]);
-        room_admit    = room_admit | ({WnCntBits{taken[k]}} & room_minus[v][k]);
       end
 
       kept            = busy_q[v] && !tail_hit[v];
-      max_admit       = !vc_hit[v] && (McMask[v] || |(charge_hot & max_after[v]));
-      one_admit       = !vc_hit[v] && (McMask[v] || |(charge_hot & one_after[v]));
+      max_admit       = |(admit_pick & max_ok[v]);
+      one_admit       = |(admit_pick & one_ok[v]);
 
       charged_next[v] = admit_hit[v] ? charged_admit : charged_base[v];
-      room_next[v]    = admit_i ? room_admit : room_base[v];
       busy_next[v]    = admit_hit[v] || kept;
       can_max_next[v] = !kept && fits_max[v] && (!admit_i || max_admit);
       can_one_next[v] = !kept && fits_one[v] && (!admit_i || one_admit);
@@ -253,28 +257,40 @@ module wn_outport
   end
 
   // --------------------------------------------------------------------------
-  // Registered admit flags and free space
+  // Registered admit flags
   // --------------------------------------------------------------------------
 
-  logic [NumVcs-1:0]                can_max_q;
-  logic [NumVcs-1:0]                can_one_q;
-  logic [NumVcs-1:0][WnCntBits-1:0] free_q;
+  logic [NumVcs-1:0] can_max_q;
+  logic [NumVcs-1:0] can_one_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       can_max_q <= '0;
       can_one_q <= '0;
-      free_q    <= '0;
     end else begin
       can_max_q <= can_max_next;
       can_one_q <= can_one_next;
-      free_q    <= room_next;
     end
   end
 
   assign can_max_o = can_max_q;
   assign can_one_o = can_one_q;
-  assign free_o    = free_q;
+
+  // --------------------------------------------------------------------------
+  // Free space
+  // --------------------------------------------------------------------------
+
+  // Free space after the last admission and returned credit, which is the
+  // charge held in the registers. It feeds only the registered output
+  // preference, so it is decoded here rather than after the admission grant.
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      logic [WnCntBits-1:0] res_left;
+
+      res_left  = (charged_q[v] >= Res) ? '0 : Res - charged_q[v];
+      free_o[v] = McMask[v] ? res_left : res_left + (Shared - shared_used_q);
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Assertions
