@@ -19,8 +19,8 @@ drain: depth 7
 abc bmc3
 
 [script]
-safety: read_slang -D FORMAL -I . --top fv_router -G Drain=0 fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_router.sv
-drain: read_slang -D FORMAL -I . --top fv_router -G Drain=1 fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_router.sv
+safety: read_slang -D FORMAL -I . --top fv_router -G Drain=0 fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_next.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_router.sv
+drain: read_slang -D FORMAL -I . --top fv_router -G Drain=1 fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_next.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_router.sv
 prep -top fv_router
 memory_map
 opt -full
@@ -38,6 +38,8 @@ wn_typedef.svh ../../rtl/include/wn_typedef.svh
 ../../rtl/common/wn_matrix_arb.sv
 ../../rtl/common/wn_ram_1r1w.sv
 ../../rtl/router/wn_route.sv
+../../rtl/router/wn_mc_route.sv
+../../rtl/router/wn_mc_next.sv
 ../../rtl/router/wn_link.sv
 ../../rtl/router/wn_xbar.sv
 ../../rtl/router/wn_inbuf.sv
