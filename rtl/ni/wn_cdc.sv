@@ -185,7 +185,8 @@ module wn_cdc
   logic   rsp_ej_guard_ready;
 
   wn_cdc_tile_inj #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .DropToEnd(1'b0)
   ) u_req_inj_tile (
       .clk_i       (clk_tile_i),
       .rst_ni      (rst_tile_ni),
@@ -392,7 +393,8 @@ module wn_cdc
   logic   req_ej_guard_ready;
 
   wn_cdc_tile_inj #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .DropToEnd(1'b1)
   ) u_rsp_inj_tile (
       .clk_i       (clk_tile_i),
       .rst_ni      (rst_tile_ni),

@@ -6,6 +6,7 @@ module wn_cdc_tile_inj
   import wn_pkg::*;
 #(
     parameter  wn_cfg_t     Cfg        = WnCfgDefault,
+    parameter  bit          DropToEnd  = 1'b1,
     localparam int unsigned WordBytes  = Cfg.axi_data_width / 8,
     localparam int unsigned FlitBytes  = Cfg.flit_width / 8,
     localparam int unsigned EntryBytes = (WordBytes > FlitBytes) ? WordBytes : FlitBytes
@@ -43,6 +44,7 @@ module wn_cdc_tile_inj
   logic [EntryBytes*8-1:0] packed_data;
   logic                    data_ready_raw;
   logic                    in_data_q;
+  logic                    abandon;
   // Headers bypass the packer and its head output stays low
   /* verilator lint_off UNUSEDSIGNAL */
   logic                    packed_head;
@@ -54,7 +56,7 @@ module wn_cdc_tile_inj
   ) u_pack (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (!in_data_q && !open_i),
+      .clear_i    ((!in_data_q || !DropToEnd) && !open_i),
       .in_valid_i (data_valid_i),
       .in_ready_o (data_ready_raw),
       .in_head_i  (1'b0),
@@ -80,6 +82,10 @@ module wn_cdc_tile_inj
   // never sees part of a packet. Pieces packed ahead of a header that has not
   // been taken are cleared then, because the port never offers that header
   // again and they would otherwise be joined to the next packet.
+  //
+  // The initiator port stops offering words as the network goes down, also
+  // in mid-packet, so without DropToEnd the packet is forgotten at once.
+  // Waiting for its last word would drop the next packet's words instead.
   logic                 drop_q;
   logic                 dropping;
   logic [ImageBits-1:0] image;
@@ -88,6 +94,7 @@ module wn_cdc_tile_inj
   assign image       = ImageBits'(PktHdrBits'(hdr_i));
   assign header_only = (hdr_i.hdr.len <= WnLenBits'(1));
   assign dropping    = drop_q || !open_i;
+  assign abandon     = !DropToEnd && !open_i;
 
   always_comb begin
     if (in_data_q) begin
@@ -110,6 +117,9 @@ module wn_cdc_tile_inj
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      in_data_q <= 1'b0;
+      drop_q    <= 1'b0;
+    end else if (abandon) begin
       in_data_q <= 1'b0;
       drop_q    <= 1'b0;
     end else if (in_data_q) begin

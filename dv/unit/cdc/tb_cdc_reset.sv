@@ -256,18 +256,20 @@ module tb_cdc_reset;
       return hdr_of(flit.data[WnHdrBits-1:0]);
     endfunction
 
-    // Tile-side request: header, then words until the count or a reset
+    // Tile-side request: header, then words until the count or a reset. Like
+    // the initiator port, it stops offering as the network goes down, also in
+    // mid-packet.
     task automatic send_request(input wn_pkt_hdr_t hdr, input int words);
       ini_req_hdr_valid <= 1'b1;
       ini_req_hdr       <= hdr;
-      do @(posedge clk_tile); while (!ini_req_hdr_ready && rst_tile_n);
+      do @(posedge clk_tile); while (!ini_req_hdr_ready && rst_tile_n && net_ready);
       ini_req_hdr_valid <= 1'b0;
-      for (int m = 0; m < words && rst_tile_n; m++) begin
+      for (int m = 0; m < words && rst_tile_n && net_ready; m++) begin
         ini_req_data_valid <= 1'b1;
         ini_req_data       <= {(DataBits / 8) {8'(m + 1)}};
         ini_req_be         <= '1;
         ini_req_last       <= (m == words - 1);
-        do @(posedge clk_tile); while (!ini_req_data_ready && rst_tile_n);
+        do @(posedge clk_tile); while (!ini_req_data_ready && rst_tile_n && net_ready);
       end
       ini_req_data_valid <= 1'b0;
     endtask
@@ -783,6 +785,47 @@ module tb_cdc_reset;
       check(rsp_inj_log.size() == 1, $sformatf("cfg %0d answer after network reset", c));
 
       // ----------------------------------------------------------------------
+      // Network reset while a request word waits at the full crossing
+      // ----------------------------------------------------------------------
+
+      req_inj_log.delete();
+      req_credit_hold = 1'b1;
+      fork
+        for (int k = 0; k < 8 && net_ready; k++) begin
+          send_request(make_hdr(WnPktWriteReq, FullLen, 1, 8'(8'h70 + k)), FullWords);
+        end
+        begin
+          waited = 0;
+          do begin
+            @(posedge clk_tile);
+            waited++;
+          end while (!(ini_req_data_valid && !ini_req_data_ready) && waited < 2000);
+          check(waited < 2000, $sformatf("cfg %0d request stream stalls in mid-packet", c));
+          repeat (2) @(posedge clk_tile);
+          noc_reset(6);
+        end
+      join
+      req_credit_hold = 1'b0;
+      req_inj_log.delete();
+
+      // The cut packet is forgotten, so the next ones are taken and stay whole
+      first_access("network reset in mid-packet");
+      noc_cycles(20);
+      check(req_inj_log.size() == 1 && req_inj_log[0].head && req_inj_log[0].tail, $sformatf(
+            "cfg %0d read after the cut packet", c));
+      req_inj_log.delete();
+      send_request(make_hdr(WnPktWriteReq, FullLen, 1, 8'h78), FullWords);
+      noc_cycles(40 + 2 * FullLen);
+      check(req_inj_log.size() == FullLen && req_inj_log[0].head && req_inj_log[FullLen-1].tail,
+            $sformatf("cfg %0d write after the cut packet has %0d flits", c, req_inj_log.size()));
+      if (req_inj_log.size() > 1) begin
+        seen = flit_hdr(req_inj_log[0]);
+        check(seen.addr[7:0] == 8'h78 && req_inj_log[1].data[7:0] == 8'h01, $sformatf(
+              "cfg %0d write after the cut packet carries its own payload", c));
+      end
+      req_inj_log.delete();
+
+      // ----------------------------------------------------------------------
       // Four tile resets with a read still out: the epoch comes round again
       // ----------------------------------------------------------------------
 
@@ -805,7 +848,7 @@ module tb_cdc_reset;
       // The read, and the two requests sent since the network reset, are
       // still owed in this epoch
       eject(1'b1, make_hdr(WnPktReadResp, 1, 0, 8'h3c), 99);
-      eject(1'b1, make_hdr(WnPktWriteAck, 1, 0, 8'h25), 99);
+      eject(1'b1, make_hdr(WnPktWriteAck, 1, 0, 8'h38), 99);
       noc_cycles(20);
       check(!net_ready, $sformatf("cfg %0d port closed while one is owed", c));
       eject(1'b1, make_hdr(WnPktReadResp, 1, 0, 8'h09), 99);
