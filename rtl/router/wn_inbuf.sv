@@ -239,12 +239,12 @@ module wn_inbuf #(
 
   // Only the VC read on the last edge can lack its second element while more
   // follow, so one lookup per cycle keeps every VC topped up.
-  elem_t             arriving;
-  logic  [UcVcs-1:0] refill_due;
-  slot_t             refill_from;
-  elem_t             refill;
-  logic              link_we;
-  slot_t             link_addr;
+  elem_t                arriving;
+  logic  [   UcVcs-1:0] refill_due;
+  slot_t                refill_from;
+  elem_t                refill;
+  logic                 link_we;
+  logic  [FreeBits-1:0] link_addr;
 
   assign arriving = '{slot: alloc_slot, head: in_head_q, tail: in_tail_q, info: in_info};
 
@@ -260,7 +260,7 @@ module wn_inbuf #(
     for (int vc = 0; vc < UcVcs; vc++) begin
       if (refill_due[vc]) refill_from = refill_from | front_q[vc].slot;
       if (in_match[vc]) begin
-        link_addr = tail_slot_q[vc];
+        link_addr = FreeBits'(tail_slot_q[vc]);
         link_we   = front_valid_q[vc];
       end
     end
@@ -276,7 +276,7 @@ module wn_inbuf #(
   // A flit that arrives while its VC's only element is read links itself to
   // the slot being freed. That entry is dead and is rewritten before any use.
   always_ff @(posedge clk_i) begin
-    if (link_we) link_q[link_addr[FreeBits-1:0]] <= arriving;
+    if (link_we) link_q[link_addr] <= arriving;
   end
 
   // --------------------------------------------------------------------------
