@@ -853,8 +853,10 @@ is replayed after either side returns. The tile halves of the ejection
 crossings are reset by the same link reset, so a packet cut off in the
 crossing never continues after the reset. The tile halves of the injection
 crossings keep their own reset. While the network is in reset they accept and
-drop whole packets, and a packet that has started to drop is dropped to its
-end, so the target port can hand over its responses and finish. The decision
+drop whole packets. The response crossing drops a packet that has started to
+its end, so the target port can hand over its responses and finish. The
+request crossing forgets a packet cut by the network reset at once, because
+the initiator port stops offering words in mid-packet. The decision
 is taken per packet at its header and binds all of its words. Words packed
 ahead of a header that has not been taken are cleared when the network goes
 down, because neither port offers that header again.
