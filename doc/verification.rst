@@ -424,7 +424,7 @@ minutes, so they and the 16x16 build set the wall time of ``make -j``, and
 ``make lint elab test`` runs past the aim of ten minutes while the throughput
 runs are part of ``make test``.
 
-3.1 Single-domain resets
+3.6 Single-domain resets
 ------------------------
 
 Every tile has its own reset pin in ``tb_noc``, and a test asserts the network
@@ -555,7 +555,7 @@ response from a target. Where the table of outcomes in its section 4 and the
 rules of its section 6.5 differ on a network reset, the model follows section
 6.5.
 
-3.1 Multicast
+3.7 Multicast
 -------------
 
 The reference model decodes the multicast windows of the source tile's
