@@ -17,114 +17,100 @@ open; a release has all its features and no known data corruption or hang.
      - Item
      - Reason or state
    * - 1
-     - Multicast writes are not built at the initiator: a write to a
-       multicast window is answered with SLVERR and sends no packet.
-     - Table decode, set expansion, the split into two halves, trunk and
-       row branches and ack counting at the top level are later work.
+     - Accepted throughput for uniform random 256-byte writes on the default
+       8x8 network misses the target of 0.6 flits per tile per cycle
+       (``make perf``, ``perf_uniform``; figure in the README). Transpose traffic
+       meets its 0.45 target.
+     - A stall breakdown of every request output, taken by a testbench monitor
+       with ``make perf`` on an earlier router build without asynchronous
+       multicast (neither is kept in the repository), put 0.41 of link cycles on a free
+       downstream VC without room for a whole packet and only 0.006 on the gap
+       between packets: input buffers fill behind the blocked front packet of the
+       single adaptive VC. On that build, releasing a VC at its tail's switch grant
+       with a per-input switch order that moves only on a tail gave 0.455, and the
+       same with two adaptive VCs and four shared packets gave 0.655. Neither change
+       is in the design. Their review (Design review record, section 5) found a
+       busy-bit race and a broken service bound to settle first, and the larger
+       buffer needs its area and timing from synthesis. Per-output lists in the
+       shared buffer would remove most of the blocking without more buffer.
    * - 2
-     - The multicast release rule (a region flit is freed only after every
-       branch has read it) is proved on the input buffer only to a bounded
-       depth, and not at router level.
-     - The input buffer harness with a multicast pair checks the rule to depth
-       7. Unbounded runs of abc pdr did not close within 23 minutes.
-       The router proofs run with no multicast VCs. The rule is also checked
-       by assertions in every router simulation and in the input buffer test.
+     - The 256-byte broadcast on the default 8x8 crosses exactly its 63 links
+       from every source, but its last destination accepts the last W beat up to
+       54 cycles after the last W handshake at the source, against 48. The last AW
+       valid comes within 39 cycles (``make test``, ``perf_broadcast``).
+     - The target port starts a write's W beats only once the whole payload is
+       held, which costs about 15 cycles at the last destination. The interface
+       specification, section 13, does not name the event that ends the
+       measurement; the stricter one is kept.
    * - 3
-     - The reset of one domain alone (port guard, reset epochs, flush
-       handshake, SLVERR completion after a network reset, target bursts
-       finished after a network reset) is not built.
-     - The rules are specified in the microarchitecture, section 7. Only a
-       reset of both domains together is supported and tested.
+     - The multicast release rule is proved on the input buffer only to depth 7,
+       and not at router level. The router proofs are bounded at depths 7 and 8,
+       have no multicast VCs, and the 2x2 network is not proved.
+     - Unbounded runs of abc pdr on the multicast harness did not close within 23
+       minutes, and deeper router runs did not finish in the time available. The
+       rule is also checked by assertions in every router simulation and by the
+       checkers bound into the input buffer test (``make formal-sim``).
    * - 4
-     - Packets that follow each other on one downstream VC leave one cycle
-       apart, so one VC carries at most L / (L + 1) flits per cycle (0.9 for
-       9-flit packets, 0.5 for one-flit packets).
-     - A VC stays busy until its tail leaves stage 2. Removing the gap needs
-       the tail grant fed to the output port one stage earlier.
+     - A held multicast branch keeps its packet in one region, so later copies
+       that need the same multicast VC at that router wait until the tile accepts.
+       A multicast VC carries one packet at a time, about ``max_pkt`` plus the
+       credit loop cycles per packet.
+     - This is the scheme of the microarchitecture, section 8.5. Unicast traffic
+       and copies on other VCs are not held, and the initiator sends a copy into
+       its crossing only against room in the multicast queue.
    * - 5
+     - Synthesis of one tile meets the 450 MHz network clock on its own layout
+       estimate with 9 ps to spare, but its per-path report, before any repair,
+       lists stage-1 paths up to 414 ps short at the slow corner, from a header in
+       one input's register through VC allocation to another output port's
+       admission state (``make synth``).
+     - Two rounds of restructuring took the worst path from 448 ps to 414 ps and
+       the total negative slack from 910 ns to 234 ns: the RAM read now follows each
+       input's offered VC, and free-list, summary and admission outcomes are
+       precomputed and selected by the grant. Closing the rest needs each input's
+       admission outcome computed ahead of output arbitration in ``wn_outport``.
+   * - 6
+     - Packets that follow each other on one downstream VC leave one cycle apart,
+       so one VC carries at most L / (L + 1) flits per cycle.
+     - A VC stays busy until its tail leaves stage 2. The breakdown above puts
+       this at under 1 % of link cycles.
+   * - 7
      - A packet longer than one flit and shorter than the maximum waits for
        room for a maximum-size packet.
      - The registered admit flags exist for one flit and the maximum length
        only, to keep stage 1 short.
-   * - 6
-     - Age is compared only among the headers of one input; across inputs the
-       allocators use a least-recently-served order.
-     - An age compare across inputs does not fit the 450 MHz stage, and an
-       all-or-nothing multicast admission needs the same order at every
-       output. A header past the age threshold ranks high, so the service
-       bound of the microarchitecture, section 4.3, holds.
-   * - 7
-     - Accepted throughput for uniform random 256-byte writes on the default
-       8x8 network is 0.433 flits per tile per cycle against the target of
-       0.6 (``make perf``, ``perf_uniform``). Transpose traffic meets its
-       target at 0.464.
-     - One adaptive VC and one usable escape VC per input leave the input
-       buffers open to head-of-line blocking. The figure was 0.418 before the
-       write header was moved to the last W beat and 0.433 after it. Two
-       further builds of the same network were measured with the same test:
-       two adaptive VCs gave 0.480, and two adaptive VCs with four shared
-       packets gave 0.530, the best figure. Closing the gap needs a change to
-       the allocation, not only more buffering. ``make test-top`` runs the
-       test and prints the figure as a known miss.
    * - 8
-     - A write packet of more than one data word reaches the network one
-       cycle later per further word than a one-word write, so full 256-byte
-       writes miss the zero-load latency target by up to 3 cycles. Reads and
-       one-word writes meet 3H + 6 at every distance (``make perf``).
-     - Injection is packet-mode, so a header is let into the network only
-       with its packet's last word. A cut-through injection path would undo
-       the reset scheme of the microarchitecture, section 7. ``perf_latency``
-       prints the full-write figures in ``make test-top`` as a known miss.
+     - Age is compared only among the headers of one input. Across inputs the
+       allocators use a least-recently-served order.
+     - An age compare across inputs does not fit the 450 MHz stage. A header past
+       the age threshold ranks high, so the service bound of the microarchitecture,
+       section 4.3, holds.
    * - 9
-     - The 256-byte broadcast target (63 links, 48 cycles) is not measured.
-     - Multicast is not built (items 1 and 2).
-   * - 10
-     - Line and branch coverage, the formal proofs and the Murphi models are
-       make targets, but not part of CI.
-     - The coverage build of the top-level harness with plain Verilator takes
-       tens of minutes per configuration, the top-level harness does not yet
-       write coverage data, and the bounded router proofs and the unicast
-       input buffer bmc run for many minutes. The input buffer jobs that take
-       a few minutes each are grouped as ``make formal-ci``, which CI does not
-       yet call. The mutant run is part of CI.
-   * - 11
-     - The router proofs are bounded at depths 7 and 8, have no multicast
-       VCs, and the 2x2 network is not proved. No router-level proof covers
-       the multicast service bound of the microarchitecture, section 4.3.
-     - Deeper runs did not finish in the time available, and the multicast
-       input buffer harness alone reaches only depth 7 in a few minutes.
-   * - 12
-     - The whole tile is synthesized but not laid out or proved equivalent,
-       and the gate-level test from an unknown start state was not run.
-     - The tile is about 400,000 cells. Units were laid out and proved one by
-       one (``make pnr``, ``make eq``) before the last timing changes.
-   * - 13
-     - Synthesis of the tile meets both clocks on its own layout estimate, but
-       its per-path report still lists paths up to 434 ps short at the slow
-       corner, the worst in the reorder buffer's read streamer.
-     - The estimate includes repair that the per-path report does not. The
-       layout of the whole tile would settle it.
-   * - 14
-     - The 5x1 build, whose request network has no multicast VCs
-       (``vc_mcast`` 0), fails Verilator ``-Wall`` and the elaboration check:
-       bits 12:9 of ``route_o`` (the multicast dateline VCs) are read but
-       never driven in every ``wn_route`` instance of the tile, and unused in
-       ``wn_vcalloc``. It is listed in ``CONFIGS_OPEN`` of ``rtl/configs.mk``
-       and kept out of ``make lint`` and ``make elab``.
-     - ``wn_route`` must drive the field to zero when ``vc_mcast`` is 0.
-       slang passes the build, and its top-level tests run in
-       ``make test-top``.
-   * - 15
-     - At saturation (``qos_priority_load``, 4x4, eight reads and eight
-       writes outstanding per source) high-priority sources see a mean
-       request latency of 53.4 cycles against 52.4 for low-priority ones. At
-       moderate load (``qos_priority``) the high class is faster.
+     - At saturation (``qos_priority_load``, 4x4, eight reads and eight writes
+       outstanding per source) high-priority sources see a mean request latency of
+       53.4 cycles against 52.4 for low-priority ones. At moderate load
+       (``qos_priority``) the high class is faster.
      - Priority orders headers in the routers only (interface specification,
        section 10). At saturation most of the delay is spent in the injection
-       queues and at the target ports, which serve in arrival order. The test
-       is listed in ``TOP_KNOWN_FAIL`` and kept out of the CI pass criterion.
-   * - 16
-     - ``make test`` takes longer than the aim of ten minutes.
-     - ``perf_uniform`` and ``perf_transpose`` each simulate 23,000 cycles of
-       the 8x8 network and take 11 to 12 processor minutes on one core, and
-       the 16x16 testbench build more than 12 (Verification, section 3.5).
+       queues and at the target ports, which serve in arrival order. The test is
+       listed in ``TOP_KNOWN_FAIL`` and kept out of the CI pass criterion.
+   * - 10
+     - Line and branch coverage and the Murphi models are make targets, but not
+       part of CI.
+     - The coverage build of the top-level harness with plain Verilator takes
+       tens of minutes per configuration, and the top-level harness does not yet
+       write coverage data. CI runs the short formal jobs (``make formal-ci``), the
+       mutants and their equivalence proofs.
+   * - 11
+     - The whole tile is synthesized but not laid out or proved equivalent, and
+       the gate-level test from an unknown start state was not run.
+     - The tile is about 369,000 cells. Units were laid out and proved one by one
+       (``make pnr``, ``make eq``) before the multicast and reset changes, and not
+       since.
+   * - 12
+     - CI takes longer than the aim of ten minutes.
+     - ``perf_uniform`` and ``perf_transpose`` each simulate 23,000 cycles of the
+       8x8 network and take 11 to 12 processor minutes on one core, the 16x16
+       testbench build more than 12, the router suite runs once per router mutant,
+       and the equivalence proof of mutant M009 takes about half an hour. CI runs
+       the proofs beside the tests (Verification, section 3.5).
