@@ -23,7 +23,14 @@ The table below gives the synthesis estimate of the tile and the router
 missed both clocks, on the target port's read path (tile clock) and on router
 stage 1 (network clock). The read beats are now registered at the port and
 the output port's admission outcomes are precomputed, and the second run
-meets both clocks on the estimate of the layout.
+meets both clocks on the estimate of the layout. With multicast replication
+and the reset guards the tile still meets both clocks on the estimate, but
+the per-path report before repair lists router stage-1 paths up to 448 ps
+short. Reading the input buffer at the offered VC and precomputing the
+free-list, summary and admission outcomes took the worst path to 414 ps and
+the total negative slack from 910 ns to 234 ns, at a smaller margin on the
+estimate (known issues, item 5). The clk_noc column gives the estimate, with
+the worst per-path slack before repair in parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -46,6 +53,18 @@ meets both clocks on the estimate of the layout.
      - 68,898
      - 71,874
      - +63 ps
+     - met
+   * - wn_tile_top, with multicast and resets
+     - 360,214
+     - 68,101
+     - 72,181
+     - +53 ps (per path -448 ps)
+     - met
+   * - wn_tile_top, stage 1 restructured
+     - 368,766
+     - not reported
+     - 72,828
+     - +9 ps (per path -414 ps)
      - met
    * - wn_router
      - 77,497
