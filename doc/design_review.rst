@@ -53,8 +53,8 @@ A row whose covering test does not exist yet says so.
        travel.
      - ``make test-route`` (dateline rule per direction); ``make test-router``
        (``ring8x1`` and ``ring1x8`` escape saturation); ``make model``
-       (``vct_ring``); the column broadcast is not written yet (multicast is
-       not built)
+       (``vct_ring``); ``make test-top`` (``mcast_storm``: a column and then
+       every tile broadcasting at once, on every multi-tile build)
    * - 5
      - A low-priority packet holding a VC never gets its body flits through
        while high-priority headers win the switch.
@@ -100,8 +100,11 @@ A row whose covering test does not exist yet says so.
      - A held broadcast at the head of a single injection queue blocks every
        later unicast from that source.
      - critical
-     - Separate unicast and multicast injection queues.
-     - not written yet (multicast is not built)
+     - Separate unicast and multicast injection queues, and a copy enters the
+       request crossing only against room in the multicast queue.
+     - ``make test-top`` (``mcast_hold`` on 4x4, ``mcast_hold_short`` on
+       8x8); ``make test-cdc-reset`` (copies blocked at the router while a
+       unicast read gets through)
    * - 12
      - A tile reset while one of its responses is held elsewhere keeps its
        port closed as long as that response is missing.
