@@ -576,9 +576,10 @@ header flit. Its fields are listed below.
      - 2
      - status of a response
    * - ``route``
-     - 9
+     - 13
      - candidate outputs, escape output and escape dateline VC at the router
-       that receives the flit
+       that receives the flit, and the multicast dateline VC of each network
+       output
    * - ``mc``
      - 11
      - multicast copy kind, band start and band rows
@@ -851,4 +852,7 @@ network.
    * - accepted throughput, transpose
      - at least 0.45 flits per tile per cycle
    * - 256-byte broadcast at zero load
-     - exactly 63 links crossed, last tile reached within 48 cycles
+     - exactly 63 links crossed, last tile reached within 48 cycles, counted
+       from the edge that completes the last W handshake at the source to the
+       edge on which the last destination's target port accepts the last W
+       beat
