@@ -724,8 +724,22 @@ written from the unit's contract.
      - every source and destination pair for sizes 1 to 16, escape paths hop
        by hop, header rewrite, 0 to 2 link stages
    * - ``test-csr``, ``test-qos``, ``test-ram``
-     - every register, error capture and interrupt; the token bucket against a
-       model; every RAM shape
+     - every register, error capture and interrupt, multicast sets from
+       bitmaps and wrapping rectangles; the token bucket against a model;
+       every RAM shape
+   * - ``test-mctree``
+     - the multicast split, lookahead route and header rewrite walked hop by
+       hop through a real crossbar against a reference tree, on 31 sizes and
+       flit widths: every destination exactly once, the tree's links, trunks
+       in Y and branches in X, dateline VCs per direction
+   * - ``test-cdc-reset``, ``test-targ-netrst``
+     - each reset alone in mid-packet on the four crossings in both clock
+       modes, an access in the first cycle after each reset, the guard
+       counts, epoch discard and write hold, target error responses, target
+       bursts finished across a network reset, the multicast queue credits
+   * - ``formal-sim``
+     - the formal checkers of the input buffer bound into its testbench, with
+       and without multicast VCs
 
 6. Mutants
 ==========

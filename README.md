@@ -30,6 +30,13 @@ registers) at the default configuration.
   strobes, 32 reads and 32 writes outstanding per initiator.
 - Per-ID reorder buffer, one B per burst, RLAST on the last beat only.
 - Asynchronous or synchronous tile clock, AXI widths of 64 to 512 bits.
+- Tree multicast and broadcast to any set of tiles through 16 programmable
+  address windows (bitmaps or wrapping rectangles), with asynchronous
+  replication, so a branch held by one busy tile never stalls its siblings,
+  and one B per burst after an ack from every destination.
+- Reset of either clock domain alone, with reset epochs on every request,
+  error responses for requests that meet a tile in reset, and SLVERR
+  completion of every outstanding transaction after a network reset.
 - Token-bucket injection limits and two header priorities.
 
 ## Use
@@ -42,13 +49,14 @@ registers) at the default configuration.
 | `make perf` | latency and throughput measurements |
 | `make model` | Murphi models of the ordering and admission rules (not part of CI) |
 | `make mutants` | deliberate one-line faults, each run against its catching test |
-| `make formal` | SymbiYosys proofs of the input buffer and router (not part of CI) |
+| `make formal` | SymbiYosys proofs of the input buffer and router; `make formal-ci` runs the short ones |
 | `make coverage` | line and branch coverage of the unit and router tests (not part of CI) |
 | `make synth` | synthesis of one tile at 450 MHz and 300 MHz |
 | `make pnr`, `make eq` | layout and equivalence, unit by unit (release only) |
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
-`make elab`, `make test` and `make mutants`. The team's tool commands are kept in `tools/`
+`make elab`, `make test` and `make mutants`, with `make mutants-equiv` and
+`make formal-ci` beside them. The team's tool commands are kept in `tools/`
 (see `tools/README.rst`).
 
 The specification is in `doc/interface.rst`, the microarchitecture in
