@@ -758,11 +758,16 @@ the last run is given in the table below.
    * - Outcome
      - Rows
    * - killed by the catching test
-     - 24
+     - 28
    * - proved equivalent (``make mutants-equiv``)
-     - M009 and M030 (eqy), M021 and M022 (SymbiYosys miter, abc pdr)
+     - M009 and M030 (eqy), M021, M022 and M036 (SymbiYosys miter, abc pdr)
    * - killed by a new check
-     - M018, by the check of unused request header fields in ``test-rob``
+     - M018, by the check of unused request header fields in ``test-rob``;
+       M035, by ``test-xbar``, which drives headers that no multicast split
+       produces
+   * - removed, line gone
+     - M002, whose line left the input buffer when its occupancy began to
+       count credits
    * - waived
      - M004 and M028
 
