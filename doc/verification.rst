@@ -758,7 +758,7 @@ the last run is given in the table below.
    * - Outcome
      - Rows
    * - killed by the catching test
-     - 28
+     - 26
    * - proved equivalent (``make mutants-equiv``)
      - M009 and M030 (eqy), M021, M022 and M036 (SymbiYosys miter, abc pdr)
    * - killed by a new check
