@@ -65,20 +65,28 @@ The specification is in `doc/interface.rst`, the microarchitecture in
 ## Measured results
 
 The figures below are on the default 8x8 request network with `tile_sync` set
-and no link stages, measured by `make perf` on fixed seeds, and by
-`make synth` for timing. The targets are those of the requirements.
+and no link stages, measured on fixed seeds by `make test` (which runs the
+`perf8x8` build) or `make perf`, and by `make synth` for timing. The targets
+are those of the requirements.
 
 | Measure | Target | Measured | Make target |
 |---|---|---|---|
 | zero-load latency, reads, every distance H = 0 to 8 | 3H + 6 | 3H + 6 | `make perf` (`perf_latency`) |
-| zero-load latency, one-word writes, H = 0 to 8 | 3H + 6 | 3H + 6 | `make perf` (`perf_latency`) |
-| accepted throughput, uniform random 256-byte writes | 0.6 | 0.433 (missed) | `make perf` (`perf_uniform`) |
-| accepted throughput, transpose | 0.45 | 0.464 | `make perf` (`perf_transpose`) |
-| 256-byte broadcast, links and last tile | 63 links, 48 cycles | not measured (multicast not built) | |
-| tile synthesis, 450 MHz and 300 MHz, slow corner | met | met on the layout estimate, +63 ps | `make synth` |
+| zero-load latency, one-word and full 256-byte writes, H = 0 to 8 | 3H + 6 | 3H + 6 | `make perf` (`perf_latency`) |
+| accepted throughput, uniform random 256-byte writes | 0.6 | 0.442 (missed) | `make perf` (`perf_uniform`) |
+| accepted throughput, transpose | 0.45 | 0.466 | `make perf` (`perf_transpose`) |
+| 256-byte broadcast from every tile, links crossed | 63 | 63 | `make perf` (`perf_broadcast`) |
+| 256-byte broadcast, last W handshake at the source to last W beat at the last tile | 48 cycles | 54 cycles (missed; last AW valid 39) | `make perf` (`perf_broadcast`) |
+| tile synthesis, 450 MHz and 300 MHz, slow corner | met | met on the layout estimate (+9 ps); per-path report before repair -414 ps | `make synth` |
+
+With the default asynchronous tile clock (300 MHz against 450 MHz), the same
+zero-load paths measure 12.5 network cycles at H = 0 and 3H + 14 beyond for
+reads, 3H + 12.5 for one-word writes and 3H + 17 for full 256-byte writes
+(36.5 at six hops), from `make perf` (the `8x8` `perf_latency` run). These are
+figures, not targets.
 
 ## Known issues
 
-Features not yet built, missed targets and known weaknesses are listed in
-`doc/known_issues.rst`. In short, multicast, the reset of one clock domain
-alone and the uniform throughput target are open.
+Missed targets and known weaknesses are listed in `doc/known_issues.rst`. In
+short, the uniform throughput target, the broadcast time to the last W beat
+and the router stage-1 paths before layout repair are open.
