@@ -117,7 +117,7 @@ A row whose covering test does not exist yet says so.
      - critical
      - The target accepts no new packet until every burst it was finishing has
        completed.
-     - ``make test-top`` (``reset_slow_target``, fails, see known issues)
+     - ``make test-top`` (``reset_slow_target``)
 
 2. Second reading
 =================
@@ -174,8 +174,8 @@ its outcome.
      - major
      - Ejection crossings are cut-through; only injection is packet-mode, and
        a write header is offered with its last W beat.
-     - ``make perf`` (``perf_latency``, one-word writes); full 256-byte
-       writes still miss by up to 3 cycles (known issues, item 8)
+     - ``make test`` and ``make perf`` (``perf_latency``, one-word and full
+       256-byte writes, 3H + 6 at every distance with cut-through injection)
 
 3. Asynchronous multicast
 =========================
