@@ -324,14 +324,14 @@ of more than 15 tiles are not exercised at the top level.
 3.4 Performance checks
 ----------------------
 
-The three performance tests run in ``make test-top`` and alone in
+The four performance tests run in ``make test-top`` and alone in
 ``make perf``, which also runs ``perf_latency`` on the asynchronous 8x8 build
 as a figure only. A met target is a check that fails the test: latency of
-reads and one-word writes above 3H + 6 and transpose throughput below 0.45.
-The targets listed in the known issues (uniform throughput 0.6, latency of
-full 256-byte writes) are named by ``known_miss`` in their test files, print
-their figure marked as a known miss and fail the test only through other
-errors.
+reads, one-word and full 256-byte writes above 3H + 6, transpose throughput
+below 0.45, and a broadcast crossing other than its tree's links. The targets
+listed in the known issues (uniform throughput 0.6, the broadcast's 48
+cycles) are named by ``known_miss`` in their test files, print their figure
+marked as a known miss and fail the test only through other errors.
 
 3.5 Run time
 ------------
