@@ -36,9 +36,14 @@ APB structs from a configuration. Every module takes the configuration as
 ``Cfg`` and the flit and bus structs as type parameters.
 
 The requirements give a 32-flit default buffer, and also one reserved packet
-per VC with dateline pairs in the escape and multicast classes. Five VCs of
-9-flit packets need 45 flits before any sharing, and a dateline pair cannot
-share one reservation (section 5.3), so the default input buffer is 63 flits.
+per VC with dateline pairs in the escape and multicast classes. A dateline
+pair cannot share one reservation (section 5.3), so the reservations alone
+exceed 32 flits. The default has two adaptive VCs, one escape pair and one
+multicast pair, six VCs per request input and four per response input, and
+two shared packets. With 9-flit packets a request input buffer holds 72 flits
+and a response input buffer 54. A single adaptive VC (63 and 45 flits) left
+uniform traffic at 0.44 flits per tile per cycle, because every adaptive
+packet of an input queued behind the front packet of one list (section 4.1).
 
 3. Unit interfaces
 ==================
@@ -303,6 +308,14 @@ VCs set in ``McMask`` draw on their own reservation only. Each branch of a
 multicast packet is admitted, charged, sent and credited on its own output
 port, so the port needs no multicast logic beyond the mask.
 
+A VC is busy from its admission until its release. The next busy bit is
+``(busy | admit) & ~release`` per VC, and the registered flags are computed
+from it. A one-flit packet that is admitted and wins the switch in the same
+cycle raises both on one edge, and its VC is free again on the next. The
+admission charge and the per-flit credit count are kept apart: admission
+lowers the charge state by the packet length, while ``send_i`` lowers the
+credit count that the credit invariant observes.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 8 68
@@ -314,9 +327,13 @@ port, so the port needs no multicast logic beyond the mask.
      - in
      - admit one packet of ``admit_len_i`` flits to a VC this cycle; charged
        whole at once, reservation first
-   * - ``send_i``, ``send_vc_i``, ``send_tail_i``
+   * - ``send_i``
      - in
-     - one flit sent this cycle; the tail clears the VC's busy bit
+     - one flit loaded into the output register this cycle (credit count)
+   * - ``release_i``, ``release_vc_i``
+     - in
+     - the tail of the packet admitted to the VC won the switch this cycle;
+       clears the VC's busy bit
    * - ``credit_i``
      - in
      - credit from the link, registered here before it is applied
@@ -683,14 +700,22 @@ so a header can be granted some of its branches in one cycle and the rest
 later.
 
 An output admits one packet per cycle and charges its whole length. A VC is
-busy from admission until its tail leaves stage 2 and can be admitted again in
-the next cycle, so packets that follow each other on one downstream VC are one
-cycle apart. A header without a VC also requests the switch in the same cycle,
+busy from admission until its tail wins the switch and can be admitted again
+in the next cycle. The next header then reaches stage 2 one cycle behind the
+tail, so packets that follow each other on one downstream VC leave without a
+gap. The injection port releases a VC when it sends the tail. A header without a VC also requests the switch in the same cycle,
 for every branch that it offers to VC allocation, and it leaves on each output
 where both its VC and the switch are granted in that cycle. A packet that
 holds its VCs requests the switch for every flit.
 
-In switch allocation each input picks one VC. A multicast VC requests the
+In switch allocation each input picks one VC. The input keeps a per-VC
+order and moves a VC to the back of it when the VC reads a tail or has made
+``max_pkt`` reads since it last moved, whichever comes first. An input
+therefore keeps reading the packet it started while its flits are there, its
+outputs seldom interleave two packets, and each downstream VC is held for
+fewer cycles. When the first VC of the order cannot read (its next flit has
+not arrived, or it lost every output last cycle and asks again), the next VC
+in the order that can read is picked. A multicast VC requests the
 outputs of its ``vc_pick_o`` branches, those that hold their VC, whose next
 flit has arrived and whose cursor is the lowest among them. Each output
 grants on its own, one read feeds every branch that won, and a branch that
@@ -721,8 +746,9 @@ given in the table below.
    * - VC allocation, per output
      - high, then least recently served input
    * - switch, per input
-     - VCs that hold their downstream VCs, least recently served, else the
-       header offered to VC allocation
+     - VCs that hold their downstream VCs, in the per-input order that moves
+       on a tail or after ``max_pkt`` reads, else the header offered to VC
+       allocation
    * - switch, per output
      - flits of packets that hold their VCs by a rotating rank, then headers
        in the order of VC allocation
@@ -742,9 +768,11 @@ owner is admitted on the claimed output.
 With *V* VCs per input the router guarantees the following:
 
 1. A flit at the front of a VC that holds its downstream VCs is read within
-   5 *V* cycles. For a multicast VC this holds for at least one branch at the
-   lowest cursor, and the branches that lost are then alone at the lowest
-   cursor, so each is read within a further 5 *V* cycles.
+   5 ((*V* - 1) ``max_pkt`` + 1) cycles, because every other VC of the input
+   makes at most ``max_pkt`` reads before it moves behind this one. For a
+   multicast VC this holds for at least one branch at the lowest cursor, and
+   the branches that lost are then alone at the lowest cursor, so each is
+   read within a further such bound.
 2. A high header whose target VC can take it in every cycle, or whose claim
    finds the output free of claims, is granted within 5 *V* cycles. A
    multicast header is served when any of its branches is granted, so each
@@ -791,8 +819,8 @@ packet holds.
 An output port admits at most one packet per cycle. A packet of length L is
 admitted to a VC only when the VC is not busy and L fits in the VC's unused
 reservation plus the unused shared space, and it is charged L at once. The
-VC is busy until the packet's tail is sent, so packets never interleave
-within a VC. A credit returns one flit to shared space while the VC's charge
+VC is busy until the packet's tail wins the switch, so packets never
+interleave within a VC. A credit returns one flit to shared space while the VC's charge
 exceeds its reservation, and to the reservation otherwise. Multicast VCs never
 use shared space.
 
