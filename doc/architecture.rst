@@ -45,6 +45,13 @@ and a response input buffer 54. A single adaptive VC (63 and 45 flits) left
 uniform traffic at 0.44 flits per tile per cycle, because every adaptive
 packet of an input queued behind the front packet of one list (section 4.1).
 
+``buf_packets`` counts the shared packets on top of the reservations, so the
+requirements' range of 2 to 8 packets applies to the shared space. The data
+array of a request input grows from five ``fakeregfile`` macros of 64x64 (63
+words, 1,170 square microns) to five of 128x64 (72 words, 1,404 square
+microns), 20 % more macro area on each of the five request inputs. The
+response inputs keep five macros of 64x64.
+
 3. Unit interfaces
 ==================
 
@@ -703,7 +710,12 @@ An output admits one packet per cycle and charges its whole length. A VC is
 busy from admission until its tail wins the switch and can be admitted again
 in the next cycle. The next header then reaches stage 2 one cycle behind the
 tail, so packets that follow each other on one downstream VC leave without a
-gap. The injection port releases a VC when it sends the tail. A header without a VC also requests the switch in the same cycle,
+gap when the shared space can take the next packet. Otherwise the next header
+waits for the credits of the packet before it. The router knows a unicast
+tail in stage 1 without the flit: for every input VC that holds a downstream
+VC it counts the flits still to be read, and a multicast VC takes the tail
+flag of its cursor from the input buffer. The injection port releases a VC
+when it sends the tail. A header without a VC also requests the switch in the same cycle,
 for every branch that it offers to VC allocation, and it leaves on each output
 where both its VC and the switch are granted in that cycle. A packet that
 holds its VCs requests the switch for every flit.
@@ -713,9 +725,9 @@ order and moves a VC to the back of it when the VC reads a tail or has made
 ``max_pkt`` reads since it last moved, whichever comes first. An input
 therefore keeps reading the packet it started while its flits are there, its
 outputs seldom interleave two packets, and each downstream VC is held for
-fewer cycles. When the first VC of the order cannot read (its next flit has
-not arrived, or it lost every output last cycle and asks again), the next VC
-in the order that can read is picked. A multicast VC requests the
+fewer cycles. When the first VC of the order cannot read because its next
+flit has not arrived, the next VC in the order that can read is picked. A VC
+that lost its outputs keeps its place and asks again in the next cycle. A multicast VC requests the
 outputs of its ``vc_pick_o`` branches, those that hold their VC, whose next
 flit has arrived and whose cursor is the lowest among them. Each output
 grants on its own, one read feeds every branch that won, and a branch that
@@ -750,8 +762,8 @@ given in the table below.
        on a tail or after ``max_pkt`` reads, else the header offered to VC
        allocation
    * - switch, per output
-     - flits of packets that hold their VCs by a rotating rank, then headers
-       in the order of VC allocation
+     - flits of packets that hold their VCs by an input rank that rotates by
+       one in every cycle, then headers in the order of VC allocation
 
 A unicast header whose age has reached ``age_threshold`` and that finds no VC
 claims its escape VC (VC0 on the local output). Of a multicast header only the
@@ -769,10 +781,13 @@ With *V* VCs per input the router guarantees the following:
 
 1. A flit at the front of a VC that holds its downstream VCs is read within
    5 ((*V* - 1) ``max_pkt`` + 1) cycles, because every other VC of the input
-   makes at most ``max_pkt`` reads before it moves behind this one. For a
-   multicast VC this holds for at least one branch at the lowest cursor, and
-   the branches that lost are then alone at the lowest cursor, so each is
-   read within a further such bound.
+   makes at most ``max_pkt`` reads before it moves behind this one, and the
+   input rank of every output puts each input on top once in five cycles. A
+   multicast branch at cursor *c*, with *B* live branches and the lowest
+   cursor at *m*, is read after at most *k* = *c* - *m* + *B* reads of its
+   VC, because every read serves at least one branch at the lowest cursor.
+   That takes at most 5 (*k* + ceil(*k* / ``max_pkt``) (*V* - 1) ``max_pkt``)
+   cycles.
 2. A high header whose target VC can take it in every cycle, or whose claim
    finds the output free of claims, is granted within 5 *V* cycles. A
    multicast header is served when any of its branches is granted, so each
@@ -1133,7 +1148,8 @@ A multicast VC holds one packet at a time in its fixed region of the input
 buffer (section 3.2). An upstream port admits a multicast packet to a
 multicast VC only when the VC's whole reservation is free (``can_max_o``),
 whatever the packet's length. The injection port admits multicast copies to
-multicast VC 0 of pair 0 of the local input.
+the lowest multicast VC of the local input whose whole reservation is free
+(section 3.9).
 
 When the header reaches the input register, its ``route.cand`` becomes the
 packet's branches. Each branch has a downstream VC and a held flag in the
