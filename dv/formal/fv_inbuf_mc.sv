@@ -17,6 +17,7 @@ module fv_inbuf_mc #(
     input logic [wn_pkg::WnNumPorts-1:0]                         in_cand_i,
     input logic [                   3:0]                         in_sig_i,
     input logic [            NumVcs-1:0][wn_pkg::WnNumPorts-1:0] held_i,
+    input logic [            NumVcs-1:0]                         offer_i,
     input logic                                                  rd_valid_i,
     input logic [  wn_pkg::WnVcBits-1:0]                         rd_vc_i,
     input logic [wn_pkg::WnNumPorts-1:0]                         rd_branch_i
@@ -143,6 +144,7 @@ module fv_inbuf_mc #(
       .vc_branch_o(vc_branch),
       .vc_pick_o  (vc_pick),
       .vc_held_i  (held_i),
+      .offer_i    (offer_i),
       .rd_valid_i (rd_valid_i),
       .rd_vc_i    (rd_vc_i),
       .rd_branch_i(rd_branch_i),
@@ -168,6 +170,7 @@ module fv_inbuf_mc #(
       .vc_branch_o(vc_branch),
       .vc_pick_o  (vc_pick),
       .vc_held_i  (held_i),
+      .offer_i    (offer_i),
       .rd_valid_i (rd_valid_i),
       .rd_vc_i    (rd_vc_i),
       .rd_branch_i(rd_branch_i),

@@ -27,6 +27,7 @@ module fv_inbuf_mc_check #(
     input logic               [            NumVcs-1:0][wn_pkg::WnNumPorts-1:0] vc_branch_o,
     input logic               [            NumVcs-1:0][wn_pkg::WnNumPorts-1:0] vc_pick_o,
     input logic               [            NumVcs-1:0][wn_pkg::WnNumPorts-1:0] vc_held_i,
+    input logic               [            NumVcs-1:0]                         offer_i,
     input logic                                                                rd_valid_i,
     input logic               [  wn_pkg::WnVcBits-1:0]                         rd_vc_i,
     input logic               [wn_pkg::WnNumPorts-1:0]                         rd_branch_i,
@@ -325,6 +326,7 @@ module fv_inbuf_mc_check #(
   logic env_frame;
   logic env_header;
   logic env_body;
+  logic env_offer;
   logic env_read;
   logic env_branch;
   logic env_held;
@@ -339,6 +341,8 @@ module fv_inbuf_mc_check #(
               : (count_t'(in_hdr.len) <= up_shared_q && in_hdr.ptype != WnPktMcastWrite)));
   assign env_body = !(in_valid && in_vc_ok && !in_flit_i.head) ||
       in_flit_i.tail == (up_left_q[in_vc] == 1);
+  assign env_offer = (offer_i & (offer_i - 1'b1)) == '0 &&
+      (!rd_valid_i || (rd_vc_ok && offer_i == NumVcs'(1) << rd_vc_i));
   assign env_read = !rd_valid_i || (rd_vc_ok && vc_ready_o[rd_vc_i]);
   assign env_branch = !rd_mc || (rd_branch_i != '0 &&
       (vc_pick_o[rd_vc_i] != '0 ? (rd_branch_i & ~vc_pick_o[rd_vc_i]) == '0
@@ -370,6 +374,7 @@ module fv_inbuf_mc_check #(
     assume (env_frame);
     assume (env_header);
     assume (env_body);
+    assume (env_offer);
     assume (env_read);
     assume (env_branch);
     assume (env_held);
@@ -378,7 +383,7 @@ module fv_inbuf_mc_check #(
   a_mc_env_header :
   assert property (@(posedge clk_i) disable iff (!rst_ni) env_header);
   a_mc_env_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) env_read && env_branch);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) env_offer && env_read && env_branch);
   a_mc_env_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) env_held);
 `endif
