@@ -14,12 +14,10 @@ FORMAL_CI_JOBS := inbuf:prove_s2_valid \
                   inbuf:prove_credit_vc \
                   inbuf:prove_credit_prompt \
                   inbuf:prove_head \
+                  inbuf_mc:bmc \
                   inbuf_mc:cover
 
-# inbuf_mc:bmc fails since the input buffer reads at the offered VC and is
-# listed in the known issues, so it runs in make formal only
 FORMAL_JOBS := $(FORMAL_CI_JOBS) \
-               inbuf_mc:bmc \
                inbuf:bmc \
                router:safety \
                router:drain

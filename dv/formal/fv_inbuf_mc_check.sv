@@ -474,9 +474,12 @@ module fv_inbuf_mc_check #(
   c_mc_behind :
   cover property (@(posedge clk_i) rst_ni && mc_release && (rd_live & ~rd_branch_i) != '0);
 
-  // A second packet in a region
+  // A second packet in a region, and its header read on arrival
   c_mc_reuse :
   cover property (@(posedge clk_i) rst_ni && mc_reuse);
+  c_mc_reuse_read :
+  cover property (@(posedge clk_i)
+    rst_ni && rd_mc && mc_start[rd_region] && mc_len_q[rd_region] != '0);
 `else
   a_mc_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

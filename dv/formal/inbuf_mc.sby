@@ -21,7 +21,7 @@ prove_free pdr
 
 [options]
 bmc: mode bmc
-bmc: depth 7
+bmc: depth 8
 cover: mode cover
 cover: depth 7
 pdr: mode prove
