@@ -43,23 +43,14 @@ open; a release has all its features and no known data corruption or hang.
        specification, section 13, does not name the event that ends the
        measurement; the stricter one is kept.
    * - 3
-     - The bounded check of the multicast input buffer (``make formal``,
-       ``inbuf_mc:bmc``) fails at step 4 on ``f_mc_branch``, ``f_mc_data`` and
-       ``f_mc_ready``. It passed to depth 7 before the input buffer began to
-       read its array at the offered VC. It is kept out of
-       ``make formal-ci`` until the fault is found.
-     - Not yet diagnosed whether the harness's port rules or the buffer is at
-       fault. The router suite, the input buffer test and every top-level
-       multicast test pass on the same RTL.
-   * - 4
-     - The multicast release rule is proved on the input buffer only to depth 7,
+     - The multicast release rule is proved on the input buffer only to depth 8,
        and not at router level. The router proofs are bounded at depths 7 and 8,
        have no multicast VCs, and the 2x2 network is not proved.
      - Unbounded runs of abc pdr on the multicast harness did not close within 23
        minutes, and deeper router runs did not finish in the time available. The
        rule is also checked by assertions in every router simulation and by the
        checkers bound into the input buffer test (``make formal-sim``).
-   * - 5
+   * - 4
      - A held multicast branch keeps its packet in one region, so later copies
        that need the same multicast VC at that router wait until the tile accepts.
        A multicast VC carries one packet at a time, about ``max_pkt`` plus the
@@ -67,7 +58,7 @@ open; a release has all its features and no known data corruption or hang.
      - This is the scheme of the microarchitecture, section 8.5. Unicast traffic
        and copies on other VCs are not held, and the initiator sends a copy into
        its crossing only against room in the multicast queue.
-   * - 6
+   * - 5
      - Synthesis of one tile meets the 450 MHz network clock on its own layout
        estimate with 9 ps to spare, but its per-path report, before any repair,
        lists stage-1 paths up to 414 ps short at the slow corner, from a header in
@@ -78,23 +69,23 @@ open; a release has all its features and no known data corruption or hang.
        input's offered VC, and free-list, summary and admission outcomes are
        precomputed and selected by the grant. Closing the rest needs each input's
        admission outcome computed ahead of output arbitration in ``wn_outport``.
-   * - 7
+   * - 6
      - Packets that follow each other on one downstream VC leave one cycle apart,
        so one VC carries at most L / (L + 1) flits per cycle.
      - A VC stays busy until its tail leaves stage 2. The breakdown above puts
        this at under 1 % of link cycles.
-   * - 8
+   * - 7
      - A packet longer than one flit and shorter than the maximum waits for
        room for a maximum-size packet.
      - The registered admit flags exist for one flit and the maximum length
        only, to keep stage 1 short.
-   * - 9
+   * - 8
      - Age is compared only among the headers of one input. Across inputs the
        allocators use a least-recently-served order.
      - An age compare across inputs does not fit the 450 MHz stage. A header past
        the age threshold ranks high, so the service bound of the microarchitecture,
        section 4.3, holds.
-   * - 10
+   * - 9
      - At saturation (``qos_priority_load``, 4x4, eight reads and eight writes
        outstanding per source) high-priority sources see a mean request latency of
        53.4 cycles against 52.4 for low-priority ones. At moderate load
@@ -103,20 +94,20 @@ open; a release has all its features and no known data corruption or hang.
        section 10). At saturation most of the delay is spent in the injection
        queues and at the target ports, which serve in arrival order. The test is
        listed in ``TOP_KNOWN_FAIL`` and kept out of the CI pass criterion.
-   * - 11
+   * - 10
      - Line and branch coverage and the Murphi models are make targets, but not
        part of CI.
      - The coverage build of the top-level harness with plain Verilator takes
        tens of minutes per configuration, and the top-level harness does not yet
        write coverage data. CI runs the short formal jobs (``make formal-ci``), the
        mutants and their equivalence proofs.
-   * - 12
+   * - 11
      - The whole tile is synthesized but not laid out or proved equivalent, and
        the gate-level test from an unknown start state was not run.
      - The tile is about 369,000 cells. Units were laid out and proved one by one
        (``make pnr``, ``make eq``) before the multicast and reset changes, and not
        since.
-   * - 13
+   * - 12
      - CI takes longer than the aim of ten minutes.
      - ``perf_uniform`` and ``perf_transpose`` each simulate 23,000 cycles of the
        8x8 network and take 11 to 12 processor minutes on one core, the 16x16

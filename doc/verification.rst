@@ -789,8 +789,8 @@ inbuf bmc). A failed, undecided or timed-out job fails either target. Each
 harness drives its unit from an environment that obeys the credit protocol and
 whole-packet admission. The jobs are listed below with the
 results and wall times of their last runs. The times were taken on a shared
-machine of 8 cores under a load average of about 30, with up to nine of these
-jobs at once, so they are upper bounds.
+machine of 8 cores under a load average of 30 or more, so they are upper
+bounds.
 
 .. list-table::
    :header-rows: 1
@@ -812,13 +812,13 @@ jobs at once, so they are upper bounds.
      - 890 s
    * - inbuf_mc bmc
      - the multicast properties of section 7.1
-     - bounded, depth 7
-     - 162 s
+     - bounded, depth 8
+     - 120 s
    * - inbuf_mc cover
-     - a release while another live branch is ahead, and a second packet in
-       one region
-     - both reached by step 6
-     - 31 s
+     - a release while another live branch is ahead, a second packet in one
+       region, and its header read in its arrival cycle
+     - all reached by step 6
+     - 4 s
    * - router safety
      - credit invariant on every port, framing per VC, minimal output for
        every header, marked packet once and in order on one output and VC
@@ -857,6 +857,9 @@ The environment keeps the rules of the router and of the upstream port:
 * ``vc_held_i`` holds only live branches, is clear in the header's arrival
   cycle, stays set until the branch reads the tail, and is set for every
   branch that has read a flit;
+* ``offer_i`` is one-hot or zero and names ``rd_vc_i`` in every cycle with a
+  read, and in a cycle without a read it can name any VC, ready or not, or
+  none;
 * a read names a ready VC, and for a multicast VC a non-empty subset of
   ``vc_pick_o``, or of the live branches without a VC when ``vc_pick_o`` is
   empty.
@@ -912,10 +915,10 @@ proof, and a concurrent assertion in simulation, where the environment rules
 become assertions on the neighbours.
 
 Within depth 7 the cover job reaches a release while another live branch is
-ahead of the readers (step 4) and a second header in a freed region (step 6).
-The reads of that second packet lie beyond the bound. The bounded run with all
-properties passed. The same run continued to a larger depth took 201 s to
-clear step 6 and had not cleared step 7 three minutes later. The job
+ahead of the readers (step 4), and a second header in a freed region that is
+read in its arrival cycle (step 6). The bounded run to depth 8 therefore
+checks the stage-2 flit of that read, and passed. A run to depth 9, beside
+two other runs, had not cleared step 8 after five minutes. The job
 ``inbuf_mc:prove`` runs abc pdr on all properties, and each job
 ``inbuf_mc:prove_<name>`` on one. The credit, branch and free rules were each
 run alone for 23 minutes, and all properties together for 17 minutes, and
