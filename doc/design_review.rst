@@ -364,8 +364,8 @@ throughput: a downstream VC released when its tail wins the switch, a
 per-input switch order that moves only on a tail, and two adaptive VCs with
 four shared packets as the default. They were measured on a router build
 without asynchronous multicast and reviewed by a reviewer who read only the
-requirements and the proposed text. None of them is in the design. The
-findings below must be settled before they are built.
+requirements and the proposed text. The findings below were settled before
+the changes were built into the multicast router (section 6).
 
 .. list-table::
    :header-rows: 1
@@ -414,3 +414,68 @@ and the shared-space repayment could fail as the text was worded. The design
 keeps the per-flit credit counter apart from the admission charge, writes
 the downstream VC into every flit in stage 2, and repays shared space per VC,
 so these are covered by rows 21 and 22 and by the credit checks of every run.
+
+6. Allocation change as built
+=============================
+
+The two router changes of section 5 were written into the microarchitecture
+(sections 2, 3.6 and 4.1 to 4.3) for the router with asynchronous multicast,
+with two adaptive VCs and two shared packets as the new default. A reviewer
+who read only the requirements and that text worked the cases of section 5
+again, with full buffers, a claimed VC, escape fallback, a dateline pair and
+multicast beside unicast. The findings and their fixes are given in the
+table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 27 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 41
+     - The text let a VC that lost every output be skipped in the next cycle.
+       A VC that then asks only every other cycle can lose to the same two
+       inputs for ever at an output whose rank is in phase with it.
+     - critical
+     - A VC is skipped only when its next flit has not arrived, and the text
+       states that the input rank of every output rotates by one in every
+       cycle.
+     - COVER_41
+   * - 42
+     - A multicast branch ahead of the lowest cursor waits for the branches
+       behind it, up to 52 reads of its VC at the default, beyond rule 1 of
+       the service bound.
+     - major
+     - Rule 1 states the multicast bound in reads of the VC, counting the
+       cursor gap and the live branches.
+     - COVER_42
+   * - 43
+     - Release and the per-input order need the unicast tail in stage 1, and
+       the text gave a tail flag for multicast VCs only.
+     - minor
+     - The text names the router's count of flits still to be read, which
+       gives the unicast tail without the flit.
+     - COVER_43
+   * - 44
+     - A request input buffer of 72 flits crosses the 64-word macro, so its
+       data array moves to larger macros.
+     - major
+     - Kept, because the target needs the second adaptive VC. Section 2 gives
+       the macro area, 20 % more on each request input, and states that
+       ``buf_packets`` counts the shared packets.
+     - COVER_44
+   * - 45
+     - Packets on one downstream VC follow without a gap only while the
+       shared space can take the next packet.
+     - minor
+     - The sentence is qualified.
+     - not applicable (text)
+   * - 46
+     - Sections 3.9 and 8.3 named different local multicast VCs for a copy.
+     - minor
+     - Section 8.3 follows section 3.9, the lowest local multicast VC whose
+       region is free.
+     - not applicable (text)
