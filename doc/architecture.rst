@@ -727,7 +727,9 @@ therefore keeps reading the packet it started while its flits are there, its
 outputs seldom interleave two packets, and each downstream VC is held for
 fewer cycles. When the first VC of the order cannot read because its next
 flit has not arrived, the next VC in the order that can read is picked. A VC
-that lost its outputs keeps its place and asks again in the next cycle. A multicast VC requests the
+that lost every output it asked for keeps its place in the order but gives
+the next cycle to the next VC that can read, so one contended output does not
+stall the whole input. It asks again in the cycle after that. A multicast VC requests the
 outputs of its ``vc_pick_o`` branches, those that hold their VC, whose next
 flit has arrived and whose cursor is the lowest among them. Each output
 grants on its own, one read feeds every branch that won, and a branch that
@@ -780,14 +782,16 @@ owner is admitted on the claimed output.
 With *V* VCs per input the router guarantees the following:
 
 1. A flit at the front of a VC that holds its downstream VCs is read within
-   5 ((*V* - 1) ``max_pkt`` + 1) cycles, because every other VC of the input
-   makes at most ``max_pkt`` reads before it moves behind this one, and the
-   input rank of every output puts each input on top once in five cycles. A
+   10 ((*V* - 1) ``max_pkt`` + 1) cycles, because every other VC of the input
+   makes at most ``max_pkt`` reads before it moves behind this one. The input
+   rank puts each input on top once in every five cycles, and a VC that lost
+   asks at least every other cycle, so it meets the top rank within ten
+   cycles, five being odd. A
    multicast branch at cursor *c*, with *B* live branches and the lowest
    cursor at *m*, is read after at most *k* = *c* - *m* + *B* reads of its
    VC, because every read serves at least one branch at the lowest cursor.
-   That takes at most 5 (*k* + ceil(*k* / ``max_pkt``) (*V* - 1) ``max_pkt``)
-   cycles.
+   That takes at most 10 (*k* + ceil(*k* / ``max_pkt``) (*V* - 1)
+   ``max_pkt``) cycles.
 2. A high header whose target VC can take it in every cycle, or whose claim
    finds the output free of claims, is granted within 5 *V* cycles. A
    multicast header is served when any of its branches is granted, so each

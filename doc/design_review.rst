@@ -440,9 +440,11 @@ table below.
        A VC that then asks only every other cycle can lose to the same two
        inputs for ever at an output whose rank is in phase with it.
      - critical
-     - A VC is skipped only when its next flit has not arrived, and the text
-       states that the input rank of every output rotates by one in every
-       cycle.
+     - The input rank rotates by one in every cycle, never on grants, over
+       five inputs. A VC that lost asks again at most two cycles later, so it
+       meets the top rank within ten cycles, and rule 1 is stated with ten
+       cycles per read. The skip is kept, because it lets an input read
+       another VC past a contended output.
      - COVER_41
    * - 42
      - A multicast branch ahead of the lowest cursor waits for the branches
