@@ -46,6 +46,28 @@ all: lint test elab
 test: $(TEST_TARGETS)
 
 # ----------------------------------------------------------------------------
+# Continuous integration
+# ----------------------------------------------------------------------------
+
+# Commands that CI runs, besides make, the compilers and Python. A missing one
+# fails CI before any check starts.
+CI_TOOLS := verilator slang yosys yosys-abc sby eqy yices-smt2 $(TOOL_COMMANDS)
+
+# The longest runs of make test, which CI starts ahead of the rest
+CI_FIRST := $(TOP_DIR)/perf8x8/perf_uniform.result \
+            $(TOP_DIR)/perf8x8/perf_transpose.result \
+            $(TOP_DIR)/16x16/Vtb_noc
+
+.PHONY: tools-check ci-first
+tools-check:
+	@missing=; \
+	  for tool in $(CI_TOOLS); do command -v $$tool > /dev/null || missing="$$missing $$tool"; done; \
+	  yosys -qp 'help read_slang' > /dev/null 2>&1 || missing="$$missing yosys-read_slang"; \
+	  test -z "$$missing" || { echo "missing tools:$$missing" >&2; exit 1; }
+
+ci-first: $(CI_FIRST)
+
+# ----------------------------------------------------------------------------
 # Lint: every shipped build under both linters
 # ----------------------------------------------------------------------------
 
