@@ -6,10 +6,14 @@ MUTANT_DIR   := dv/mutants
 MUTANT_BUILD := $(BUILD)/mutants
 MUTANT_JOBS  ?= 2
 
+# Rows of these tests take longest and start first
+MUTANT_FIRST := test-router test-rob
+
+# The make of each copy shares this make's job slots (make -j N mutants)
 .PHONY: mutants mutants-draw
 mutants:
-	python3 $(MUTANT_DIR)/run.py --root $(ROOT) --work $(MUTANT_BUILD) \
-	  --jobs $(MUTANT_JOBS)
+	+python3 $(MUTANT_DIR)/run.py --root $(ROOT) --work $(MUTANT_BUILD) \
+	  --jobs $(MUTANT_JOBS) --first "$(MUTANT_FIRST)"
 
 mutants-draw:
 	@test -n "$(UNITS)" -a -n "$(N)" || { echo "usage: make mutants-draw UNITS='wn_rob ...' N=count"; exit 1; }

@@ -8,10 +8,12 @@ import concurrent.futures
 import os
 import pathlib
 import re
+import shlex
 import shutil
 import signal
 import subprocess
 import sys
+import time
 
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
@@ -101,13 +103,18 @@ def classify(returncode, log, work):
 
 
 def run_one(row, root, work_root, timeout):
+    start = time.monotonic()
     work = work_root / row["id"]
     copy_tree(root, work)
     if not apply(row, work):
-        return row["id"], "line-gone", ""
-    # Own process group, so a time-out also ends the simulation under make
+        return row["id"], "line-gone", 0
+    # The test column is a make target, with variables that narrow it where
+    # given. A make that started this script shares its job slots with the
+    # make of each copy, which stops at the first failure even under make -k.
+    # Own process group, so a time-out also ends the simulation under make.
+    command = ["make", "--no-keep-going"] + shlex.split(row["test"])
     process = subprocess.Popen(
-        ["make", row["test"]], cwd=work, stdout=subprocess.PIPE,
+        command, cwd=work, stdout=subprocess.PIPE,
         stderr=subprocess.STDOUT, text=True, start_new_session=True,
     )
     try:
@@ -115,12 +122,12 @@ def run_one(row, root, work_root, timeout):
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
         process.communicate()
-        return row["id"], "timeout", ""
+        return row["id"], "timeout", round(time.monotonic() - start)
     (work_root / (row["id"] + ".log")).write_text(log)
     status = classify(process.returncode, log, work)
     if status == "killed":
         shutil.rmtree(work, ignore_errors=True)
-    return row["id"], status, log
+    return row["id"], status, round(time.monotonic() - start)
 
 
 def main():
@@ -131,6 +138,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="seconds per mutant")
     parser.add_argument("--allowed", type=int, default=2, help="survivors allowed")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--first", default="", help="tests whose rows start first")
     args = parser.parse_args()
 
     root = pathlib.Path(args.root).resolve()
@@ -146,15 +154,20 @@ def main():
 
     # A row proved equivalent keeps its status; its test column names the
     # make target of the proof, which is not a test of the mutant
+    # The longest tests start first, so that none of them is left alone at the end
     pending = [r for r in rows if r["status"] != "equivalent"]
+    first = shlex.split(args.first)
+    pending.sort(key=lambda r: first.index(r["test"]) if r["test"] in first else len(first))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda r: run_one(r, root, work_root, args.timeout), pending))
 
     status = {r["id"]: r["status"] for r in rows}
     status.update({mutant: result for mutant, result, _ in results})
+    seconds = {mutant: elapsed for mutant, _, elapsed in results}
     for row in rows:
         row["status"] = status[row["id"]]
-        print(f"{row['id']}\t{row['status']}\t{row['file']}:{row['line']}\t{row['operator']}")
+        elapsed = f"{seconds[row['id']]} s" if row["id"] in seconds else "-"
+        print(f"{row['id']}\t{row['status']}\t{elapsed}\t{row['file']}:{row['line']}\t{row['operator']}")
     draw.write_rows(table, rows)
 
     survivors = [r for r in rows if r["status"] in ("survived", "timeout")]
