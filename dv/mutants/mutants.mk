@@ -12,7 +12,7 @@ MUTANT_FIRST := test-router test-rob
 # The make of each copy shares this make's job slots (make -j N mutants)
 .PHONY: mutants mutants-draw
 mutants:
-	+python3 $(MUTANT_DIR)/run.py --root $(ROOT) --work $(MUTANT_BUILD) \
+	python3 $(MUTANT_DIR)/run.py --root $(ROOT) --work $(MUTANT_BUILD) \
 	  --jobs $(MUTANT_JOBS) --first "$(MUTANT_FIRST)"
 
 mutants-draw:
