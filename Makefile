@@ -26,7 +26,7 @@ INCLUDES     := -Irtl/include
 
 VFLAGS := --assert --timing -Wno-fatal -Wno-lint -Wno-style \
           -Irtl/include rtl/lint/verilator.vlt \
-          -O2 --x-assign unique --x-initial unique
+          --x-assign unique --x-initial unique
 
 TEST_TARGETS :=
 
