@@ -54,10 +54,11 @@ registers) at the default configuration.
 | `make synth` | synthesis of one tile at 450 MHz and 300 MHz |
 | `make pnr`, `make eq` | layout and equivalence, unit by unit (release only) |
 
-The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
-`make elab`, `make test` and `make mutants`, with `make mutants-equiv` and
-`make formal-ci` beside them. The team's tool commands are kept in `tools/`
-(see `tools/README.rst`).
+The test command is `make test`. CI runs `.ci/run`, which checks its tools
+with `make tools-check` and then runs `make lint`, `make elab`, `make test`,
+`make formal-ci`, `make mutants-equiv` and `make mutants` in one parallel make,
+the longest runs first (Verification, section 9). The team's tool commands are
+kept in `tools/` (see `tools/README.rst`).
 
 The specification is in `doc/interface.rst`, the microarchitecture in
 `doc/architecture.rst`, and the register header in `sw/wn_regs.h`.
