@@ -7,7 +7,7 @@ MUTANT_BUILD := $(BUILD)/mutants
 MUTANT_JOBS  ?= 2
 
 # Rows of these tests take longest and start first
-MUTANT_FIRST := test-router test-rob
+MUTANT_FIRST := test-router test-mctree test-rob
 
 # The make of each copy shares this make's job slots (make -j N mutants)
 .PHONY: mutants mutants-draw
