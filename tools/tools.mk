@@ -10,9 +10,9 @@ TOOL_COMMANDS := poppy gatesyn
 # ----------------------------------------------------------------------------
 
 # The team simulator in its Verilator-compatible mode builds every testbench.
-# Its model optimisation is off: with assertions on it nearly doubles a
-# build and gains nothing in the run. A build whose own options end in -O2
-# (the throughput build) still gets it, because the last -O counts.
+# Its model optimisation is off: with assertions on it nearly doubles a small
+# build and gains nothing in the run. The top-level builds add -O2 after it,
+# and the last -O counts.
 SIM_VERILATE ?= poppy verilate -O0
 SIM_RUN      ?= poppy sim
 
