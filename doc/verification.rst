@@ -748,8 +748,12 @@ written from the unit's contract.
 ``make mutants`` to a copy of the repository and run against the test named in
 its row. The rows were drawn by ``dv/mutants/draw.py`` with ``shuf`` from the
 units' RTL, half in control logic, with the fault picked from a fixed list of
-operators, and the table was committed before the first run. The outcome of
-the last run is given in the table below.
+operators, and the table was committed before the first run. A row of the
+router suite names the one run that kills its mutant, as a ``ROUTER_RUNS``
+setting beside ``test-router`` (M029 ``single:starve``, M031 and M032
+``single:random``). Each of these was checked to fail under its mutant, and the
+waived M028 runs against the whole suite. The outcome of the last run is given
+in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -760,7 +764,7 @@ the last run is given in the table below.
    * - killed by the catching test
      - 26
    * - proved equivalent (``make mutants-equiv``)
-     - M009 and M030 (eqy), M021, M022 and M036 (SymbiYosys miter, abc pdr)
+     - M030 (eqy), M009, M021, M022 and M036 (SymbiYosys miter, abc pdr)
    * - killed by a new check
      - M018, by the check of unused request header fields in ``test-rob``;
        M035, by ``test-xbar``, which drives headers that no multicast split
@@ -948,3 +952,82 @@ or no report can be made, and fails below the 90 % threshold only with
 ``dv/coverage/exclusions.txt``. The top-level harness does not yet write
 coverage data, so the crossings, the target port and the top levels have no
 figure.
+
+9. Continuous integration
+=========================
+
+CI runs ``.ci/run`` on a clean clone with an empty home folder. The script
+installs from Debian's packages any of make, gcc, g++, Python, git, coreutils,
+gawk and Verilator that is missing, and ``make tools-check`` then stops the
+run when another command that CI needs is not on the path (slang, Yosys with
+``read_slang``, yosys-abc, SymbiYosys, eqy, the Yices solver and the tools
+named in ``tools/``). Every check then runs in one make with a job per core::
+
+   make -k -j N ci-first lint elab test formal-ci mutants-equiv mutants MUTANT_JOBS=N
+
+``ci-first`` names the two throughput runs and the 16x16 build, so they start
+ahead of the many short jobs instead of last. The make of each mutant copy
+shares the job slots of this make and stops at its first failure. The rows of
+the whole router suite and of ``test-rob`` start first. Simulation models are
+built without the simulator's model optimisation, except the throughput build,
+which runs without assertions and keeps ``-O2``.
+
+The pieces were timed in the working tree's ``build/`` on the 8-core machine
+while other engineers ran simulations and synthesis on it, at the load
+averages given in the table. The machine lowers the priority of a job after
+some minutes, so under this load the wall times are upper bounds, and
+processor times are given beside them. The table below lists the pieces.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 27 28 15
+
+   * - Piece (make target)
+     - Before
+     - After
+     - Load average
+   * - proof of M009 (``mutants-equiv-M009``)
+     - eqy, 5,637 of 6,391 partitions proved when stopped after 68 minutes
+     - SymbiYosys miter, abc pdr, 4 s (12 s at load 110)
+     - 2 to 110
+   * - ``formal-ci`` and ``mutants-equiv`` at ``-j2``
+     - set by M009
+     - 505 s, the longest job M030 (eqy) at 415 s
+     - 110
+   * - router suite (``test-router`` at ``-j8``)
+     - 2,334 s, 721 processor s
+     - not measured again
+     - 80 to 110
+   * - killed router mutants M029, M031, M032
+     - the whole router suite each
+     - 2 to 4 s each
+     - 90
+   * - ``make -j8 mutants MUTANT_JOBS=8``
+     - four rows of the whole router suite, each serial
+     - 646 s, 1,145 processor s; M028 645 s, M038 444 s, M014 123 s
+     - 90
+   * - 2x2 and 4x4 builds (``top-build-4x4``)
+     - 58 and 55 processor s
+     - 42 and 31 processor s without the model optimisation
+     - 80 to 110
+   * - 16x16 build (``top-build-16x16``)
+     - over 12 minutes, not finished here
+     - not finished after 18 processor minutes without the model
+       optimisation, so the top-level builds keep it
+     - 80 to 110
+   * - ``perf_uniform``, ``perf_transpose``
+     - 11 to 12 processor minutes each (section 3.5)
+     - unchanged, started first
+     - not run
+   * - ``.ci/run``
+     - 51 minutes
+     - not run in full
+     - --
+
+Without the model optimisation, a 4x4 run with assertions took the same
+processor time (49 s), but a 4x4 run without them took 14 s instead of 6 s.
+Unit and router builds therefore go without it, and top-level builds keep it.
+The longest pieces that remain are the 16x16 build and the two throughput
+runs, each at least 11 processor minutes on one core, the whole router suite
+under the waived mutant M028, and M038, under which the multicast tree test
+simulates about 58 times as long as without it before it fails.
