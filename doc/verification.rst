@@ -995,9 +995,9 @@ processor times are given beside them. The table below lists the pieces.
      - 505 s, the longest job M030 (eqy) at 415 s
      - 110
    * - router suite (``test-router`` at ``-j8``)
-     - 2,334 s, 721 processor s
-     - not measured again
-     - 80 to 110
+     - 2,334 s, 721 processor s, 13 of 61 runs past their 600 s limit
+     - 537 s, 606 processor s, all 61 passed, without the model optimisation
+     - 80 to 110, then 45 to 51
    * - killed router mutants M029, M031, M032
      - the whole router suite each
      - 2 to 4 s each
