@@ -26,9 +26,14 @@ INCLUDES     := -Irtl/include
 
 VFLAGS := --assert --timing -Wno-fatal -Wno-lint -Wno-style \
           -Irtl/include rtl/lint/verilator.vlt \
-          -O2 --x-assign unique --x-initial unique
+          --x-assign unique --x-initial unique
 
 TEST_TARGETS :=
+
+# Top-level builds keep the simulator's model optimisation. Without it the
+# 16x16 build ran past 18 processor minutes unfinished, and runs without
+# assertions took twice as long.
+TOP_VFLAGS_EXTRA ?= -O2
 
 include $(wildcard dv/unit/*/unit.mk)
 include dv/top.mk
@@ -44,6 +49,28 @@ TEST_TARGETS += test-top
 all: lint test elab
 
 test: $(TEST_TARGETS)
+
+# ----------------------------------------------------------------------------
+# Continuous integration
+# ----------------------------------------------------------------------------
+
+# Commands that CI runs, besides make, the compilers and Python. A missing one
+# fails CI before any check starts.
+CI_TOOLS := verilator slang yosys yosys-abc sby eqy yices-smt2 $(TOOL_COMMANDS)
+
+# The longest runs of make test, which CI starts ahead of the rest
+CI_FIRST := $(TOP_DIR)/perf8x8/perf_uniform.result \
+            $(TOP_DIR)/perf8x8/perf_transpose.result \
+            $(TOP_DIR)/16x16/Vtb_noc
+
+.PHONY: tools-check ci-first
+tools-check:
+	@missing=; \
+	  for tool in $(CI_TOOLS); do command -v $$tool > /dev/null || missing="$$missing $$tool"; done; \
+	  yosys -qp 'help read_slang' > /dev/null 2>&1 || missing="$$missing yosys-read_slang"; \
+	  test -z "$$missing" || { echo "missing tools:$$missing" >&2; exit 1; }
+
+ci-first: $(CI_FIRST)
 
 # ----------------------------------------------------------------------------
 # Lint: every shipped build under both linters

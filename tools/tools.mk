@@ -2,12 +2,18 @@
 # tools.mk : team tool commands used by the Makefile
 # ============================================================================
 
+# Commands of this file that CI runs
+TOOL_COMMANDS := poppy gatesyn
+
 # ----------------------------------------------------------------------------
 # Simulation
 # ----------------------------------------------------------------------------
 
-# The team simulator in its Verilator-compatible mode builds every testbench
-SIM_VERILATE ?= poppy verilate
+# The team simulator in its Verilator-compatible mode builds every testbench.
+# Its model optimisation is off: with assertions on it nearly doubles a small
+# build and gains nothing in the run. The top-level builds add -O2 after it,
+# and the last -O counts.
+SIM_VERILATE ?= poppy verilate -O0
 SIM_RUN      ?= poppy sim
 
 # ----------------------------------------------------------------------------
