@@ -555,8 +555,29 @@ Each request packet takes the lowest free target ID below
 loaded from the cut-through header. Each is held in a queue of two requests. R beats are
 registered at the port before the per-ID lookup, and W beats leave from a
 queue of two beats, so reads and writes each take one more tile cycle at the
-port. The W beats of a write start once its
-whole payload is held and then leave without gaps unless ``w_ready`` is low.
+port.
+
+Write payload is held in a store of two 256-byte slots, one chunk of
+``axi_data_width`` bits per row, and each W beat is read from it, rotated
+onto its lanes and queued. A burst starts its beats when its slot is full, or
+when it may start early (interface specification, section 7). The slot keeps
+a flag and a word threshold for this, computed when the header is taken. The
+first beat is read in the cycle that starts the burst. A burst that starts
+early reads its chunks in the order they are filled, and each beat waits
+until its chunk has been written. A chunk that is written in the cycle its
+beat is read comes from the write port, because the store returns it only
+in the next cycle:
+
+- the last beat of the burst goes straight into the W queue when no read is
+  in flight and the queue has room, so it leaves one cycle after its word
+  reaches the port;
+- any other such beat is held in a forwarding register in place of the store
+  read, so the beats ahead of it and behind it stay back to back.
+
+At zero load, with the default widths and ``tile_sync`` set, the last W beat
+thus leaves one cycle after the last payload word reaches the port, against
+seven when every write waited for its whole payload.
+
 Read beats may interleave across IDs and are merged per ID into a store of
 256 bytes per ID. A write ack carries the B status, a read response the most
 severe beat status, with data only when that status is OKAY.

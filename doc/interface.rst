@@ -456,7 +456,21 @@ exactly one burst on the port:
 At most ``targ_outstanding`` request packets are inside one target's tile
 domain. A write burst's AW is issued before or with its first W beat, and its
 W beats are issued without gaps once started unless the SRAM holds
-``w_ready`` low.
+``w_ready`` low. The one exception is a write that starts early, as described
+below.
+
+With ``tile_sync`` set, an INCR write whose AxSIZE is the port width and
+whose beat count equals its number of payload words (words of
+``axi_data_width`` bits) starts its W beats before the whole payload has
+reached the port. It starts once *N - floor(N / R)* of its *N* words are held,
+where *R* is ``axi_data_width / flit_width`` when the port is wider than a
+flit and 1 otherwise. This is the point from which the words still missing,
+at one every *R* cycles as the network delivers them at zero load, keep up
+with one beat per cycle. If a later word comes more slowly, because the
+packet met other traffic on its way, ``w_valid`` is low until that word is
+held. Every other write, and every write with ``tile_sync`` clear, starts its
+W beats once its whole payload is held, because the ratio of the two clocks
+is not known there.
 
 8. Ordering outcomes
 ====================
