@@ -38,6 +38,9 @@ module wn_ni_targ_wdata
   localparam int unsigned LaneBits = (WordBytes <= 2) ? 1 : $clog2(WordBytes);
   localparam int unsigned RowBits = ChunkBits + 1;
   localparam int unsigned NumSlots = 2;
+  // Payload words reach the port one every WordRate cycles at zero load
+  localparam int unsigned WordRate = (WordBytes > FlitBytes) ? WordBytes / FlitBytes : 1;
+  localparam int unsigned RateShift = $clog2(WordRate);
 
   typedef struct packed {
     logic [WordBytes-1:0] be;
@@ -48,6 +51,8 @@ module wn_ni_targ_wdata
     burst_geom_t        geom;
     logic [OffBits-1:0] base;
     logic [5:0]         words;
+    logic               early;
+    logic [5:0]         threshold;
   } slot_geom_t;
 
   // --------------------------------------------------------------------------
@@ -121,9 +126,18 @@ module wn_ni_targ_wdata
 
   slot_geom_t alloc_slot;
 
-  assign alloc_slot.geom  = geom_of(alloc_hdr_i);
-  assign alloc_slot.base  = payload_base(alloc_slot.geom, FlitBytes);
+  assign alloc_slot.geom = geom_of(alloc_hdr_i);
+  assign alloc_slot.base = payload_base(alloc_slot.geom, FlitBytes);
   assign alloc_slot.words = payload_words(alloc_hdr_i.len - 1'b1, FlitShift, WordShift);
+
+  // With one clock the payload rate is known, so an INCR burst of one word
+  // per beat may start its W beats once the words still missing, at one per
+  // WordRate cycles, cannot fall behind the beats. Other bursts wait for the
+  // whole payload.
+  assign alloc_slot.early = Cfg.tile_sync && (alloc_slot.geom.burst == WnBurstIncr) &&
+      (alloc_slot.geom.size == 3'(WordShift)) &&
+      (9'(alloc_slot.geom.beats) + 9'd1 == 9'(alloc_slot.words));
+  assign alloc_slot.threshold = alloc_slot.words - (alloc_slot.words >> RateShift);
 
   always_ff @(posedge clk_i) begin
     if (alloc_i) slot_q[alloc_ptr_q] <= alloc_slot;
@@ -257,17 +271,29 @@ module wn_ni_targ_wdata
   logic       [ LaneBits-1:0] read_rot_q;
   logic       [WordBytes-1:0] read_mask_q;
   logic                       read_last_q;
+  logic                       forward_q;
+  chunk_t                     forward_word_q;
+  beat_pos_t                  beat;
+  logic       [          7:0] beats_left;
+  logic       [          5:0] words_in;
+  logic                       slot_ready;
   logic                       start;
   logic                       issue;
+  logic                       direct;
   logic                       w_fire;
   logic       [          2:0] size;
   logic       [ LaneBits-1:0] lane_low;
   logic       [ LaneBits-1:0] lane_base;
   logic       [ LaneBits-1:0] lane_high;
+  logic       [WordBytes-1:0] lane_mask;
   logic       [  OffBits-1:0] store_offset;
+  logic       [ChunkBits-1:0] chunk;
+  logic                       chunk_held;
+  logic                       chunk_arriving;
   logic                       fixed;
   chunk_t                     read_word;
   w_beat_t                    w_beat;
+  w_beat_t                    w_in;
   w_beat_t                    w_head;
   logic                       w_room;
   logic       [          1:0] w_count;
@@ -275,17 +301,41 @@ module wn_ni_targ_wdata
   assign drain = slot_q[drain_ptr_q];
   assign size = drain.geom.size;
   assign fixed = (drain.geom.burst == WnBurstFixed);
-  assign start = !active_q && full_q[drain_ptr_q] && aw_sent_q[drain_ptr_q] && !last_pending_q;
   assign w_fire = w_valid_o && w_ready_i;
-  assign issue = active_q && ((w_count + 2'(read_q) != 2'd2) || w_fire);
+
+  // A slot that is not yet full is the one being filled
+  assign words_in = word_q + 6'(take);
+  assign slot_ready = full_q[drain_ptr_q] || (drain.early && words_in >= drain.threshold);
+  assign start = !active_q && slot_ready && aw_sent_q[drain_ptr_q] && !last_pending_q;
+
+  // The first beat issues in the cycle that starts the burst
+  assign beat = active_q ? beat_q : first_beat(drain.geom);
+  assign beats_left = active_q ? beats_left_q : drain.geom.beats;
 
   // Lanes of this beat, and where its bytes sit in the store
-  assign lane_low = LaneBits'(fixed ? drain.geom.start : beat_q.addr);
+  assign lane_low = LaneBits'(fixed ? drain.geom.start : beat.addr);
   assign lane_base = lane_low & ~LaneBits'((9'd1 << size) - 9'd1);
   assign lane_high = lane_base + LaneBits'((9'd1 << size) - 9'd1);
-  assign store_offset = fixed ? beat_q.pos : OffBits'(beat_q.addr);
-  assign ram_re = issue;
-  assign ram_raddr = {drain_ptr_q, ChunkBits'(store_offset >> WordShift)};
+  assign lane_mask = lane_range(lane_low, lane_high);
+  assign store_offset = fixed ? beat.pos : OffBits'(beat.addr);
+  assign chunk = ChunkBits'(store_offset >> WordShift);
+
+  // A burst that starts early reads its chunks in fill order. A chunk
+  // written in this cycle is taken from the write port, because the store
+  // returns it only from the next cycle.
+  assign chunk_held = full_q[drain_ptr_q] || ((ChunkBits + 1)'(chunk) < chunk_index);
+  assign chunk_arriving = !full_q[drain_ptr_q] && ((ChunkBits + 1)'(chunk) == chunk_index) &&
+      ram_we;
+  assign issue = (active_q || start) && (chunk_held || chunk_arriving) &&
+      ((w_count + 2'(read_q) != 2'd2) || w_fire);
+
+  // The last beat of a burst goes straight to the W queue when it arrives
+  // and no read is in flight. Earlier arriving beats keep the read stage, so
+  // that the beats after them follow without a gap.
+  assign direct = issue && chunk_arriving && (beats_left == '0) && !read_q && w_room;
+
+  assign ram_re = issue && !chunk_arriving;
+  assign ram_raddr = {drain_ptr_q, chunk};
   assign drain_done = w_fire && w_head.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -294,33 +344,42 @@ module wn_ni_targ_wdata
       beat_q         <= '0;
       beats_left_q   <= '0;
       read_q         <= 1'b0;
+      forward_q      <= 1'b0;
       last_pending_q <= 1'b0;
     end else begin
-      if (start) begin
+      if (issue) begin
+        active_q     <= (beats_left != '0);
+        beat_q       <= next_beat(drain.geom, beat);
+        beats_left_q <= beats_left - 1'b1;
+      end else if (start) begin
         active_q     <= 1'b1;
-        beat_q       <= first_beat(drain.geom);
-        beats_left_q <= drain.geom.beats;
-      end else if (issue) begin
-        active_q     <= (beats_left_q != '0);
-        beat_q       <= next_beat(drain.geom, beat_q);
-        beats_left_q <= beats_left_q - 1'b1;
+        beat_q       <= beat;
+        beats_left_q <= beats_left;
       end
-      read_q <= issue;
+      read_q    <= issue && !direct;
+      forward_q <= issue && chunk_arriving && !direct;
       if (drain_done) last_pending_q <= 1'b0;
-      if (issue && beats_left_q == '0) last_pending_q <= 1'b1;
+      if (issue && beats_left == '0) last_pending_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      read_rot_q  <= fixed ? (lane_base - LaneBits'(beat_q.pos)) : '0;
-      read_mask_q <= lane_range(lane_low, lane_high);
-      read_last_q <= (beats_left_q == '0);
+      read_rot_q  <= fixed ? (lane_base - LaneBits'(beat.pos)) : '0;
+      read_mask_q <= lane_mask;
+      read_last_q <= (beats_left == '0);
     end
+    if (issue && chunk_arriving) forward_word_q <= chunk_wdata;
   end
 
-  assign read_word = rotate_up(ram_rdata, read_rot_q);
+  assign read_word = rotate_up(forward_q ? forward_word_q : ram_rdata, read_rot_q);
   assign w_beat    = '{last: read_last_q, strb: read_word.be & read_mask_q, data: read_word.data};
+
+  // Only an INCR beat arrives, so the direct beat needs no rotation
+  always_comb begin
+    w_in = w_beat;
+    if (direct) w_in = '{last: 1'b1, strb: chunk_wdata.be & lane_mask, data: chunk_wdata.data};
+  end
 
   wn_fifo #(
       .Depth (2),
@@ -329,9 +388,9 @@ module wn_ni_targ_wdata
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (read_q),
+      .in_valid_i (read_q || direct),
       .in_ready_o (w_room),
-      .in_data_i  (w_beat),
+      .in_data_i  (w_in),
       .out_valid_o(w_valid_o),
       .out_ready_i(w_ready_i),
       .out_data_o (w_head),
@@ -367,6 +426,14 @@ module wn_ni_targ_wdata
   a_aw_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    aw_done_i |-> used_q != '0 && !aw_sent_q[aw_ptr_q]);
+  a_fill_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   aw_sent_q[drain_ptr_q] && !full_q[drain_ptr_q] |-> fill_ptr_q == drain_ptr_q);
+  a_early_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   issue && !full_q[drain_ptr_q] |-> drain.early);
+  a_direct_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) direct |-> w_room && !read_q);
 `endif
 
 endmodule
