@@ -11,11 +11,12 @@ module tb_ni_targ;
   // Configurations and settings
   // --------------------------------------------------------------------------
 
-  localparam int NumCfgs = 4;
-  localparam int unsigned FlitWidths[NumCfgs] = '{256, 128, 512, 128};
-  localparam int unsigned AxiWidths[NumCfgs] = '{512, 64, 128, 512};
-  localparam int unsigned Outstanding[NumCfgs] = '{16, 4, 32, 8};
-  localparam int unsigned Seeds[NumCfgs] = '{11, 22, 33, 44};
+  localparam int NumCfgs = 7;
+  localparam int unsigned FlitWidths[NumCfgs] = '{256, 128, 512, 128, 256, 128, 256};
+  localparam int unsigned AxiWidths[NumCfgs] = '{512, 64, 128, 512, 512, 512, 128};
+  localparam int unsigned Outstanding[NumCfgs] = '{16, 4, 32, 8, 16, 8, 4};
+  localparam bit TileSync[NumCfgs] = '{0, 0, 0, 0, 1, 1, 1};
+  localparam int unsigned Seeds[NumCfgs] = '{11, 22, 33, 44, 55, 66, 77};
   localparam int NumPackets = 600;
   localparam int MemBytes = 65536;
 
@@ -42,6 +43,7 @@ module tb_ni_targ;
     cfg.flit_width       = FlitWidths[c];
     cfg.axi_data_width   = AxiWidths[c];
     cfg.targ_outstanding = Outstanding[c];
+    cfg.tile_sync        = TileSync[c];
     cfg.local_addr_width = 16;
     return cfg;
   endfunction
@@ -64,6 +66,8 @@ module tb_ni_targ;
     int           beat_high[];
     int           beat_pos [];
     wn_resp_e     resp;
+    bit           paced;
+    bit           gap;
   endclass
 
   for (genvar c = 0; c < NumCfgs; c++) begin : g_cfg
@@ -255,8 +259,37 @@ module tb_ni_targ;
       req.hdr.len   = req.write ? WnLenBits'(1 + req.flits) : WnLenBits'(1);
       req.hdr.bytes = 9'(req.flits * F);
       req.resp      = WnRespOkay;
+      req.paced     = 1'b1;
+      req.gap       = 1'b0;
       return req;
     endfunction
+
+    // ------------------------------------------------------------------------
+    // Payload pace
+    // ------------------------------------------------------------------------
+
+    // W beats may pause only in a write that starts early and whose words
+    // come more slowly than the network delivers them at zero load
+    localparam int WordRate = (W > F) ? W / F : 1;
+    localparam int WordSize = $clog2(W);
+
+    request_c fill_order    [$];
+    int       cycle = 0;
+    int       fill_word = 0;
+    int       last_take = 0;
+
+    always @(posedge clk) begin
+      cycle <= cycle + 1;
+      if (rst_n && req_data_valid && req_data_ready && fill_order.size() != 0) begin
+        if (fill_word != 0 && cycle - last_take > WordRate) fill_order[0].paced = 1'b0;
+        last_take = cycle;
+        fill_word++;
+        if (req_last) begin
+          void'(fill_order.pop_front());
+          fill_word = 0;
+        end
+      end
+    end
 
     // ------------------------------------------------------------------------
     // Request stream
@@ -285,7 +318,10 @@ module tb_ni_targ;
             end
             req             = make_request(seq % 256);
             by_tag[seq%256] = req;
-            if (req.write) words_queue.push_back(req);
+            if (req.write) begin
+              words_queue.push_back(req);
+              fill_order.push_back(req);
+            end
             while ($urandom_range(
                 0, 3
             ) == 0) begin
@@ -316,6 +352,14 @@ module tb_ni_targ;
                 word[8*b+:8] = (m * W + b < req.payload.size()) ? req.payload[m*W+b] : 8'h00;
                 be[b]        = (m * W + b < req.payload.size()) ? req.be[m*W+b] : 1'b0;
               end
+              // With one clock the words come no faster than the crossing
+              // delivers them
+              if (TileSync[c] && m != 0) begin
+                repeat (WordRate - 1) begin
+                  req_data_valid <= 1'b0;
+                  @(posedge clk);
+                end
+              end
               while ($urandom_range(
                   0, 4
               ) == 0) begin
@@ -337,14 +381,16 @@ module tb_ni_targ;
     // SRAM model
     // ------------------------------------------------------------------------
 
-    request_c aw_expect      [$];
-    request_c ar_expect      [$];
-    request_c w_order        [$];
-    request_c by_id          [int];
-    int       b_pending      [$];
-    int       r_pending      [$];
-    int       r_beat         [int];
+    request_c aw_expect        [$];
+    request_c ar_expect        [$];
+    request_c w_order          [$];
+    request_c by_id            [int];
+    int       b_pending        [$];
+    int       r_pending        [$];
+    int       r_beat           [int];
     int       w_beat = 0;
+    bit       w_started = 1'b0;
+    int       paced_full = 0;
     int       r_current = -1;
     int       b_current = -1;
 
@@ -417,6 +463,12 @@ module tb_ni_targ;
         end
         check(by_id.num() <= NumIds, $sformatf("cfg %0d more than %0d inside", c, NumIds));
 
+        // A W gap is noted against the burst at the head
+        if (w_order.size() != 0) begin
+          if (w_started && !axi_req.w_valid) w_order[0].gap = 1'b1;
+          if (axi_req.w_valid) w_started = 1'b1;
+        end
+
         // Write data, checked lane by lane
         if (axi_req.w_valid && axi_resp.w_ready) begin
           request_c req;
@@ -447,8 +499,15 @@ module tb_ni_targ;
             check(axi_req.w.last == (k == req.hdr.beats), $sformatf(
                   "cfg %0d WLAST at beat %0d", c, k));
             if (k == req.hdr.beats) begin
+              bit early;
+              early = TileSync[c] && req.hdr.burst == WnBurstIncr && req.hdr.size == WordSize &&
+                  req.hdr.beats + 1 == (req.flits * F + W - 1) / W;
+              check(!req.gap || (early && !req.paced), $sformatf(
+                    "cfg %0d W gap in tag %0d", c, req.hdr.tag));
+              if (early && req.paced) paced_full++;
               void'(w_order.pop_front());
-              w_beat = 0;
+              w_beat    = 0;
+              w_started = 1'b0;
               foreach (by_id[id]) if (by_id[id] == req) b_pending.push_back(id);
             end else begin
               w_beat++;
@@ -602,8 +661,11 @@ module tb_ni_targ;
 
     initial begin
       wait (answered == NumPackets);
-      $display("cfg %0d (flit %0d, axi %0d, %0d IDs) finished at %0t", c, Cfg.flit_width,
-               Cfg.axi_data_width, NumIds, $time);
+      $display("cfg %0d (flit %0d, axi %0d, %0d IDs, tile_sync %0d) finished at %0t", c,
+               Cfg.flit_width, Cfg.axi_data_width, NumIds, TileSync[c], $time);
+      $display("cfg %0d paced full-width INCR writes: %0d", c, paced_full);
+      check(!TileSync[c] || paced_full >= 5, $sformatf(
+            "cfg %0d only %0d paced full-width INCR writes", c, paced_full));
       cfgs_done++;
     end
   end
@@ -620,8 +682,9 @@ module tb_ni_targ;
     if (cfgs_done != NumCfgs) begin
       failed++;
       $display("FAIL: timeout with %0d of %0d configurations done", cfgs_done, NumCfgs);
-      $display("answered %0d %0d %0d %0d", g_cfg[0].answered, g_cfg[1].answered, g_cfg[2].answered,
-               g_cfg[3].answered);
+      $display("answered %0d %0d %0d %0d %0d %0d %0d", g_cfg[0].answered, g_cfg[1].answered,
+               g_cfg[2].answered, g_cfg[3].answered, g_cfg[4].answered, g_cfg[5].answered,
+               g_cfg[6].answered);
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ni_targ failed");
