@@ -4,10 +4,19 @@
 
 `include "wn_typedef.svh"
 
-module tb_ni_targ_netrst;
+module tb_ni_targ_netrst #(
+    parameter bit TileSync = 1'b0
+);
   import wn_pkg::*;
 
-  localparam wn_cfg_t Cfg = WnCfgDefault;
+  function automatic wn_cfg_t make_cfg();
+    wn_cfg_t cfg;
+    cfg           = WnCfgDefault;
+    cfg.tile_sync = TileSync;
+    return cfg;
+  endfunction
+
+  localparam wn_cfg_t Cfg = make_cfg();
   localparam int W = Cfg.axi_data_width / 8;
   localparam int Beats = 256 / W;
 
@@ -257,7 +266,7 @@ module tb_ni_targ_netrst;
     check(rsp_count == 1 && rsp_hdr.hdr.tag == 8'h21, $sformatf(
           "one response for the reused tag, %0d seen", rsp_count));
 
-    $display("%0d passed, %0d failed", passed, failed);
+    $display("tile_sync %0d: %0d passed, %0d failed", TileSync, passed, failed);
     if (failed != 0) $fatal(1, "tb_ni_targ_netrst failed");
     $finish;
   end

@@ -63,11 +63,15 @@ TEST_TARGETS += test-targ
 
 TARG_NETRST_BUILD := $(BUILD)/unit/targ_netrst
 
+# Once per clock mode, because a write may start its W beats early with one clock
 .PHONY: test-targ-netrst
 test-targ-netrst:
-	$(SIM_VERILATE) --binary $(VFLAGS) --top-module tb_ni_targ_netrst --Mdir $(TARG_NETRST_BUILD) \
-	  -o Vtb_ni_targ_netrst -f $(ROOT)/rtl/sim_models.f $(filter-out %/tb_ni_targ.sv,$(TARG_SOURCES)) \
-	  $(ROOT)/dv/unit/cdc/tb_ni_targ_netrst.sv
-	$(TARG_NETRST_BUILD)/Vtb_ni_targ_netrst +verilator+rand+reset+2 +verilator+seed+5
+	for sync in 0 1; do \
+	  $(SIM_VERILATE) --binary $(VFLAGS) --top-module tb_ni_targ_netrst -GTileSync=$$sync \
+	    --Mdir $(TARG_NETRST_BUILD)/sync$$sync -o Vtb_ni_targ_netrst -f $(ROOT)/rtl/sim_models.f \
+	    $(filter-out %/tb_ni_targ.sv,$(TARG_SOURCES)) $(ROOT)/dv/unit/cdc/tb_ni_targ_netrst.sv && \
+	  $(TARG_NETRST_BUILD)/sync$$sync/Vtb_ni_targ_netrst +verilator+rand+reset+2 \
+	    +verilator+seed+5 || exit 1; \
+	done
 
 TEST_TARGETS += test-targ-netrst
