@@ -758,7 +758,7 @@ the last run is given in the table below.
    * - Outcome
      - Rows
    * - killed by the catching test
-     - 26
+     - 25
    * - proved equivalent (``make mutants-equiv``)
      - M009 and M030 (eqy), M021, M022 and M036 (SymbiYosys miter, abc pdr)
    * - killed by a new check
@@ -767,7 +767,8 @@ the last run is given in the table below.
        produces
    * - removed, line gone
      - M002, whose line left the input buffer when its occupancy began to
-       count credits
+       count credits, and M024, whose line in the target port changed when
+       the first W beat of a burst began to issue in the cycle that starts it
    * - waived
      - M004 and M028
 
