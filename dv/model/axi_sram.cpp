@@ -4,6 +4,7 @@
 
 #include "axi_sram.h"
 
+#include <algorithm>
 #include <iterator>
 
 #include "mcast_model.h"
@@ -113,6 +114,20 @@ void AxiSram::accept_beat(const TargIn& in) {
   }
 }
 
+// With one clock, an INCR write of port-wide beats and one beat per payload
+// word may start its W beats before its payload is complete, and then pause
+// while a late word arrives (interface specification, section 7)
+bool AxiSram::may_pause(const TargBurst& burst) const {
+  const Config& cfg = env.cfg;
+  if (!cfg.tile_sync || burst.burst != kIncr || burst.size != cfg.max_size()) return false;
+  uint64_t flit  = uint64_t(cfg.flit_width / 8);
+  uint64_t word  = uint64_t(cfg.data_bytes());
+  uint64_t first = burst.addr & 255;
+  uint64_t last  = (first & ~(word - 1)) + uint64_t(burst.len + 1) * word - 1;
+  uint64_t flits = last / flit - first / flit + 1;
+  return uint64_t(burst.len + 1) == (flits * flit + word - 1) / word;
+}
+
 // ----------------------------------------------------------------------------
 // One tile clock edge
 // ----------------------------------------------------------------------------
@@ -154,8 +169,14 @@ void AxiSram::step(bool rst_n, const TargIn& in) {
     hold_until = 0;
   }
 
-  if (w_inside_ && !in.w_valid && ready_pct >= 100 && !closed)
-    env.error("tile %d target port: gap in a W burst while w_ready was held high", tile);
+  if (w_inside_ && !in.w_valid && ready_pct >= 100 && !closed) {
+    auto open = std::find_if(writes_.begin(), writes_.end(),
+                             [](const Write& entry) { return entry.beats <= entry.burst.len; });
+    if (open != writes_.end() && may_pause(open->burst))
+      env.cover("w_pause_early");
+    else
+      env.error("tile %d target port: gap in a W burst while w_ready was held high", tile);
+  }
   if (in.w_valid && out.w_ready) {
     accept_beat(in);
     env.progress();

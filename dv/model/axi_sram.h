@@ -82,6 +82,7 @@ class AxiSram {
   uint8_t   load(uint64_t addr);
   TargBurst decode_ax(bool write, uint32_t id, uint64_t addr, uint32_t ctl, uint64_t valid_ps);
   void      accept_beat(const TargIn& in);
+  bool      may_pause(const TargBurst& burst) const;
   uint64_t  latency();
 
   std::list<Write>                      writes_;
