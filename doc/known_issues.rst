@@ -33,15 +33,6 @@ open; a release has all its features and no known data corruption or hang.
        busy-bit race and a broken service bound to settle first, and the larger
        buffer needs its area and timing from synthesis. Per-output lists in the
        shared buffer would remove most of the blocking without more buffer.
-   * - 2
-     - The 256-byte broadcast on the default 8x8 crosses exactly its 63 links
-       from every source, but its last destination accepts the last W beat up to
-       54 cycles after the last W handshake at the source, against 48. The last AW
-       valid comes within 39 cycles (``make test``, ``perf_broadcast``).
-     - The target port starts a write's W beats only once the whole payload is
-       held, which costs about 15 cycles at the last destination. The interface
-       specification, section 13, does not name the event that ends the
-       measurement; the stricter one is kept.
    * - 3
      - The bounded check of the multicast input buffer (``make formal``,
        ``inbuf_mc:bmc``) fails at step 4 on ``f_mc_branch``, ``f_mc_data`` and

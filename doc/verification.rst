@@ -45,7 +45,9 @@ below.
        from the observation points of the interface specification
    * - ports
      - stable valid and payload until ready, ports closed in reset, target IDs,
-       AW before W, unbroken W bursts, ``targ_outstanding``, register reset
+       AW before W, unbroken W bursts (except a pause of a write that starts
+       early, interface specification, section 7, counted by the cover point
+       ``w_pause_early``), ``targ_outstanding``, register reset
        values, unmapped access, ``ERR_STATUS`` and ``irq_o``
    * - injection
      - flits entering each router's local input against the token bucket
@@ -328,10 +330,11 @@ The four performance tests run in ``make test-top`` and alone in
 ``make perf``, which also runs ``perf_latency`` on the asynchronous 8x8 build
 as a figure only. A met target is a check that fails the test: latency of
 reads, one-word and full 256-byte writes above 3H + 6, transpose throughput
-below 0.45, and a broadcast crossing other than its tree's links. The targets
-listed in the known issues (uniform throughput 0.6, the broadcast's 48
-cycles) are named by ``known_miss`` in their test files, print their figure
-marked as a known miss and fail the test only through other errors.
+below 0.45, a broadcast crossing other than its tree's links, and a broadcast
+reaching its last tile after more than 48 cycles. The target listed in the
+known issues (uniform throughput 0.6) is named by ``known_miss`` in its test
+file, prints its figure marked as a known miss and fails the test only
+through other errors.
 
 3.5 Run time
 ------------
@@ -719,7 +722,9 @@ written from the unit's contract.
        order, both resets in mid-traffic; multi-ack write slots
    * - ``test-cdc``, ``test-targ``
      - the crossings with changing clock ratios and both clock modes; the
-       target port against an SRAM model with out-of-order responses
+       target port in both clock modes against an SRAM model with
+       out-of-order responses, with W gaps allowed only where the payload came
+       more slowly than the network delivers it at zero load
    * - ``test-route``, ``test-xbar``, ``test-link``
      - every source and destination pair for sizes 1 to 16, escape paths hop
        by hop, header rewrite, 0 to 2 link stages

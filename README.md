@@ -76,7 +76,7 @@ are those of the requirements.
 | accepted throughput, uniform random 256-byte writes | 0.6 | 0.442 (missed) | `make perf` (`perf_uniform`) |
 | accepted throughput, transpose | 0.45 | 0.466 | `make perf` (`perf_transpose`) |
 | 256-byte broadcast from every tile, links crossed | 63 | 63 | `make perf` (`perf_broadcast`) |
-| 256-byte broadcast, last W handshake at the source to last W beat at the last tile | 48 cycles | 54 cycles (missed; last AW valid 39) | `make perf` (`perf_broadcast`) |
+| 256-byte broadcast, last W handshake at the source to last W beat at the last tile | 48 cycles | 48 cycles (last AW valid 39) | `make perf` (`perf_broadcast`) |
 | tile synthesis, 450 MHz and 300 MHz, slow corner | met | met on the layout estimate (+9 ps); per-path report before repair -414 ps | `make synth` |
 
 With the default asynchronous tile clock (300 MHz against 450 MHz), the same
@@ -88,5 +88,5 @@ figures, not targets.
 ## Known issues
 
 Missed targets and known weaknesses are listed in `doc/known_issues.rst`. In
-short, the uniform throughput target, the broadcast time to the last W beat
-and the router stage-1 paths before layout repair are open.
+short, the uniform throughput target and the router stage-1 paths before
+layout repair are open.
