@@ -9,13 +9,14 @@ module wn_outport
     parameter int unsigned                   ResFlits    = 9,
     parameter int unsigned                   SharedFlits = 18,
     parameter logic        [2**WnVcBits-1:0] McMask      = '0,
-    parameter int unsigned                   MaxLen      = ResFlits
+    parameter int unsigned                   MaxLen      = ResFlits,
+    parameter int unsigned                   Inputs      = 1
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
-    input  logic                                      admit_i,
-    input  logic       [ WnVcBits-1:0]                admit_vc_i,
-    input  logic       [WnLenBits-1:0]                admit_len_i,
+    input  logic       [   Inputs-1:0]                admit_i,
+    input  logic       [   Inputs-1:0][ WnVcBits-1:0] admit_vc_i,
+    input  logic       [   Inputs-1:0][WnLenBits-1:0] admit_len_i,
     input  logic                                      send_i,
     input  logic       [ WnVcBits-1:0]                send_vc_i,
     input  logic                                      send_tail_i,
@@ -38,13 +39,20 @@ module wn_outport
   // Returned credit register
   // --------------------------------------------------------------------------
 
-  wn_credit_t credit_q;
+  // The credit is kept decoded, so that the charge arithmetic starts from a
+  // register rather than from a VC compare
+  logic              credit_valid_q;
+  logic [NumVcs-1:0] credit_hit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_q <= '0;
+      credit_valid_q <= 1'b0;
+      credit_hit_q   <= '0;
     end else begin
-      credit_q <= credit_i;
+      credit_valid_q <= credit_i.valid;
+      for (int v = 0; v < NumVcs; v++) begin
+        credit_hit_q[v] <= credit_i.valid && (credit_i.vc == WnVcBits'(v));
+      end
     end
   end
 
@@ -57,15 +65,15 @@ module wn_outport
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= Total;
-    end else if (send_i != credit_q.valid) begin
+    end else if (send_i != credit_valid_q) begin
       count_q <= send_i ? count_q - 1'b1 : count_q + 1'b1;
     end
   end
 
-  assign credits_o = count_q + WnCntBits'(credit_q.valid);
+  assign credits_o = count_q + WnCntBits'(credit_valid_q);
 
   // --------------------------------------------------------------------------
-  // Admission decode
+  // State after the returned credit
   // --------------------------------------------------------------------------
 
   // charged_q counts flits admitted to a VC and not yet returned. The first
@@ -76,10 +84,6 @@ module wn_outport
   logic [   NumVcs-1:0]                busy_q;
   logic [WnCntBits-1:0]                shared_used_q;
 
-  logic [   NumVcs-1:0]                vc_hit;
-  logic [   NumVcs-1:0]                admit_hit;
-  logic [    Steps-1:0]                len_hot;
-  logic [   NumVcs-1:0]                credit_hit;
   logic [   NumVcs-1:0]                send_hit;
   logic [   NumVcs-1:0]                tail_hit;
   logic                                credit_from_shared;
@@ -87,19 +91,11 @@ module wn_outport
   always_comb begin
     credit_from_shared = 1'b0;
     for (int v = 0; v < NumVcs; v++) begin
-      vc_hit[v]     = (admit_vc_i == WnVcBits'(v));
-      admit_hit[v]  = admit_i && vc_hit[v];
-      credit_hit[v] = credit_q.valid && (credit_q.vc == WnVcBits'(v));
-      send_hit[v]   = send_i && (send_vc_i == WnVcBits'(v));
-      tail_hit[v]   = send_hit[v] && send_tail_i;
-      if (credit_hit[v] && !McMask[v]) credit_from_shared = (charged_q[v] > Res);
+      send_hit[v] = send_i && (send_vc_i == WnVcBits'(v));
+      tail_hit[v] = send_hit[v] && send_tail_i;
+      if (credit_hit_q[v] && !McMask[v] && charged_q[v] > Res) credit_from_shared = 1'b1;
     end
-    for (int k = 0; k < Steps; k++) len_hot[k] = (admit_len_i == WnLenBits'(k));
   end
-
-  // --------------------------------------------------------------------------
-  // State after the returned credit
-  // --------------------------------------------------------------------------
 
   logic [   NumVcs-1:0][WnCntBits-1:0] charged_base;
   logic [   NumVcs-1:0][WnCntBits-1:0] res_room;
@@ -114,15 +110,21 @@ module wn_outport
   logic [   NumVcs-1:0][    Steps-1:0] max_after;
   logic [   NumVcs-1:0][    Steps-1:0] one_after;
 
+  // The room with and without the credit is taken from the registers, and
+  // the credit selects between them.
   always_comb begin
-    shared_base = shared_used_q - WnCntBits'(credit_from_shared);
-    shared_free = Shared - shared_base;
+    shared_base = credit_from_shared ? shared_used_q - 1'b1 : shared_used_q;
+    shared_free = credit_from_shared ? Shared - shared_used_q + 1'b1 : Shared - shared_used_q;
     for (int v = 0; v < NumVcs; v++) begin
+      logic [WnCntBits-1:0] room_kept;
+      logic [WnCntBits-1:0] room_back;
       logic [WnCntBits-1:0] need_max;
       logic [WnCntBits-1:0] need_one;
 
-      charged_base[v] = charged_q[v] - WnCntBits'(credit_hit[v]);
-      res_room[v]     = (charged_base[v] >= Res) ? '0 : Res - charged_base[v];
+      room_kept       = (charged_q[v] >= Res) ? '0 : Res - charged_q[v];
+      room_back       = (charged_q[v] > Res) ? '0 : Res + 1'b1 - charged_q[v];
+      charged_base[v] = credit_hit_q[v] ? charged_q[v] - 1'b1 : charged_q[v];
+      res_room[v]     = credit_hit_q[v] ? room_back : room_kept;
       need_max        = (res_room[v] >= MaxFit) ? '0 : MaxFit - res_room[v];
       need_one        = (res_room[v] != '0) ? '0 : WnCntBits'(1);
 
@@ -149,7 +151,7 @@ module wn_outport
   // --------------------------------------------------------------------------
 
   // Every outcome is computed from registers for each VC and each possible
-  // charge, so that the late admission only selects among them.
+  // charge, so that the requests only select among them.
   logic [NumVcs-1:0][    Steps-1:0][    Steps-1:0] split_hot;
   logic [NumVcs-1:0][    Steps-1:0][WnCntBits-1:0] charged_plus;
   logic [ Steps-1:0][WnCntBits-1:0]                shared_plus;
@@ -191,17 +193,72 @@ module wn_outport
   end
 
   // --------------------------------------------------------------------------
+  // Outcome of each request
+  // --------------------------------------------------------------------------
+
+  // Every requester's VC and length select its outcome from the table above
+  // while the requesters are still being arbitrated. The grant then only
+  // picks one outcome.
+  logic [Inputs-1:0][   NumVcs-1:0] req_hit;
+  logic [Inputs-1:0][WnCntBits-1:0] req_charged;
+  logic [Inputs-1:0][WnCntBits-1:0] req_shared;
+  logic [Inputs-1:0][   NumVcs-1:0] req_max;
+  logic [Inputs-1:0][   NumVcs-1:0] req_one;
+
+  always_comb begin
+    for (int r = 0; r < Inputs; r++) begin
+      logic [NumVcs-1:0][Steps-1:0] pick;
+
+      // An admitted packet has at least one flit, so no request picks k = 0
+      for (int u = 0; u < NumVcs; u++) begin
+        req_hit[r][u] = (admit_vc_i[r] == WnVcBits'(u));
+        pick[u][0]    = 1'b0;
+        for (int k = 1; k < Steps; k++) begin
+          pick[u][k] = req_hit[r][u] && (admit_len_i[r] == WnLenBits'(k));
+        end
+      end
+
+      req_charged[r] = '0;
+      req_shared[r]  = '0;
+      for (int u = 0; u < NumVcs; u++) begin
+        for (int k = 0; k < Steps; k++) begin
+          req_charged[r] = req_charged[r] | ({WnCntBits{pick[u][k]}} & charged_plus[u][k]);
+          req_shared[r]  = req_shared[r] | ({WnCntBits{pick[u][k]}} & shared_after[u][k]);
+        end
+      end
+      for (int v = 0; v < NumVcs; v++) begin
+        req_max[r][v] = |(pick & max_ok[v]);
+        req_one[r][v] = |(pick & one_ok[v]);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Admission
   // --------------------------------------------------------------------------
 
-  // The outcome of an admission is selected from the table above by the VC
-  // and length, and admit_i, the latest input, picks between it and the
-  // idle outcome last. admit_pick is one-hot in the VC and length.
-  logic [NumVcs-1:0][Steps-1:0] admit_pick;
+  // admit_i is one-hot over the requesters, so each next-state bit is a
+  // single AND-OR of the request outcomes
+  logic                 admit_any;
+  logic [   NumVcs-1:0] admit_hit;
+  logic [WnCntBits-1:0] charged_admit;
+  logic [WnCntBits-1:0] shared_admit;
+  logic [   NumVcs-1:0] max_admit;
+  logic [   NumVcs-1:0] one_admit;
 
   always_comb begin
-    for (int u = 0; u < NumVcs; u++) begin
-      for (int k = 0; k < Steps; k++) admit_pick[u][k] = vc_hit[u] && len_hot[k];
+    admit_any     = |admit_i;
+    admit_hit     = '0;
+    charged_admit = '0;
+    shared_admit  = '0;
+    max_admit     = '0;
+    one_admit     = '0;
+    for (int r = 0; r < Inputs; r++) begin
+      admit_hit     = admit_hit | ({NumVcs{admit_i[r]}} & req_hit[r]);
+      charged_admit = charged_admit | ({WnCntBits{admit_i[r]}} & req_charged[r]);
+      shared_admit  = shared_admit | ({WnCntBits{admit_i[r]}} & req_shared[r]);
+      max_admit     = max_admit | ({NumVcs{admit_i[r]}} & req_max[r]);
+      one_admit     = one_admit | ({NumVcs{admit_i[r]}} & req_one[r]);
     end
   end
 
@@ -212,35 +269,15 @@ module wn_outport
   logic [WnCntBits-1:0]                shared_used_next;
 
   always_comb begin
-    logic [WnCntBits-1:0] shared_admit;
-
-    shared_admit = '0;
-    for (int u = 0; u < NumVcs; u++) begin
-      for (int k = 0; k < Steps; k++) begin
-        shared_admit = shared_admit | ({WnCntBits{admit_pick[u][k]}} & shared_after[u][k]);
-      end
-    end
-    shared_used_next = admit_i ? shared_admit : shared_base;
-
+    shared_used_next = admit_any ? shared_admit : shared_base;
     for (int v = 0; v < NumVcs; v++) begin
-      logic [WnCntBits-1:0] charged_admit;
-      logic                 kept;
-      logic                 max_admit;
-      logic                 one_admit;
-
-      charged_admit = '0;
-      for (int k = 0; k < Steps; k++) begin
-        charged_admit = charged_admit | ({WnCntBits{len_hot[k]}} & charged_plus[v][k]);
-      end
+      logic kept;
 
       kept            = busy_q[v] && !tail_hit[v];
-      max_admit       = |(admit_pick & max_ok[v]);
-      one_admit       = |(admit_pick & one_ok[v]);
-
       charged_next[v] = admit_hit[v] ? charged_admit : charged_base[v];
       busy_next[v]    = admit_hit[v] || kept;
-      can_max_next[v] = !kept && fits_max[v] && (!admit_i || max_admit);
-      can_one_next[v] = !kept && fits_one[v] && (!admit_i || one_admit);
+      can_max_next[v] = !kept && fits_max[v] && (!admit_any || max_admit[v]);
+      can_one_next[v] = !kept && fits_one[v] && (!admit_any || one_admit[v]);
     end
   end
 
@@ -255,7 +292,6 @@ module wn_outport
       shared_used_q <= shared_used_next;
     end
   end
-
   // --------------------------------------------------------------------------
   // Registered admit flags
   // --------------------------------------------------------------------------
@@ -306,10 +342,20 @@ module wn_outport
     else $fatal(1, "wn_outport: buffer too deep for the counters");
   end
 
+  logic [ WnVcBits-1:0] admit_vc;
   logic [WnCntBits-1:0] admit_len;
   logic [   NumVcs-1:0] admit_fits;
 
-  assign admit_len = WnCntBits'(admit_len_i);
+  always_comb begin
+    admit_vc  = '0;
+    admit_len = '0;
+    for (int r = 0; r < Inputs; r++) begin
+      if (admit_i[r]) begin
+        admit_vc  = admit_vc | admit_vc_i[r];
+        admit_len = admit_len | WnCntBits'(admit_len_i[r]);
+      end
+    end
+  end
 
   always_comb begin
     for (int v = 0; v < NumVcs; v++) begin
@@ -317,16 +363,18 @@ module wn_outport
     end
   end
 
+  a_admit_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(admit_i));
   a_admit_vc_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   admit_i |-> admit_vc_i < WnVcBits'(NumVcs));
+                   admit_any |-> admit_vc < WnVcBits'(NumVcs));
   a_admit_len :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   admit_i |-> admit_len_i != '0 && admit_len <= MaxFit);
+                   admit_any |-> admit_len != '0 && admit_len <= MaxFit);
   a_admit_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) admit_i |-> |(admit_hit & admit_fits));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admit_any |-> |(admit_hit & admit_fits));
   a_admit_not_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) admit_i |-> !(|(admit_hit & busy_q)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admit_any |-> !(|(admit_hit & busy_q)));
   a_send_admitted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) send_i |-> |(send_hit & busy_q));
   a_tail_clears :
@@ -343,7 +391,7 @@ module wn_outport
 
   a_credit_charged :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   credit_q.valid |-> |(credit_hit & charged_any));
+                   credit_valid_q |-> |(credit_hit_q & charged_any));
   a_count_floor :
   assert property (@(posedge clk_i) disable iff (!rst_ni) send_i |-> count_q != '0);
   a_count_ceiling :

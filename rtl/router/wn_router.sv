@@ -99,7 +99,9 @@ module wn_router
 
   logic [    Ports-1:0]                               admit;
   vc_t  [    Ports-1:0]                               admit_vc;
-  logic [    Ports-1:0][WnLenBits-1:0]                admit_len;
+  vc_t  [    Ports-1:0][    Ports-1:0]                req_vc;
+  logic [    Ports-1:0][WnLenBits-1:0]                req_len;
+  logic [    Ports-1:0][    Ports-1:0]                va_gnt;
   logic [    Ports-1:0]                               send;
   vc_t  [    Ports-1:0]                               send_vc;
   logic [    Ports-1:0]                               send_tail;
@@ -118,13 +120,14 @@ module wn_router
       .ResFlits   (eject_depth(Cfg)),
       .SharedFlits(0),
       .McMask     ('0),
-      .MaxLen     (MaxPkt)
+      .MaxLen     (MaxPkt),
+      .Inputs     (Ports)
   ) u_eject_port (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .admit_i    (admit[WnPortLocal]),
-      .admit_vc_i (admit_vc[WnPortLocal]),
-      .admit_len_i(admit_len[WnPortLocal]),
+      .admit_i    (va_gnt[WnPortLocal]),
+      .admit_vc_i (req_vc[WnPortLocal]),
+      .admit_len_i(req_len),
       .send_i     (send[WnPortLocal]),
       .send_vc_i  (send_vc[WnPortLocal]),
       .send_tail_i(send_tail[WnPortLocal]),
@@ -150,13 +153,14 @@ module wn_router
         .ResFlits   (MaxPkt),
         .SharedFlits(shared_flits(Cfg)),
         .McMask     (vc_mcast_mask(Cfg)),
-        .MaxLen     (MaxPkt)
+        .MaxLen     (MaxPkt),
+        .Inputs     (Ports)
     ) u_outport (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .admit_i    (admit[o]),
-        .admit_vc_i (admit_vc[o]),
-        .admit_len_i(admit_len[o]),
+        .admit_i    (va_gnt[o]),
+        .admit_vc_i (req_vc[o]),
+        .admit_len_i(req_len),
         .send_i     (send[o]),
         .send_vc_i  (send_vc[o]),
         .send_tail_i(send_tail[o]),
@@ -232,9 +236,9 @@ module wn_router
   // --------------------------------------------------------------------------
 
   logic [Ports-1:0][NumVcs-1:0] va_cand;
+  logic [Ports-1:0]             spec_high;
   logic [Ports-1:0]             spec_valid;
   logic [Ports-1:0][ Ports-1:0] spec_port;
-  logic [Ports-1:0][ Ports-1:0] va_gnt;
   logic [Ports-1:0][ Ports-1:0] va_top;
   logic [Ports-1:0][ Ports-1:0] va_order;
 
@@ -258,7 +262,9 @@ module wn_router
       .top_o       (va_top),
       .admit_o     (admit),
       .admit_vc_o  (admit_vc),
-      .admit_len_o (admit_len),
+      .req_vc_o    (req_vc),
+      .req_len_o   (req_len),
+      .req_high_o  (spec_high),
       .order_o     (va_order)
   );
 
@@ -266,18 +272,8 @@ module wn_router
   // Switch allocation
   // --------------------------------------------------------------------------
 
-  logic [Ports-1:0]            spec_high;
   logic [Ports-1:0]            rd_spec;
   logic [Ports-1:0][Ports-1:0] xfer;
-
-  always_comb begin
-    for (int i = 0; i < Ports; i++) begin
-      spec_high[i] = 1'b0;
-      for (int v = 0; v < NumVcs; v++) begin
-        if (va_cand[i][v]) spec_high[i] = high[i][v];
-      end
-    end
-  end
 
   wn_swalloc #(
       .Cfg(Cfg)
@@ -368,19 +364,30 @@ module wn_router
   vc_t  [Ports-1:0]            s2_vc_q;
   vc_t  [Ports-1:0]            s2_vc_next;
 
+  // Each input's downstream VC is taken from its offer before the switch
+  // grant, which then only selects it. A transfer reads the offered VC, and
+  // a header that leaves without a VC was admitted as the top request.
+  vc_t  [Ports-1:0][Ports-1:0] offer_out_vc;
+
+  always_comb begin
+    for (int o = 0; o < Ports; o++) begin
+      for (int i = 0; i < Ports; i++) begin
+        offer_out_vc[o][i] = req_vc[o][i];
+        if (ns_req[i] != '0) begin
+          offer_out_vc[o][i] = '0;
+          for (int v = 0; v < NumVcs; v++) begin
+            if (offer[i][v]) offer_out_vc[o][i] = out_vc_q[i][v][o];
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int o = 0; o < Ports; o++) begin
       s2_vc_next[o] = '0;
       for (int i = 0; i < Ports; i++) begin
-        if (xfer[o][i]) begin
-          if (rd_spec[i]) begin
-            s2_vc_next[o] = admit_vc[o];
-          end else begin
-            for (int v = 0; v < NumVcs; v++) begin
-              if (rd_sel[i][v]) s2_vc_next[o] = out_vc_q[i][v][o];
-            end
-          end
-        end
+        if (xfer[o][i]) s2_vc_next[o] = s2_vc_next[o] | offer_out_vc[o][i];
       end
     end
   end
@@ -477,6 +484,9 @@ module wn_router
       a_spec_top_admits :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
                        spec_valid[i] |-> va_top[o][i] == va_gnt[o][i]);
+      a_spec_out_vc :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       xfer[o][i] && rd_spec[i] |-> offer_out_vc[o][i] == admit_vc[o]);
     end
     a_read_ready :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

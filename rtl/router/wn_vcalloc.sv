@@ -27,7 +27,9 @@ module wn_vcalloc
     output logic         [Ports-1:0][    Ports-1:0]                top_o,
     output logic         [Ports-1:0]                               admit_o,
     output logic         [Ports-1:0][ WnVcBits-1:0]                admit_vc_o,
-    output logic         [Ports-1:0][WnLenBits-1:0]                admit_len_o,
+    output logic         [Ports-1:0][    Ports-1:0][ WnVcBits-1:0] req_vc_o,
+    output logic         [Ports-1:0][WnLenBits-1:0]                req_len_o,
+    output logic         [Ports-1:0]                               req_high_o,
     output logic         [Ports-1:0][    Ports-1:0]                order_o
 );
 
@@ -44,7 +46,8 @@ module wn_vcalloc
 
   // prefer_q[a][b] orders the outputs by the free space of their adaptive VCs
   // one cycle late, with a rotating tie-break, so that stage 1 sees a single
-  // AND-OR instead of a count compare.
+  // AND-OR instead of a count compare. It is a strict order from reset on,
+  // so exactly one output that fits is preferred.
   logic [   Ports-1:0][WnCntBits-1:0] adaptive_free;
   logic [   Ports-1:0][    Ports-1:0] prefer_q;
   logic [PortBits-1:0]                tie_ptr_q;
@@ -70,7 +73,9 @@ module wn_vcalloc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prefer_q  <= '0;
+      for (int a = 0; a < Ports; a++) begin
+        for (int b = 0; b < Ports; b++) prefer_q[a][b] <= (a < b);
+      end
       tie_ptr_q <= '0;
     end else begin
       for (int a = 0; a < Ports; a++) begin
@@ -118,6 +123,7 @@ module wn_vcalloc
   // --------------------------------------------------------------------------
 
   logic [Ports-1:0][NumVcs-1:0][Ports-1:0] want;
+  logic [Ports-1:0][NumVcs-1:0]            asks;
   logic [Ports-1:0][NumVcs-1:0][Ports-1:0] fit;
   vc_t  [Ports-1:0][NumVcs-1:0][Ports-1:0] target_vc;
 
@@ -131,6 +137,7 @@ module wn_vcalloc
         vc_t       [Ports-1:0]             adaptive_vc;
         logic      [Ports-1:0]             pick;
         logic                              esc_fit;
+        logic                              esc_claim;
         vc_t                               esc_vc;
         vc_t                               w;
         logic      [Ports-1:0][NumVcs-1:0] takes;
@@ -139,6 +146,7 @@ module wn_vcalloc
         one_flit        = (info_i[i][v].len == WnLenBits'(1));
         old             = (age_i[i][v] >= AgeLimit);
         want[i][v]      = '0;
+        asks[i][v]      = 1'b0;
         fit[i][v]       = '0;
         target_vc[i][v] = '0;
         adaptive_ok     = '0;
@@ -177,6 +185,7 @@ module wn_vcalloc
           if (branch_i[i][v][WnPortLocal] && old && !claim_q[WnPortLocal].valid) begin
             want[i][v][WnPortLocal] = 1'b1;
           end
+          asks[i][v] = |want[i][v];
         end else begin
           // Adaptive VCs on every candidate output
           for (int o = 0; o < Ports; o++) begin
@@ -226,6 +235,14 @@ module wn_vcalloc
             end
           end
 
+          // The preference picks exactly one of the outputs that fit, so
+          // the request is known without waiting for the pick
+          esc_claim = 1'b0;
+          for (int o = 0; o < Ports; o++) begin
+            if (route.esc_port == wn_port_e'(o)) esc_claim = old && !claim_q[o].valid;
+          end
+          asks[i][v] = (|adaptive_ok) || esc_fit || esc_claim;
+
           if (|adaptive_ok) begin
             want[i][v] = pick;
             fit[i][v]  = pick;
@@ -249,6 +266,7 @@ module wn_vcalloc
   // --------------------------------------------------------------------------
 
   logic  [Ports-1:0][   NumVcs-1:0] eligible;
+  logic  [Ports-1:0][   NumVcs-1:0] whole_fit;
   prio_t [Ports-1:0][   NumVcs-1:0] header_prio;
   logic  [Ports-1:0][   NumVcs-1:0] cand;
   logic  [Ports-1:0][   NumVcs-1:0] input_served;
@@ -261,7 +279,8 @@ module wn_vcalloc
   always_comb begin
     for (int i = 0; i < Ports; i++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        eligible[i][v]    = hdr_req_i[i][v] && (|want[i][v]);
+        eligible[i][v]    = hdr_req_i[i][v] && asks[i][v];
+        whole_fit[i][v]   = (fit[i][v] == want[i][v]);
         header_prio[i][v] = {high_i[i][v], age_i[i][v]};
       end
     end
@@ -287,16 +306,28 @@ module wn_vcalloc
       cand_fit[i]  = '0;
       cand_vc[i]   = '0;
       cand_len[i]  = '0;
-      cand_high[i] = 1'b0;
       for (int v = 0; v < NumVcs; v++) begin
         if (cand[i][v]) begin
           cand_want[i] = cand_want[i] | want[i][v];
           cand_fit[i]  = cand_fit[i] | fit[i][v];
           cand_vc[i]   = cand_vc[i] | target_vc[i][v];
           cand_len[i]  = cand_len[i] | info_i[i][v].len;
-          cand_high[i] = cand_high[i] | high_i[i][v];
         end
       end
+
+      // The high bit leads the input's priority, so the candidate is high
+      // exactly when an eligible header is. Taking it from the requests
+      // keeps the input arbiter off the output order.
+      cand_high[i] = |(eligible[i] & high_i[i]);
+    end
+  end
+
+  assign req_len_o  = cand_len;
+  assign req_high_o = cand_high;
+
+  always_comb begin
+    for (int o = 0; o < Ports; o++) begin
+      for (int i = 0; i < Ports; i++) req_vc_o[o][i] = cand_vc[i][o];
     end
   end
 
@@ -374,19 +405,15 @@ module wn_vcalloc
       gnt_o[o]           = '0;
       admit_o[o]         = 1'b0;
       admit_vc_o[o]      = '0;
-      admit_len_o[o]     = '0;
       claim_set[o]       = 1'b0;
       claim_set_vc[o]    = '0;
       claim_set_in[o]    = '0;
       claim_set_owner[o] = '0;
       for (int i = 0; i < Ports; i++) begin
-        // The VC and length follow the top request whether or not it is
-        // admitted. They are read only with admit_o, and leaving the
-        // completion and fit terms off them shortens the path to the outputs.
-        if (out_gnt[o][i]) begin
-          admit_vc_o[o]  = admit_vc_o[o] | cand_vc[i][o];
-          admit_len_o[o] = admit_len_o[o] | cand_len[i];
-        end
+        // The VC follows the top request whether or not it is admitted. It
+        // is read only with admit_o, and leaving the fit term off it
+        // shortens the path to the outputs.
+        if (out_gnt[o][i]) admit_vc_o[o] = admit_vc_o[o] | cand_vc[i][o];
         if (out_gnt[o][i]) begin
           if (cand_fit[i][o]) begin
             gnt_o[o][i]    = 1'b1;
@@ -415,7 +442,7 @@ module wn_vcalloc
   // A multicast header asks the switch for every branch that fits
   always_comb begin
     for (int i = 0; i < Ports; i++) begin
-      spec_valid_o[i] = (|cand[i]) && (cand_fit[i] == cand_want[i]);
+      spec_valid_o[i] = |(cand[i] & whole_fit[i]);
       spec_port_o[i]  = cand_want[i];
     end
   end
@@ -507,6 +534,13 @@ module wn_vcalloc
     a_spec_ports :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      spec_valid_o[i] |-> spec_port_o[i] != '0);
+    for (genvar v = 0; v < NumVcs; v++) begin : g_asks
+      a_asks_any_want :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       hdr_req_i[i][v] |-> asks[i][v] == (|want[i][v]));
+    end
+    a_cand_high :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cand_high[i] == |(cand[i] & high_i[i]));
   end
 
   for (genvar i = 0; i < Ports; i++) begin : g_branch_check
