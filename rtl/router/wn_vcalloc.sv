@@ -153,6 +153,7 @@ module wn_vcalloc
         adaptive_vc     = '0;
         pick            = '0;
         esc_fit         = 1'b0;
+        esc_claim       = 1'b0;
         esc_vc          = '0;
         w               = '0;
         for (int o = 0; o < Ports; o++) takes[o] = one_flit ? can_one_i[o] : can_max_i[o];
@@ -237,7 +238,6 @@ module wn_vcalloc
 
           // The preference picks exactly one of the outputs that fit, so
           // the request is known without waiting for the pick
-          esc_claim = 1'b0;
           for (int o = 0; o < Ports; o++) begin
             if (route.esc_port == wn_port_e'(o)) esc_claim = old && !claim_q[o].valid;
           end
