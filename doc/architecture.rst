@@ -308,6 +308,14 @@ VCs set in ``McMask`` draw on their own reservation only. Each branch of a
 multicast packet is admitted, charged, sent and credited on its own output
 port, so the port needs no multicast logic beyond the mask.
 
+The port serves ``Inputs`` requesters: the five router inputs, or the one
+injection queue. From its registers it computes a table of admission
+outcomes, the charge, shared use and admit flags that would follow an
+admission of each length to each VC. Every requester's VC and length select
+its own outcome from that table while the requesters are still being
+arbitrated, and the one-hot ``admit_i`` then picks one of them. The grant of
+VC allocation therefore meets no admission arithmetic.
+
 A VC is busy from its admission until its release. The next busy bit is
 ``(busy | admit) & ~release`` per VC, and the registered flags are computed
 from it. A one-flit packet that is admitted and wins the switch in the same
@@ -323,10 +331,11 @@ credit count that the credit invariant observes.
    * - Port
      - Dir
      - Meaning
-   * - ``admit_i``, ``admit_vc_i``, ``admit_len_i``
+   * - ``admit_i[r]``, ``admit_vc_i[r]``, ``admit_len_i[r]``
      - in
-     - admit one packet of ``admit_len_i`` flits to a VC this cycle; charged
-       whole at once, reservation first
+     - requester *r* admits one packet of ``admit_len_i[r]`` flits to VC
+       ``admit_vc_i[r]`` this cycle, charged whole at once, reservation
+       first. At most one ``admit_i`` bit is set
    * - ``send_i``
      - in
      - one flit loaded into the output register this cycle (credit count)
@@ -660,9 +669,11 @@ per cycle. Stage 2 crosses the crossbar, rewrites the header and loads the
 output register.
 
 Each output port keeps the outcome of an admission for every VC and length,
-computed from its registers, so the grant of VC allocation only selects among
-them. The table below lists the stage-1 signals that reach the buffer and
-output port state, from the earliest to the latest.
+computed from its registers. Each input's candidate header selects its own
+outcome at every output while the outputs arbitrate, so the grant of VC
+allocation only picks one of five precomputed next states. The table below
+lists the stage-1 signals that reach the buffer and output port state, from
+the earliest to the latest.
 
 .. list-table::
    :header-rows: 1
@@ -671,13 +682,16 @@ output port state, from the earliest to the latest.
    * - Signal
      - State it drives
    * - offered VC (``offer_i``), from the input's own registers and header
-     - array read address, free-list push data
-   * - VC admission (``admit_i``, VC, length)
-     - selects the charge, shared use and admit flags of the output port
-       among precomputed outcomes
-   * - switch grant (``rd_valid_i``)
+     - array read address, free-list push data, downstream VC of each
+       output's stage-2 register
+   * - candidate request (target VC per output, length)
+     - selects the input's admission outcome at each output port
+   * - VC grant (``admit_i``, one-hot over the inputs)
+     - picks one input's outcome as the charge, shared use and admit flags
+       of the output port
+   * - switch grant (``rd_valid_i``, per-output transfer)
      - whether the array read counts, free-list pointer, credit, stage-2
-       valid
+       valid, crossbar select
 
 4.1 Allocation
 --------------
@@ -779,6 +793,71 @@ With *V* VCs per input the router guarantees the following:
    further branch waiting for a VC adds at most one such bound.
 3. A claimed VC admits nothing else, so it can take its claimant once the
    packets already admitted to it have drained, and rule 2 then applies.
+
+4.4 Stage-1 level budget
+------------------------
+
+Stage 1 runs from the input buffer, allocator and output port registers back
+to the same registers in one network cycle of 2,222 ps, of which about
+2,180 ps is left after setup. The table below gives its steps in order with
+their logic and the time by which each result settles on the worst paths of
+the router synthesized alone at the slow corner (per-path report before
+repair, rounded). Steps 5 and 6 run side by side, so the admission arithmetic
+is not behind the VC grant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 50 14
+
+   * - Step
+     - Result
+     - Logic
+     - Settled (ps)
+   * - 1
+     - header summary (``vc_head``, ``vc_info``, ``hdr_req``)
+     - per VC, select between the header in the input register and the
+       stored one
+     - 700
+   * - 2
+     - target of every header (outputs wanted and fitting, target VC)
+     - length decode, admit-flag and claim select, adaptive preference,
+       escape fallback. Whether the header asks at all is taken before the
+       preference
+     - 1,100
+   * - 3
+     - candidate of each input
+     - matrix arbiter on high, age and the input's served order
+     - 1,300
+   * - 4
+     - candidate's request (outputs, fit, VC per output, length)
+     - one-hot select among the input's VCs. The high bit is taken from the
+       requests, ahead of the arbiter
+     - 1,450
+   * - 5
+     - VC grant and top request per output
+     - high first, then the least-recently-served input order
+     - 1,550
+   * - 6
+     - each input's admission outcome at each output
+     - VC and length decode, AND-OR over the output port's outcome table,
+       which settles from its registers by about 1,300 ps
+     - 1,700
+   * - 7
+     - output port state (charge, shared use, busy, admit flags)
+     - one-hot select of the five outcomes by the VC grant
+     - register
+   * - 8
+     - switch grant (``rd_valid_i``, per-output transfer)
+     - per-input choice, per-output arbiter, check against the top request
+     - 1,850
+   * - 9
+     - input buffer state and stage-2 registers
+     - read count, free list, front and second registers, downstream VC
+       selected from each input's offer
+     - register
+
+Step 9 is the longest chain and still ends up to about 100 ps late before
+repair, mostly on the fan-out of the switch grant inside the input buffer.
 
 5. Routing and deadlock freedom
 ===============================
