@@ -73,6 +73,40 @@ the worst per-path slack before repair in parentheses.
      - +55 ps
      - none
 
+The router was then restructured again. Each input's admission outcome at
+each output is selected from the output port's table while the outputs
+arbitrate, so the VC grant only picks one of five precomputed next states.
+The candidate's priority and whether it asks at all are taken ahead of the
+input arbiter, and the downstream VC of the stage-2 register is taken from
+each input's offer before the switch grant. The table below gives the router
+synthesized alone before and after (``make synth-unit UNIT=wn_router``). The
+worst slack and the total negative slack are those of the per-path report
+before repair. The extra cells are mostly the outcome selects, one per input
+at each of the four network outputs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 16 16 16
+
+   * - Design
+     - Cells
+     - Area (um2)
+     - Estimate slack
+     - Worst slack
+     - TNS
+   * - wn_router, before
+     - 77,091
+     - 16,414
+     - -37 ps
+     - -289 ps
+     - -104.1 ns
+   * - wn_router, outcome per input
+     - 85,838
+     - 17,438
+     - +23 ps
+     - -100 ps
+     - -1.0 ns
+
 3. Layout
 =========
 
