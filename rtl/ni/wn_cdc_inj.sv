@@ -127,19 +127,19 @@ module wn_cdc_inj
       .SharedFlits(shared_flits(Cfg)),
       .McMask     (vc_mcast_mask(Cfg))
   ) u_outport (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .admit_i    (admit),
-      .admit_vc_i (admit_vc),
-      .admit_len_i(admit_len),
-      .send_i     (send),
-      .send_vc_i  (send_vc),
-      .send_tail_i(send_tail),
-      .credit_i   (credit_i),
-      .can_max_o  (can_max),
-      .can_one_o  (can_one),
-      .free_o     (free_space),
-      .credits_o  (port_credits)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .admit_i     (admit),
+      .admit_vc_i  (admit_vc),
+      .admit_len_i (admit_len),
+      .send_i      (send),
+      .release_i   (send_tail),
+      .release_vc_i(send_vc),
+      .credit_i    (credit_i),
+      .can_max_o   (can_max),
+      .can_one_o   (can_one),
+      .free_o      (free_space),
+      .credits_o   (port_credits)
   );
 
   // --------------------------------------------------------------------------

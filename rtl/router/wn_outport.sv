@@ -17,8 +17,8 @@ module wn_outport
     input  logic       [ WnVcBits-1:0]                admit_vc_i,
     input  logic       [WnLenBits-1:0]                admit_len_i,
     input  logic                                      send_i,
-    input  logic       [ WnVcBits-1:0]                send_vc_i,
-    input  logic                                      send_tail_i,
+    input  logic                                      release_i,
+    input  logic       [ WnVcBits-1:0]                release_vc_i,
     input  wn_credit_t                                credit_i,
     output logic       [   NumVcs-1:0]                can_max_o,
     output logic       [   NumVcs-1:0]                can_one_o,
@@ -80,18 +80,16 @@ module wn_outport
   logic [   NumVcs-1:0]                admit_hit;
   logic [    Steps-1:0]                len_hot;
   logic [   NumVcs-1:0]                credit_hit;
-  logic [   NumVcs-1:0]                send_hit;
-  logic [   NumVcs-1:0]                tail_hit;
+  logic [   NumVcs-1:0]                release_hit;
   logic                                credit_from_shared;
 
   always_comb begin
     credit_from_shared = 1'b0;
     for (int v = 0; v < NumVcs; v++) begin
-      vc_hit[v]     = (admit_vc_i == WnVcBits'(v));
-      admit_hit[v]  = admit_i && vc_hit[v];
-      credit_hit[v] = credit_q.valid && (credit_q.vc == WnVcBits'(v));
-      send_hit[v]   = send_i && (send_vc_i == WnVcBits'(v));
-      tail_hit[v]   = send_hit[v] && send_tail_i;
+      vc_hit[v]      = (admit_vc_i == WnVcBits'(v));
+      admit_hit[v]   = admit_i && vc_hit[v];
+      credit_hit[v]  = credit_q.valid && (credit_q.vc == WnVcBits'(v));
+      release_hit[v] = release_i && (release_vc_i == WnVcBits'(v));
       if (credit_hit[v] && !McMask[v]) credit_from_shared = (charged_q[v] > Res);
     end
     for (int k = 0; k < Steps; k++) len_hot[k] = (admit_len_i == WnLenBits'(k));
@@ -207,6 +205,8 @@ module wn_outport
 
   logic [   NumVcs-1:0][WnCntBits-1:0] charged_next;
   logic [   NumVcs-1:0]                busy_next;
+  logic [   NumVcs-1:0]                max_self;
+  logic [   NumVcs-1:0]                one_self;
   logic [   NumVcs-1:0]                can_max_next;
   logic [   NumVcs-1:0]                can_one_next;
   logic [WnCntBits-1:0]                shared_used_next;
@@ -224,7 +224,6 @@ module wn_outport
 
     for (int v = 0; v < NumVcs; v++) begin
       logic [WnCntBits-1:0] charged_admit;
-      logic                 kept;
       logic                 max_admit;
       logic                 one_admit;
 
@@ -233,14 +232,17 @@ module wn_outport
         charged_admit = charged_admit | ({WnCntBits{len_hot[k]}} & charged_plus[v][k]);
       end
 
-      kept            = busy_q[v] && !tail_hit[v];
-      max_admit       = |(admit_pick & max_ok[v]);
-      one_admit       = |(admit_pick & one_ok[v]);
+      // A VC admitted and released on one edge took a one-flit packet, and
+      // its flags then follow from the room left after that one flit.
+      max_self[v]     = admit_hit[v] && (room_base[v] > MaxFit);
+      one_self[v]     = admit_hit[v] && (room_base[v] > WnCntBits'(1));
+      max_admit       = |(admit_pick & max_ok[v]) || max_self[v];
+      one_admit       = |(admit_pick & one_ok[v]) || one_self[v];
 
       charged_next[v] = admit_hit[v] ? charged_admit : charged_base[v];
-      busy_next[v]    = admit_hit[v] || kept;
-      can_max_next[v] = !kept && fits_max[v] && (!admit_i || max_admit);
-      can_one_next[v] = !kept && fits_one[v] && (!admit_i || one_admit);
+      busy_next[v]    = (busy_q[v] || admit_hit[v]) && !release_hit[v];
+      can_max_next[v] = !busy_next[v] && fits_max[v] && (!admit_i || max_admit);
+      can_one_next[v] = !busy_next[v] && fits_one[v] && (!admit_i || one_admit);
     end
   end
 
@@ -327,14 +329,19 @@ module wn_outport
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit_i |-> |(admit_hit & admit_fits));
   a_admit_not_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit_i |-> !(|(admit_hit & busy_q)));
-  a_send_admitted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) send_i |-> |(send_hit & busy_q));
-  a_tail_clears :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) |tail_hit |=> !(|($past(
-      tail_hit
+  a_release_vc_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   release_i |-> release_vc_i < WnVcBits'(NumVcs));
+  a_release_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   release_i |-> |(release_hit & (busy_q | admit_hit)));
+  a_release_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |release_hit |=> !(|($past(
+      release_hit
   ) & busy_q)));
-  a_no_admit_on_tail :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(|(admit_hit & tail_hit)));
+  a_release_one_flit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   |(admit_hit & release_hit) |-> admit_len_i == WnLenBits'(1));
   logic [NumVcs-1:0] charged_any;
 
   always_comb begin

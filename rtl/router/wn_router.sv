@@ -101,8 +101,8 @@ module wn_router
   vc_t  [    Ports-1:0]                               admit_vc;
   logic [    Ports-1:0][WnLenBits-1:0]                admit_len;
   logic [    Ports-1:0]                               send;
-  vc_t  [    Ports-1:0]                               send_vc;
-  logic [    Ports-1:0]                               send_tail;
+  logic [    Ports-1:0]                               tail_won;
+  vc_t  [    Ports-1:0]                               release_vc;
   logic [    Ports-1:0][   NumVcs-1:0]                can_max;
   logic [    Ports-1:0][   NumVcs-1:0]                can_one;
   logic [    Ports-1:0][   NumVcs-1:0][WnCntBits-1:0] free;
@@ -120,19 +120,19 @@ module wn_router
       .McMask     ('0),
       .MaxLen     (MaxPkt)
   ) u_eject_port (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .admit_i    (admit[WnPortLocal]),
-      .admit_vc_i (admit_vc[WnPortLocal]),
-      .admit_len_i(admit_len[WnPortLocal]),
-      .send_i     (send[WnPortLocal]),
-      .send_vc_i  (send_vc[WnPortLocal]),
-      .send_tail_i(send_tail[WnPortLocal]),
-      .credit_i   (out_credit_i[WnPortLocal]),
-      .can_max_o  (eject_can_max),
-      .can_one_o  (eject_can_one),
-      .free_o     (eject_free),
-      .credits_o  (out_credits_o[WnPortLocal])
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .admit_i     (admit[WnPortLocal]),
+      .admit_vc_i  (admit_vc[WnPortLocal]),
+      .admit_len_i (admit_len[WnPortLocal]),
+      .send_i      (send[WnPortLocal]),
+      .release_i   (tail_won[WnPortLocal]),
+      .release_vc_i(release_vc[WnPortLocal]),
+      .credit_i    (out_credit_i[WnPortLocal]),
+      .can_max_o   (eject_can_max),
+      .can_one_o   (eject_can_one),
+      .free_o      (eject_free),
+      .credits_o   (out_credits_o[WnPortLocal])
   );
 
   always_comb begin
@@ -152,19 +152,19 @@ module wn_router
         .McMask     (vc_mcast_mask(Cfg)),
         .MaxLen     (MaxPkt)
     ) u_outport (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .admit_i    (admit[o]),
-        .admit_vc_i (admit_vc[o]),
-        .admit_len_i(admit_len[o]),
-        .send_i     (send[o]),
-        .send_vc_i  (send_vc[o]),
-        .send_tail_i(send_tail[o]),
-        .credit_i   (out_credit_i[o]),
-        .can_max_o  (can_max[o]),
-        .can_one_o  (can_one[o]),
-        .free_o     (free[o]),
-        .credits_o  (out_credits_o[o])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .admit_i     (admit[o]),
+        .admit_vc_i  (admit_vc[o]),
+        .admit_len_i (admit_len[o]),
+        .send_i      (send[o]),
+        .release_i   (tail_won[o]),
+        .release_vc_i(release_vc[o]),
+        .credit_i    (out_credit_i[o]),
+        .can_max_o   (can_max[o]),
+        .can_one_o   (can_one[o]),
+        .free_o      (free[o]),
+        .credits_o   (out_credits_o[o])
     );
   end
 
@@ -385,6 +385,22 @@ module wn_router
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Downstream VC release
+  // --------------------------------------------------------------------------
+
+  // Every output that grants a tail frees its VC on the same edge, each
+  // branch of a multicast tail on its own output
+  logic [Ports-1:0] tail_read;
+
+  always_comb begin
+    for (int i = 0; i < Ports; i++) tail_read[i] = |(rd_sel[i] & is_tail[i]);
+    for (int o = 0; o < Ports; o++) begin
+      tail_won[o]   = |(xfer[o] & tail_read);
+      release_vc[o] = s2_vc_next[o];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= '0;
@@ -419,13 +435,7 @@ module wn_router
       .out_flit_o(xbar_flit)
   );
 
-  always_comb begin
-    for (int o = 0; o < Ports; o++) begin
-      send[o]      = s2_valid_q[o];
-      send_vc[o]   = s2_vc_q[o];
-      send_tail[o] = xbar_flit[o].tail;
-    end
-  end
+  assign send = s2_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -515,6 +525,35 @@ module wn_router
                          (vc_pick[i][v] & ~held_q[i][v]) == '0);
       end
     end
+  end
+
+  // A downstream VC is busy exactly while an input VC holds it, that is from
+  // the admission of a packet until its tail wins the switch
+  logic [Ports-1:1][NumVcs-1:0] vc_owned;
+  logic                         eject_owned;
+
+  always_comb begin
+    vc_owned    = '0;
+    eject_owned = 1'b0;
+    for (int i = 0; i < Ports; i++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if (held_q[i][v][WnPortLocal]) eject_owned = 1'b1;
+        for (int o = 1; o < Ports; o++) begin
+          for (int w = 0; w < NumVcs; w++) begin
+            if (held_q[i][v][o] && out_vc_q[i][v][o] == vc_t'(w)) vc_owned[o][w] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_eject_busy_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_eject_port.busy_q[0] == eject_owned);
+
+  for (genvar o = 1; o < Ports; o++) begin : g_busy_check
+    a_busy_owned :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     g_out[o].u_outport.busy_q == vc_owned[o]);
   end
 `endif
 
