@@ -286,6 +286,7 @@ module wn_router
       .rst_ni      (rst_ni),
       .ns_req_i    (ns_req),
       .ns_ports_i  (ns_ports),
+      .ns_tail_i   (is_tail),
       .spec_valid_i(spec_valid),
       .spec_vc_i   (va_cand),
       .spec_port_i (spec_port),

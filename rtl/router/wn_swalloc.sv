@@ -8,12 +8,14 @@ module wn_swalloc
     parameter  wn_cfg_t     Cfg      = WnCfgDefault,
     localparam int unsigned NumVcs   = num_vcs(Cfg),
     localparam int unsigned Ports    = WnNumPorts,
-    localparam int unsigned RankBits = clog2_min1(Ports)
+    localparam int unsigned RankBits = clog2_min1(Ports),
+    localparam int unsigned MaxPkt   = max_pkt(Cfg)
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     input  logic [Ports-1:0][  NumVcs-1:0]            ns_req_i,
     input  logic [Ports-1:0][  NumVcs-1:0][Ports-1:0] ns_ports_i,
+    input  logic [Ports-1:0][  NumVcs-1:0]            ns_tail_i,
     input  logic [Ports-1:0]                          spec_valid_i,
     input  logic [Ports-1:0][  NumVcs-1:0]            spec_vc_i,
     input  logic [Ports-1:0][   Ports-1:0]            spec_port_i,
@@ -33,11 +35,15 @@ module wn_swalloc
   // --------------------------------------------------------------------------
 
   logic [Ports-1:0][NumVcs-1:0] ns_pick;
-  logic [Ports-1:0][NumVcs-1:0] ns_served;
+  logic [Ports-1:0][NumVcs-1:0] ns_moved;
+  logic [Ports-1:0][NumVcs-1:0] ns_first;
   logic [Ports-1:0]             has_ns;
   logic [Ports-1:0][ Ports-1:0] chosen_ports;
   logic [Ports-1:0][NumVcs-1:0] chosen_vc;
 
+  // The arbiter state is the per-input VC order. A VC that lost every output
+  // in the last cycle yields to the next ready VC of the order, so one
+  // blocked output does not stall the whole input.
   for (genvar i = 0; i < Ports; i++) begin : g_input
     wn_matrix_arb #(
         .N       (NumVcs),
@@ -46,8 +52,8 @@ module wn_swalloc
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .req_i   (ns_req_i[i]),
-        .prio_i  ('0),
-        .served_i(ns_served[i]),
+        .prio_i  (ns_first[i]),
+        .served_i(ns_moved[i]),
         .gnt_o   (ns_pick[i])
     );
   end
@@ -135,7 +141,47 @@ module wn_swalloc
       rd_valid_o[i] = success[i];
       rd_sel_o[i]   = success[i] ? chosen_vc[i] : '0;
       rd_spec_o[i]  = success[i] && !has_ns[i];
-      ns_served[i]  = (success[i] && has_ns[i]) ? ns_pick[i] : '0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Per-input VC order
+  // --------------------------------------------------------------------------
+
+  // A VC moves to the back of the order when it reads a tail or makes its
+  // MaxPkt-th read since it last moved. Only reads of VCs that hold their
+  // downstream VCs count, because a speculative read happens only when no
+  // such VC can read.
+  logic [Ports-1:0][NumVcs-1:0][WnLenBits-1:0] reads_q;
+  logic [Ports-1:0][NumVcs-1:0]                lost_q;
+  logic [Ports-1:0][NumVcs-1:0]                ns_read;
+
+  always_comb begin
+    for (int i = 0; i < Ports; i++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        ns_read[i][v] = success[i] && has_ns[i] && ns_pick[i][v];
+        ns_moved[i][v] = ns_read[i][v] &&
+            (ns_tail_i[i][v] || reads_q[i][v] == WnLenBits'(MaxPkt - 1));
+        ns_first[i][v] = !lost_q[i][v];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_q <= '0;
+      lost_q  <= '0;
+    end else begin
+      for (int i = 0; i < Ports; i++) begin
+        for (int v = 0; v < NumVcs; v++) begin
+          lost_q[i][v] <= has_ns[i] && ns_pick[i][v] && !success[i];
+          if (ns_moved[i][v]) begin
+            reads_q[i][v] <= '0;
+          end else if (ns_read[i][v]) begin
+            reads_q[i][v] <= reads_q[i][v] + 1'b1;
+          end
+        end
+      end
     end
   end
 
@@ -157,6 +203,10 @@ module wn_swalloc
     a_xfer_chosen :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      rd_valid_o[i] |-> (won[i] & ~chosen_ports[i]) == '0);
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc_check
+      a_reads_capped :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) reads_q[i][v] < WnLenBits'(MaxPkt));
+    end
   end
 `endif
 
