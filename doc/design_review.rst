@@ -364,8 +364,8 @@ throughput: a downstream VC released when its tail wins the switch, a
 per-input switch order that moves only on a tail, and two adaptive VCs with
 four shared packets as the default. They were measured on a router build
 without asynchronous multicast and reviewed by a reviewer who read only the
-requirements and the proposed text. None of them is in the design. The
-findings below must be settled before they are built.
+requirements and the proposed text. The two router changes are built with
+the fixes of rows 37 and 38. The default is kept until row 39 is settled.
 
 .. list-table::
    :header-rows: 1
@@ -383,7 +383,8 @@ findings below must be settled before they are built.
      - major
      - Busy becomes ``(busy | admit) & ~release``, with an assertion that a
        VC is busy exactly while an admitted packet's tail is ungranted.
-     - not built
+     - ``make test-router`` (``single:one_flit_train``, and the busy
+       assertion of the router in every run)
    * - 38
      - With the switch order moving only on a tail, a multicast VC whose
        branches re-read from cursor 0 can put several packets' worth of reads
@@ -391,7 +392,7 @@ findings below must be settled before they are built.
      - major
      - Move a VC to the back of the order after its tail or after
        ``max_pkt`` reads, whichever comes first.
-     - not built
+     - ``make test-router`` (``single:mc_order``)
    * - 39
      - The proposed default grows each request input buffer from 63 to 90
        flits and crosses a macro row boundary, for 50 to 100 % more macro

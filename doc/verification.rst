@@ -688,14 +688,41 @@ flit. The checks are listed below.
      - 3 (H + 1) + ``link_stages`` H cycles at zero load, tail L - 1 cycles
        after the header
 
-The directed tests are a race of two inputs for one output whose shared space
-fits one packet (``single:race``), a low-priority packet against saturating
-high-priority headers (``single:priority_body``, ``single:priority_head``,
-bound 79 cycles), back-to-back streaming (``single:stream``), one-flit packets
-against a waiting full-size packet (``single:starve``), and escape saturation
-on rings in both directions (``ring8x1`` and ``ring1x8``), with random traffic
-on rings and tori of every configuration from 128-bit to 512-bit flits, two
-VCs per class, eight shared packets and two link stages.
+The directed tests are listed in the table below. Random traffic runs on
+rings and tori of every configuration from 128-bit to 512-bit flits, two VCs
+per class, eight shared packets and two link stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Case and check
+   * - ``single:race``
+     - two inputs race for one output whose shared space fits one packet
+   * - ``single:priority_body``, ``single:priority_head``
+     - a low-priority packet against saturating high-priority headers, bound
+       79 cycles
+   * - ``single:stream``
+     - back-to-back streaming, contiguous packets at every output
+   * - ``single:starve``
+     - one-flit packets against a waiting full-size packet
+   * - ``single:one_flit_train``
+     - forty one-flit packets on one input VC to one output, each admitted and
+       granted the switch in the same cycle. Every packet takes the adaptive
+       VC, and packets that arrive in consecutive cycles leave in consecutive
+       cycles.
+   * - ``single:mc_order``
+     - a multicast copy whose late branches re-read from the header, more than
+       ``max_pkt`` reads without its tail, while a unicast VC of the same input
+       has flits waiting. At most ``max_pkt`` multicast reads fall between a
+       unicast flit's arrival plus the zero-load latency and its departure.
+   * - ``ring8x1:ring_escape``, ``ring1x8:ring_escape``
+     - escape saturation on rings in both directions
+
+Every run also carries the router's assertions, among them that a downstream
+VC is busy exactly while an input VC holds it, from admission until its tail
+wins the switch.
 
 5. Unit tests
 =============

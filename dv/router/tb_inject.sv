@@ -213,6 +213,8 @@ module tb_inject
                      id, active[pick].idx, active[pick].vc, flit.head ? " head" : "",
                      flit.tail ? " tail" : "");
           end
+          if (trace_flits)
+            flit_in_log.push_back('{cycle: cycle + 1, id: id, idx: active[pick].idx});
           if (active[pick].idx == 0) db[id].t_head_in = cycle + 1;
           if (flit.tail) begin
             db[id].t_tail_in      = cycle + 1;

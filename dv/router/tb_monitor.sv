@@ -188,6 +188,7 @@ module tb_monitor
             end
             if (db.exists(id)) begin
               check_contents(id, 0, flit_i);
+              if (trace_flits) flit_out_log.push_back('{cycle: cycle, id: id, idx: 0});
               if (db[id].mcast && single_mode) mc_head(Cfg, id, X, Y, Port, vc);
               else if (db[id].mcast && Port == WnPortLocal) mc_eject_head(Cfg, id, X, Y);
               else if (db[id].mcast) mc_link_head(Cfg, id, X, Y, Port, vc);
@@ -212,6 +213,7 @@ module tb_monitor
           end else begin
             id = id_q[vc];
             check_contents(id, idx_q[vc], flit_i);
+            if (trace_flits) flit_out_log.push_back('{cycle: cycle, id: id, idx: idx_q[vc]});
             idx_q[vc]++;
             if (idx_q[vc] == db[id].len || flit_i.tail) begin
               open_q[vc] = 1'b0;

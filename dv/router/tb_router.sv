@@ -606,9 +606,10 @@ module tb_router;
     $display("hotspot: %0d flits ejected in %0d cycles, %0.3f flits per cycle", flits,
              last - first + 1, rate);
 
-    // The single ejection VC stays busy until a tail is sent, so one idle
-    // cycle per packet is allowed. More means the credit loop limits ejection.
-    if (last - first + 1 > flits + count + CreditLoop) begin
+    // The ejection VC is free again in the cycle after its tail wins the
+    // switch, so a backlogged port ejects without a gap. A gap means the
+    // release or the credit loop limits ejection.
+    if (last - first + 1 > flits + CreditLoop) begin
       tb_error($sformatf(
                "hotspot: %0d cycles for %0d flits in %0d packets", last - first + 1, flits, count));
     end
@@ -917,6 +918,188 @@ module tb_router;
     end
     run_until_done(3000);
     drain_period[PortL] = 0;
+    check_quiet();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // One-flit packets back to back on one downstream VC
+  // --------------------------------------------------------------------------
+
+  // Each header is admitted and wins the switch in one cycle, so its VC is
+  // admitted and released on the same edge
+  task automatic test_one_flit_train();
+    int unsigned ids           [$];
+    int unsigned escape_before;
+    int unsigned gaps;
+    for (int unsigned i = 0; i < TbMaxBfm; i++) max_active[i] = 1;
+    escape_before = escape_heads;
+    for (int unsigned k = 0; k < 40; k++) begin
+      ids.push_back(single_packet(PortW, DutX + 1, DutY, 1, 1'b0));
+      db[ids[$]].vc_hint = 0;
+    end
+    run_until_done(500);
+
+    gaps = 0;
+    for (int unsigned k = 1; k < ids.size(); k++) begin
+      if (db[ids[k]].t_head_in == db[ids[k-1]].t_head_in + 1 &&
+          db[ids[k]].t_head_out != db[ids[k-1]].t_head_out + 1) begin
+        gaps++;
+      end
+    end
+    $display("one-flit train: %0d packets in %0d output cycles, %0d gaps, %0d on escape VCs",
+             ids.size(), db[ids[$]].t_head_out - db[ids[0]].t_head_out + 1, gaps,
+             escape_heads - escape_before);
+    if (escape_heads != escape_before) begin
+      tb_error($sformatf(
+               "one-flit train: %0d packets left the adaptive VC", escape_heads - escape_before));
+    end
+    if (gaps > 0) tb_error($sformatf("one-flit train: %0d gaps on the output VC", gaps));
+    check_quiet();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Multicast re-reads against a unicast VC of the same input
+  // --------------------------------------------------------------------------
+
+  // Reads of the input are seen as the output cycles that carry its flits,
+  // because every output is the same number of stages after the read.
+  function automatic int unsigned reads_between(input int unsigned id, input longint from,
+                                                input longint upto, input bit body_only = 1'b0);
+    longint seen[$];
+    foreach (flit_out_log[k]) begin
+      if (body_only && flit_out_log[k].idx == db[id].len - 1) continue;
+      if (flit_out_log[k].id == id && flit_out_log[k].cycle >= from &&
+          flit_out_log[k].cycle < upto && !(flit_out_log[k].cycle inside {seen})) begin
+        seen.push_back(flit_out_log[k].cycle);
+      end
+    end
+    return seen.size();
+  endfunction
+
+  // The multicast copy reads all but its tail for its east branch, then its
+  // north, south and local branches get their VCs some cycles apart and
+  // re-read from the header. Those re-reads run past MaxPkt without a tail,
+  // so the unicast VC waiting behind them relies on the read cap.
+  task automatic test_mc_order();
+    localparam int unsigned ZeroLoad = 3;
+    int unsigned blocked_ports[3] = '{PortN, PortS, PortL};
+    wn_route_t   route;
+    int unsigned turn;
+    int unsigned filler;
+    int unsigned mc;
+    int unsigned uc;
+    longint      ready_at;
+    longint      left_at;
+    int unsigned worst;
+    int unsigned blocked;
+    int unsigned untailed;
+
+    for (int unsigned i = 0; i < TbMaxBfm; i++) max_active[i] = 3;
+
+    // A two-flit packet puts the adaptive VC of the west input behind the
+    // multicast VCs, because its tail is read while it holds its VC
+    turn             = single_packet(PortW, DutX + 1, DutY, 2, 1'b0);
+    db[turn].vc_hint = 0;
+    wait_out(turn, 100);
+
+    // North, south and local get no credit back and have no room for the
+    // copy: multicast VCs of parity 0 full, ejection buffer full
+    route       = '0;
+    route.mc_vc = '0;
+    foreach (blocked_ports[k]) drain_pct[blocked_ports[k]] = 0;
+    for (int unsigned k = 0; k < 2; k++) begin
+      route.cand = WnNumPorts'(1) << blocked_ports[k];
+      filler     = new_mc_packet(DutX + 1, DutY, route, MaxPkt, 1'b0);
+      inject(PortE, filler);
+      wait_out(filler, 200);
+      if (!db[filler].delivered) tb_error("multicast order: filler not delivered");
+    end
+    for (int unsigned k = 0; k < EjectDepth / MaxPkt; k++) begin
+      filler = single_packet(PortE, DutX, DutY, MaxPkt, 1'b0);
+      wait_out(filler, 200);
+      if (!db[filler].delivered) tb_error("multicast order: ejection filler not delivered");
+    end
+
+    // Unicast packet that holds its east VC, body held back
+    uc             = single_packet(PortW, DutX + 1, DutY, MaxPkt, 1'b0);
+    db[uc].vc_hint = 0;
+    db[uc].hold_at = 1;
+    db[uc].hold    = 1'b1;
+    wait_started(uc, 100);
+
+    // Multicast copy to every output but west, tail held back
+    route.cand     = 5'b11111 & ~(WnNumPorts'(1) << PortW);
+    mc             = new_mc_packet(DutX - 1, DutY, route, MaxPkt, 1'b0);
+    db[mc].vc_hint = UnicastVcs;
+    db[mc].hold_at = MaxPkt - 1;
+    db[mc].hold    = 1'b1;
+    inject(PortW, mc);
+    idle(40);
+    if (db[mc].branch_started != (WnNumPorts'(1) << PortE)) begin
+      tb_error($sformatf(
+               "multicast order: branches %b started, expected east only", db[mc].branch_started));
+    end
+
+    // Free the blocked outputs one after another, and release the unicast
+    // body once the re-reads have begun
+    trace_flits = 1'b1;
+    foreach (blocked_ports[k]) begin
+      drain_pct[blocked_ports[k]] = 100;
+      idle(6);
+    end
+    wait (db[mc].branch_started[PortN]);
+    db[uc].hold = 1'b0;
+    wait_out(uc, 300);
+    idle(20);
+    db[mc].hold = 1'b0;
+    run_until_done(1000);
+    trace_flits = 1'b0;
+
+    // For each unicast flit, the multicast reads while it waited
+    worst       = 0;
+    foreach (flit_in_log[k]) begin
+      if (flit_in_log[k].id != uc) continue;
+      ready_at = flit_in_log[k].cycle + ZeroLoad;
+      left_at  = -1;
+      foreach (flit_out_log[j]) begin
+        if (flit_out_log[j].id == uc && flit_out_log[j].idx == flit_in_log[k].idx) begin
+          left_at = flit_out_log[j].cycle;
+        end
+      end
+      if (left_at < 0) begin
+        tb_error($sformatf("multicast order: unicast flit %0d not seen", flit_in_log[k].idx));
+        continue;
+      end
+      blocked = reads_between(mc, ready_at, left_at);
+      if (blocked > worst) worst = blocked;
+    end
+    untailed = reads_between(mc, 0, cycle + 1, 1'b1);
+    if (verbose) begin
+      foreach (flit_out_log[k]) begin
+        $display("out %0d id %0d idx %0d", flit_out_log[k].cycle, flit_out_log[k].id,
+                 flit_out_log[k].idx);
+      end
+      foreach (flit_in_log[k]) begin
+        $display("in %0d id %0d idx %0d", flit_in_log[k].cycle, flit_in_log[k].id,
+                 flit_in_log[k].idx);
+      end
+    end
+    $display(
+        "multicast order: %0d traced multicast reads without a tail, at most %0d ahead of one unicast flit, cap %0d",
+        untailed, worst, MaxPkt);
+    if (untailed <= MaxPkt) begin
+      tb_error(
+          $sformatf(
+          "multicast order: only %0d reads without a tail, so the cap was not reached", untailed));
+    end
+    if (worst > MaxPkt) begin
+      tb_error(
+          $sformatf(
+          "multicast order: %0d multicast reads ahead of one unicast flit, cap %0d", worst, MaxPkt
+          ));
+    end
+    flit_in_log.delete();
+    flit_out_log.delete();
     check_quiet();
   endtask
 
@@ -1314,23 +1497,25 @@ module tb_router;
           test_race(1'b1, 1);
           test_race(1'b0, MaxPkt / 2);
         end
-        "priority_body": test_priority_body();
-        "priority_head": test_priority_head();
-        "stream":        test_stream();
+        "priority_body":  test_priority_body();
+        "priority_head":  test_priority_head();
+        "stream":         test_stream();
         "starve": begin
           test_starve(PortL);
           test_starve(PortE);
         end
-        "random":        test_random(packets);
-        "reset":         test_reset(packets);
+        "random":         test_random(packets);
+        "reset":          test_reset(packets);
         "mc_block": begin
           test_mc_block(PortE, 10000);
           test_mc_block(PortL, 10000);
           test_mc_block(PortS, 3000);
         end
-        "mc_random":     test_mc_random(packets);
-        "mc_starve":     test_mc_starve();
-        default:         known_test = 1'b0;
+        "mc_random":      test_mc_random(packets);
+        "mc_starve":      test_mc_starve();
+        "one_flit_train": test_one_flit_train();
+        "mc_order":       test_mc_order();
+        default:          known_test = 1'b0;
       endcase
     end else begin
       case (test)

@@ -53,6 +53,17 @@ package tb_router_pkg;
   } pkt_t;
 
   pkt_t db[int unsigned];
+
+  // Flit times at the router under test, kept while trace_flits is set
+  typedef struct {
+    longint      cycle;
+    int unsigned id;
+    int unsigned idx;
+  } flit_time_t;
+
+  bit trace_flits = 1'b0;
+  flit_time_t flit_in_log[$];
+  flit_time_t flit_out_log[$];
   int unsigned next_id = 1;
   int unsigned outstanding = 0;
   int unsigned delivered_count = 0;

@@ -56,6 +56,8 @@ ROUTER_RUNS := single:race:1:0 \
                single:mc_random:1:150 \
                single:mc_random:2:150:x \
                single:mc_starve:1:0 \
+               single:one_flit_train:1:0 \
+               single:mc_order:1:0 \
                single2:mc_block:1:0 \
                single2:mc_random:1:150 \
                single2:random:1:100 \
