@@ -62,8 +62,10 @@ of ``make model``.
 
 ``vct_ring.m`` steps three routers on a one-way ring, cycle by cycle, with one
 adaptive VC and one dateline pair, registered admit flags, whole-packet
-charges and credits returned to shared space first. It checks the credit
-invariant, overflow and deadlock freedom. The results are listed below.
+charges and credits returned to shared space first. A VC is released when its
+tail moves through the switch, and a header can be admitted and move in the
+same cycle, so the VC of a one-flit packet is admitted and released on one
+edge. It checks the credit invariant, overflow and deadlock freedom. The results are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -73,22 +75,22 @@ invariant, overflow and deadlock freedom. The results are listed below.
      - States
      - Result
    * - ring with an adaptive VC
-     - 154,197
+     - 100,251
      - pass
    * - one link stage, no adaptive VC
-     - 76,639
+     - 122,171
      - pass
    * - no adaptive VC, rotating arbiter
-     - 59,085
+     - 80,367
      - pass
    * - VC0 and VC1 share one reservation
-     - 26,433
+     - 37,379
      - fails as required: deadlock
    * - claim rule (``vct_claim.m``)
-     - 16
+     - 40
      - pass
    * - no claim rule
-     - 23
+     - 74
      - fails as required: full-size packet starved
 
 The ring model uses two-flit packets travelling two hops, a fixed-priority

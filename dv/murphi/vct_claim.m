@@ -36,6 +36,9 @@ var
   credit_valid : boolean;
   occupancy    : Depth;
 
+  -- a one-flit packet granted last cycle, sent in this one
+  one_sent : boolean;
+
   -- the full-size packet
   big      : Big;
   big_sent : 0..MAX_PKT;
@@ -77,6 +80,7 @@ begin
   flit_valid   := false;
   credit_valid := false;
   occupancy    := 0;
+  one_sent := false;
   big      := Idle;
   big_sent := 0;
   age      := 0;
@@ -112,28 +116,37 @@ ruleset choice : 0..2; start : boolean do
       occupancy := occupancy + 1;
     end;
 
-    -- send one flit of the full-size packet
+    -- Every flit is sent in the cycle after its switch grant. The VC is
+    -- released with the grant of the tail, which for the full-size packet
+    -- comes while the flit ahead of it is sent.
     sent := false;
+    if one_sent then
+      assert credits > 0 "flit sent without a credit";
+      credits  := credits - 1;
+      sent     := true;
+      one_sent := false;
+    end;
     if big = Sending then
+      assert !sent "two flits in one cycle";
       assert credits > 0 "flit sent without a credit";
       credits  := credits - 1;
       big_sent := big_sent + 1;
       sent     := true;
-      if big_sent = MAX_PKT then
+      if big_sent = MAX_PKT - 1 then
         busy := false;
+      end;
+      if big_sent = MAX_PKT then
         big  := Idle;
         big_sent := 0;
       end;
     end;
 
-    -- A one-flit packet leaves in its admission cycle. That is one cycle
-    -- earlier than the router allows, which only favours the stream.
+    -- A one-flit packet is admitted and granted in one cycle, so its VC is
+    -- admitted and released on the same edge
     if choice = 1 then
       charge(1);
-      assert !sent & credits > 0 "two flits in one cycle";
-      credits := credits - 1;
-      sent := true;
-      busy := false;
+      busy     := false;
+      one_sent := true;
     elsif choice = 2 then
       charge(MAX_PKT);
       big := Sending;

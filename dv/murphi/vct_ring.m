@@ -220,9 +220,12 @@ begin
   outport[r].busy[v] := true;
 end;
 
+-- The tail releases its VC when it moves, after any admission of the same
+-- cycle, so a one-flit packet admitted and moved together leaves it free
 procedure send(r : Router; f : Flit);
 begin
   assert outport[r].credits > 0 "flit sent without a credit";
+  assert outport[r].busy[f.vc] "flit sent on a VC not admitted";
   outport[r].credits := outport[r].credits - 1;
   push_flit(r, f);
   if f.tail then outport[r].busy[f.vc] := false; end;
@@ -268,16 +271,17 @@ begin
          pick_vc(r, inbuf[r][a-1].pkt[0].dst, inbuf[r][a-1].pkt[0].len) != 3;
 end;
 
--- A packet admitted in this cycle sends from the next one
+-- A header admitted in this cycle may also move in it, as a header that
+-- wins its VC and the switch together does
 function can_move(r : Router; admit : 0..4; m : 1..4) : boolean;
 begin
   if m = 4 then
-    return !isundefined(src[r].out_vc) & admit != 4;
+    return !isundefined(src[r].out_vc) | admit = 4;
   end;
   return inbuf[r][m-1].count > 0 &
          inbuf[r][m-1].pkt[0].arrived > inbuf[r][m-1].pkt[0].read &
          (inbuf[r][m-1].pkt[0].dst = r |
-          (!isundefined(inbuf[r][m-1].pkt[0].out_vc) & admit != m));
+          !isundefined(inbuf[r][m-1].pkt[0].out_vc) | admit = m);
 end;
 
 -- Input VCs in order, then the local source, for both allocators; the
