@@ -18,8 +18,8 @@ module wn_outport
     input  logic       [   Inputs-1:0][ WnVcBits-1:0] admit_vc_i,
     input  logic       [   Inputs-1:0][WnLenBits-1:0] admit_len_i,
     input  logic                                      send_i,
-    input  logic       [ WnVcBits-1:0]                send_vc_i,
-    input  logic                                      send_tail_i,
+    input  logic                                      release_i,
+    input  logic       [ WnVcBits-1:0]                release_vc_i,
     input  wn_credit_t                                credit_i,
     output logic       [   NumVcs-1:0]                can_max_o,
     output logic       [   NumVcs-1:0]                can_one_o,
@@ -84,15 +84,13 @@ module wn_outport
   logic [   NumVcs-1:0]                busy_q;
   logic [WnCntBits-1:0]                shared_used_q;
 
-  logic [   NumVcs-1:0]                send_hit;
-  logic [   NumVcs-1:0]                tail_hit;
+  logic [   NumVcs-1:0]                release_hit;
   logic                                credit_from_shared;
 
   always_comb begin
     credit_from_shared = 1'b0;
     for (int v = 0; v < NumVcs; v++) begin
-      send_hit[v] = send_i && (send_vc_i == WnVcBits'(v));
-      tail_hit[v] = send_hit[v] && send_tail_i;
+      release_hit[v] = release_i && (release_vc_i == WnVcBits'(v));
       if (credit_hit_q[v] && !McMask[v] && charged_q[v] > Res) credit_from_shared = 1'b1;
     end
   end
@@ -199,6 +197,19 @@ module wn_outport
   // Every requester's VC and length select its outcome from the table above
   // while the requesters are still being arbitrated. The grant then only
   // picks one outcome.
+  //
+  // A VC admitted and released on one edge took a one-flit packet, and its
+  // flags then follow from the room left after that one flit.
+  logic [NumVcs-1:0] max_self;
+  logic [NumVcs-1:0] one_self;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      max_self[v] = (room_base[v] > MaxFit);
+      one_self[v] = (room_base[v] > WnCntBits'(1));
+    end
+  end
+
   logic [Inputs-1:0][   NumVcs-1:0] req_hit;
   logic [Inputs-1:0][WnCntBits-1:0] req_charged;
   logic [Inputs-1:0][WnCntBits-1:0] req_shared;
@@ -227,8 +238,8 @@ module wn_outport
         end
       end
       for (int v = 0; v < NumVcs; v++) begin
-        req_max[r][v] = |(pick & max_ok[v]);
-        req_one[r][v] = |(pick & one_ok[v]);
+        req_max[r][v] = |(pick & max_ok[v]) || (req_hit[r][v] && max_self[v]);
+        req_one[r][v] = |(pick & one_ok[v]) || (req_hit[r][v] && one_self[v]);
       end
     end
   end
@@ -271,13 +282,10 @@ module wn_outport
   always_comb begin
     shared_used_next = admit_any ? shared_admit : shared_base;
     for (int v = 0; v < NumVcs; v++) begin
-      logic kept;
-
-      kept            = busy_q[v] && !tail_hit[v];
       charged_next[v] = admit_hit[v] ? charged_admit : charged_base[v];
-      busy_next[v]    = admit_hit[v] || kept;
-      can_max_next[v] = !kept && fits_max[v] && (!admit_any || max_admit[v]);
-      can_one_next[v] = !kept && fits_one[v] && (!admit_any || one_admit[v]);
+      busy_next[v]    = (busy_q[v] || admit_hit[v]) && !release_hit[v];
+      can_max_next[v] = !busy_next[v] && fits_max[v] && (!admit_any || max_admit[v]);
+      can_one_next[v] = !busy_next[v] && fits_one[v] && (!admit_any || one_admit[v]);
     end
   end
 
@@ -375,14 +383,19 @@ module wn_outport
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit_any |-> |(admit_hit & admit_fits));
   a_admit_not_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit_any |-> !(|(admit_hit & busy_q)));
-  a_send_admitted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) send_i |-> |(send_hit & busy_q));
-  a_tail_clears :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) |tail_hit |=> !(|($past(
-      tail_hit
+  a_release_vc_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   release_i |-> release_vc_i < WnVcBits'(NumVcs));
+  a_release_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   release_i |-> |(release_hit & (busy_q | admit_hit)));
+  a_release_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |release_hit |=> !(|($past(
+      release_hit
   ) & busy_q)));
-  a_no_admit_on_tail :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(|(admit_hit & tail_hit)));
+  a_release_one_flit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   |(admit_hit & release_hit) |-> admit_len == WnCntBits'(1));
   logic [NumVcs-1:0] charged_any;
 
   always_comb begin
