@@ -844,7 +844,8 @@ is not behind the VC grant.
      - 1,700
    * - 7
      - output port state (charge, shared use, busy, admit flags)
-     - one-hot select of the five outcomes by the VC grant
+     - one-hot select of the five outcomes by the VC grant. The busy bit and
+       the admit flags also take the release, a VC decode after step 8
      - register
    * - 8
      - switch grant (``rd_valid_i``, per-output transfer)
@@ -856,8 +857,10 @@ is not behind the VC grant.
        selected from each input's offer
      - register
 
-Step 9 is the longest chain and still ends up to about 100 ps late before
-repair, mostly on the fan-out of the switch grant inside the input buffer.
+The times were taken before the release at the switch grant was added. Steps
+7 and 9 end after step 8 and are the longest chains. They end up to 129 ps
+late before repair, on the release decode and on the fan-out of the switch
+grant inside the input buffer (known issues, item 6).
 
 5. Routing and deadlock freedom
 ===============================

@@ -66,6 +66,12 @@ the worst per-path slack before repair in parentheses.
      - 72,828
      - +9 ps (per path -414 ps)
      - met
+   * - wn_tile_top, outcome per input
+     - 383,420
+     - 67,646
+     - 74,809
+     - +2 ps (per path -400 ps)
+     - met
    * - wn_router
      - 77,497
      - 17,251
@@ -79,10 +85,19 @@ arbitrate, so the VC grant only picks one of five precomputed next states.
 The candidate's priority and whether it asks at all are taken ahead of the
 input arbiter, and the downstream VC of the stage-2 register is taken from
 each input's offer before the switch grant. The table below gives the router
-synthesized alone before and after (``make synth-unit UNIT=wn_router``). The
-worst slack and the total negative slack are those of the per-path report
-before repair. The extra cells are mostly the outcome selects, one per input
-at each of the four network outputs.
+synthesized alone before and after (``make synth-unit UNIT=wn_router``), also
+with the release of a downstream VC at its tail's switch grant and the
+per-input switch order, alone and together with this change. The worst slack
+and the total negative slack are those of the per-path report before repair.
+The extra cells are mostly the outcome selects, one per input at each of the
+four network outputs. The release adds a VC decode after the switch grant to
+the busy bit and the admit flags.
+
+The tile with the per-input outcomes and without the release (``make
+synth``, row "outcome per input" of the first table) has 458 ns of total
+negative slack before repair. Its worst paths now end in the input buffers
+and the held-VC registers of the request router, after the switch grant,
+and none ends in an output port's admission state.
 
 .. list-table::
    :header-rows: 1
@@ -106,6 +121,18 @@ at each of the four network outputs.
      - +23 ps
      - -100 ps
      - -1.0 ns
+   * - wn_router, release at the switch grant
+     - 78,004
+     - 16,543
+     - -30 ps
+     - -201 ps
+     - -39.5 ns
+   * - wn_router, both
+     - 86,717
+     - 17,574
+     - -53 ps
+     - -129 ps
+     - -23.4 ns
 
 3. Layout
 =========

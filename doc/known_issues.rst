@@ -68,16 +68,22 @@ open; a release has all its features and no known data corruption or hang.
        and copies on other VCs are not held, and the initiator sends a copy into
        its crossing only against room in the multicast queue.
    * - 6
-     - Synthesis of one tile meets the 450 MHz network clock on its own layout
-       estimate with 9 ps to spare, but its per-path report, before any repair,
-       lists stage-1 paths up to 414 ps short at the slow corner, from a header in
-       one input's register through VC allocation to another output port's
-       admission state (``make synth``).
-     - Two rounds of restructuring took the worst path from 448 ps to 414 ps and
-       the total negative slack from 910 ns to 234 ns: the RAM read now follows each
-       input's offered VC, and free-list, summary and admission outcomes are
-       precomputed and selected by the grant. Closing the rest needs each input's
-       admission outcome computed ahead of output arbitration in ``wn_outport``.
+     - Router stage 1 misses the 450 MHz network clock in the per-path report
+       before repair at the slow corner. The router alone (``make synth-unit
+       UNIT=wn_router``) has paths up to 129 ps short and 23.4 ns of total
+       negative slack, from a header in one input's register through VC and
+       switch allocation to another input's buffer state and to the output
+       port's busy bit and admit flags. Its layout estimate misses by 53 ps.
+       The tile (``make synth``), taken before the release below, meets its
+       layout estimate with 2 ps to spare but lists paths up to 400 ps short,
+       with 458 ns in total, into the request router's input buffers and
+       held-VC registers.
+     - Each input's admission outcome is now selected ahead of output
+       arbitration, and the VC grant picks one of five. On its own this took
+       the router from 289 ps and 104.1 ns to 100 ps and 1.0 ns. The release of
+       a VC at its tail's switch grant then added a VC decode after the switch
+       grant. The rest is that release and the fan-out of the switch grant in
+       the input buffer and the held-VC registers.
    * - 7
      - Packets that follow each other on one downstream VC leave one cycle apart,
        so one VC carries at most L / (L + 1) flits per cycle.
