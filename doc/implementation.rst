@@ -66,6 +66,12 @@ the worst per-path slack before repair in parentheses.
      - 72,828
      - +9 ps (per path -414 ps)
      - met
+   * - wn_tile_top, same RTL run again
+     - 369,278
+     - 67,653
+     - 72,960
+     - +12 ps (per path -456 ps)
+     - met
    * - wn_tile_top, outcome per input
      - 383,420
      - 67,646
@@ -93,11 +99,14 @@ The extra cells are mostly the outcome selects, one per input at each of the
 four network outputs. The release adds a VC decode after the switch grant to
 the busy bit and the admit flags.
 
-The tile with the per-input outcomes and without the release (``make
-synth``, row "outcome per input" of the first table) has 458 ns of total
-negative slack before repair. Its worst paths now end in the input buffers
-and the held-VC registers of the request router, after the switch grant,
-and none ends in an output port's admission state.
+The tile was synthesized again (``make synth``) on the RTL before this
+change and with the per-input outcomes, both without the release (rows "same
+RTL run again" and "outcome per input" of the first table). Before the
+change its worst paths end in the request router's output port admission
+state, with 560 ns of total negative slack before repair. After it the worst
+path is 400 ps short and the total is 458 ns, on paths that end in the input
+buffers and the held-VC registers after the switch grant. None of the ten
+worst ends in an output port.
 
 .. list-table::
    :header-rows: 1
