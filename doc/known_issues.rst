@@ -77,8 +77,8 @@ open; a release has all its features and no known data corruption or hang.
        The tile (``make synth``), taken before the release below, meets its
        layout estimate with 2 ps to spare but lists paths up to 400 ps short,
        with 458 ns in total, into the request router's input buffers and
-       held-VC registers. The same run before the change gave 456 ps and
-       560 ns, into the output port admission state.
+       held-VC registers. The same flow on the RTL before the per-input
+       outcomes gave 456 ps and 560 ns, into the output port admission state.
      - Each input's admission outcome is now selected ahead of output
        arbitration, and the VC grant picks one of five. On its own this took
        the router from 289 ps and 104.1 ns to 100 ps and 1.0 ns. The release of
