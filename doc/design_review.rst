@@ -383,7 +383,8 @@ the changes were built into the multicast router (section 6).
      - major
      - Busy becomes ``(busy | admit) & ~release``, with an assertion that a
        VC is busy exactly while an admitted packet's tail is ungranted.
-     - not built
+     - ``make test-router`` (``single:one_flit_train``, and the busy
+       assertion of the router in every run)
    * - 38
      - With the switch order moving only on a tail, a multicast VC whose
        branches re-read from cursor 0 can put several packets' worth of reads
@@ -391,7 +392,7 @@ the changes were built into the multicast router (section 6).
      - major
      - Move a VC to the back of the order after its tail or after
        ``max_pkt`` reads, whichever comes first.
-     - not built
+     - ``make test-router`` (``single:mc_order``)
    * - 39
      - The proposed default grows each request input buffer from 63 to 90
        flits and crosses a macro row boundary, for 50 to 100 % more macro

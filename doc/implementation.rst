@@ -66,12 +66,82 @@ the worst per-path slack before repair in parentheses.
      - 72,828
      - +9 ps (per path -414 ps)
      - met
+   * - wn_tile_top, same RTL run again
+     - 369,278
+     - 67,653
+     - 72,960
+     - +12 ps (per path -456 ps)
+     - met
+   * - wn_tile_top, outcome per input
+     - 383,420
+     - 67,646
+     - 74,809
+     - +2 ps (per path -400 ps)
+     - met
    * - wn_router
      - 77,497
      - 17,251
      - 17,176
      - +55 ps
      - none
+
+The router was then restructured again. Each input's admission outcome at
+each output is selected from the output port's table while the outputs
+arbitrate, so the VC grant only picks one of five precomputed next states.
+The candidate's priority and whether it asks at all are taken ahead of the
+input arbiter, and the downstream VC of the stage-2 register is taken from
+each input's offer before the switch grant. The table below gives the router
+synthesized alone before and after (``make synth-unit UNIT=wn_router``), also
+with the release of a downstream VC at its tail's switch grant and the
+per-input switch order, alone and together with this change. The worst slack
+and the total negative slack are those of the per-path report before repair.
+The extra cells are mostly the outcome selects, one per input at each of the
+four network outputs. The release adds a VC decode after the switch grant to
+the busy bit and the admit flags.
+
+The tile was synthesized again (``make synth``) on the RTL before this
+change and with the per-input outcomes, both without the release (rows "same
+RTL run again" and "outcome per input" of the first table). Before the
+change its worst paths end in the request router's output port admission
+state, with 560 ns of total negative slack before repair. After it the worst
+path is 400 ps short and the total is 458 ns, on paths that end in the input
+buffers and the held-VC registers after the switch grant. None of the ten
+worst ends in an output port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 16 16 16
+
+   * - Design
+     - Cells
+     - Area (um2)
+     - Estimate slack
+     - Worst slack
+     - TNS
+   * - wn_router, before
+     - 77,091
+     - 16,414
+     - -37 ps
+     - -289 ps
+     - -104.1 ns
+   * - wn_router, outcome per input
+     - 85,838
+     - 17,438
+     - +23 ps
+     - -100 ps
+     - -1.0 ns
+   * - wn_router, release at the switch grant
+     - 78,004
+     - 16,543
+     - -30 ps
+     - -201 ps
+     - -39.5 ns
+   * - wn_router, both
+     - 86,717
+     - 17,574
+     - -53 ps
+     - -129 ps
+     - -23.4 ns
 
 3. Layout
 =========
