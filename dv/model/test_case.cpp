@@ -113,7 +113,7 @@ bool TestCase::parse_line(const std::vector<std::string>& words, int line) {
   } else if (verb == "read" || verb == "write" || verb == "wait" || verb == "delay" ||
              verb == "random" || verb == "pairs" || verb == "sweep" || verb == "latency" ||
              verb == "throughput" || verb == "tile_reset" || verb == "net_reset" ||
-             verb == "repeat" || verb == "deadline" || verb == "during") {
+             verb == "repeat" || verb == "deadline" || verb == "during" || verb == "saturate") {
     phases.back().groups.back().push_back(command);
   } else if (reset_plan.parse(command)) {
   } else {
@@ -455,6 +455,8 @@ void TestCase::run_group(const std::vector<Command>& group) {
       }
     } else if (verb == "sweep") {
       sweep(source_tile(words[1]), words[2]);
+    } else if (verb == "saturate") {
+      saturate(command);
     } else if (verb.rfind("mc_", 0) == 0) {
       mcast_command(command);
     } else if (verb == "latency") {
