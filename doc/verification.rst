@@ -653,6 +653,52 @@ port, and the cycles to the last AW valid. It judges the target of 63 links
 and 48 cycles on the default 8x8 with ``tile_sync`` and no link stages, and
 prints the figures only on other builds.
 
+3.8 Allocation under load
+-------------------------
+
+The tests below load VC allocation, the release of downstream VCs and the
+per-input switch order of the microarchitecture, sections 4.1 to 4.3. A
+single-beat read of 8 bytes is a header-only request and a response of a
+header and one data flit. A one-word write is a request of two flits and a
+header-only ack. Streams of either keep one-flit packets following each other
+on one VC at every hop, which is where a VC admitted and released in one
+cycle must be free again in the next. A test passes when every response and
+every target burst match the reference model, the checkers of section 2 hold
+and each group drains before its ``deadline`` and within the watchdog.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus
+   * - read_stream
+     - every tile writes 512 bytes to itself, then reads them back in 8-byte
+       single beats from its east neighbour (64 reads per source), from the
+       far tile (64), from the middle tile with every source at once (32), and
+       from its north and west neighbours together (32 each), up to 64 reads
+       outstanding per source
+   * - write_stream
+     - every tile streams 64 one-word writes each to its east, north and far
+       tile in turn, one 256-byte block per write, then reads all 192 words
+       back at once
+   * - saturate_mixed
+     - every tile writes one block at every tile and waits for the acks, then
+       queues 40 transactions: 256-byte writes to uniform random tiles, 20 %
+       multicast 256-byte writes (half to window 0, which holds every tile,
+       half to seven random windows) and 15 % 256-byte reads of the blocks
+       written first, with up to 64 writes and 64 reads outstanding
+
+``saturate_mixed`` is made by the ``saturate`` command of the test file. Each
+source keeps to 256-byte blocks of its own at every tile, cycling its unicast
+writes per destination and its multicast writes through a further quarter of
+them. No source then waits on another's block lock, and every source has a
+write ready while its outstanding limit allows. The harness does not observe
+buffer occupancy, so whether every buffer fills is not checked.
+
+The 2x2 build (two adaptive VCs) and the 1x7 build (one) run the three tests
+in the CI set, at 13 to 50 processor seconds each.
+
 4. Router tests
 ===============
 

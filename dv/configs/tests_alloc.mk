@@ -1,0 +1,8 @@
+# ============================================================================
+# tests_alloc.mk : allocation and switch order tests under load
+# ============================================================================
+
+ALLOC_TESTS := read_stream write_stream saturate_mixed
+
+TOP_TESTS_2x2 += $(ALLOC_TESTS)
+TOP_TESTS_1x7 += $(ALLOC_TESTS)
