@@ -696,8 +696,40 @@ them. No source then waits on another's block lock, and every source has a
 write ready while its outstanding limit allows. The harness does not observe
 buffer occupancy, so whether every buffer fills is not checked.
 
-The 2x2 build (two adaptive VCs) and the 1x7 build (one) run the three tests
-in the CI set, at 13 to 50 processor seconds each.
+The table below gives the processor time of each test, measured as in
+section 3.5 on a shared machine. A test is in the CI set where it takes under
+two minutes. ``read_stream`` on 4x4 and 3x5 is run by hand through its result
+file (``$(BUILD)/top/4x4/read_stream.result``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 24 24 24
+
+   * - Build
+     - VCs a/e/m
+     - read_stream (s)
+     - write_stream (s)
+     - saturate_mixed (s)
+   * - 2x2
+     - 2/1/1
+     - 21
+     - 14
+     - 14
+   * - 1x7
+     - 1/1/1
+     - 50
+     - 32
+     - 56
+   * - 3x5
+     - 2/2/2
+     - 208
+     - 93
+     - 84
+   * - 4x4
+     - 1/1/1
+     - 137
+     - 62
+     - 90
 
 4. Router tests
 ===============
