@@ -689,7 +689,9 @@ and each group drains before its ``deadline`` and within the watchdog.
        half to seven random windows) and 15 % 256-byte reads of the blocks
        written first, with up to 64 writes and 64 reads outstanding
 
-``saturate_mixed`` is made by the ``saturate`` command of the test file. Each
+On the 1x7 ring the east and west neighbours are the tile itself, so those
+streams stay in the tile's own router. ``saturate_mixed`` is made by the
+``saturate`` command of the test file. Each
 source keeps to 256-byte blocks of its own at every tile, cycling its unicast
 writes per destination and its multicast writes through a further quarter of
 them. No source then waits on another's block lock, and every source has a
