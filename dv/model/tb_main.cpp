@@ -574,6 +574,9 @@ int main(int argc, char** argv) {
   for (const auto& entry : env.covers)
     env.note("  %-32s %llu", entry.first.c_str(), (unsigned long long)entry.second);
   top->final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   env.note("%s %s: %d errors, %llu transactions, %llu network cycles",
            env.errors ? "FAIL  " : "PASS  ", test.name.c_str(), env.errors,
            (unsigned long long)completed, (unsigned long long)env.noc_cycle);
