@@ -9,6 +9,10 @@ COV_DEPS      := $(wildcard $(ROOT)/rtl/*.f $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/inclu
                  $(ROOT)/dv/coverage/coverage.mk
 COV_THRESHOLD := 90
 COV_REPORT    := $(COV_DIR)/report.txt
+COV_PLAN      := $(ROOT)/dv/coverage/cover_points.txt
+
+# The tile model is a few hundred megabytes of C++, so it is compiled unoptimized
+COV_TOP_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 
 # ----------------------------------------------------------------------------
 # Unit testbenches: top, sources and run arguments, as their own unit tests
@@ -61,8 +65,23 @@ COV_TOP_robacks    := tb_rob_acks
 COV_SRC_robacks    := -f $(ROOT)/rtl/sim_models.f $(ROB_RTL) $(ROOT)/dv/unit/rob/tb_rob_acks.sv
 COV_ARGS_robacks_1 := +seed=8 $(COV_SEED)8
 
-COV_UNITS := ram inbuf link qos route xbar csr cdc targ rob robacks
-COV_RUNS  := ram_1 inbuf_1 link_1 qos_1 route_1 xbar_1 csr_1 cdc_1 targ_1 rob_1 rob_2 robacks_1
+COV_TOP_cdcreset    := tb_cdc_reset
+COV_SRC_cdcreset    := -f $(ROOT)/rtl/sim_models.f $(filter-out %/tb_cdc.sv,$(CDC_SOURCES)) \
+                       $(ROOT)/dv/unit/cdc/tb_cdc_reset.sv
+COV_ARGS_cdcreset_1 := $(COV_SEED)11
+
+COV_TOP_targnetrst    := tb_ni_targ_netrst
+COV_SRC_targnetrst    := -f $(ROOT)/rtl/sim_models.f $(filter-out %/tb_ni_targ.sv,$(TARG_SOURCES)) \
+                         $(ROOT)/dv/unit/cdc/tb_ni_targ_netrst.sv
+COV_ARGS_targnetrst_1 := $(COV_SEED)5
+
+COV_TOP_mctree    := tb_mctree
+COV_SRC_mctree    := $(MCTREE_SRCS)
+COV_ARGS_mctree_1 := $(COV_SEED)1
+
+COV_UNITS := ram inbuf link qos route xbar csr cdc cdcreset targ targnetrst rob robacks mctree
+COV_RUNS  := ram_1 inbuf_1 link_1 qos_1 route_1 xbar_1 csr_1 cdc_1 cdcreset_1 targ_1 \
+             targnetrst_1 rob_1 rob_2 robacks_1 mctree_1
 
 # ----------------------------------------------------------------------------
 # Router testbench: the runs of its unit test on a subset of configurations
@@ -96,18 +115,26 @@ $(foreach run,$(ROUTER_RUNS),$(if $(filter $(call cov_field,$(run),1),$(COV_ROUT
 # ----------------------------------------------------------------------------
 
 # The harness writes its data only when built with coverage, so a run that
-# leaves no data file is counted as failed.
-COV_TOP_CONFIGS ?=
+# leaves no data file is counted as failed. The 2x2 build runs the multicast,
+# reset, register and QoS tests. The 2x3 list adds link stages, two multicast
+# VCs and 512-bit AXI with COV_TOP_CONFIGS="2x2 2x3".
+COV_TOP_CONFIGS ?= 2x2
+
+COV_TOP_TESTS_2x2 ?= reset_slow_target regs mcast_hold qos_rate reset_response_crossing \
+                     multi_packet mcast_random mcast_directed mcast_storm backpressure \
+                     reset_mid_packet reset_tile_targ mcast_dateline random_mixed reset_net \
+                     reset_tile_init narrow slverr same_id reorder reset decerr power_on
+COV_TOP_TESTS_2x3 ?= smoke same_id random_mixed
 
 define COV_TOP_CONFIG
 COV_TOP_top_$(1)  := tb_noc
 COV_MODE_top_$(1) := --cc --exe --build
-COV_SRC_top_$(1)  := -CFLAGS -std=c++17 -CFLAGS -I$(ROOT)/dv/model \
+COV_SRC_top_$(1)  := -CFLAGS -std=c++17 -CFLAGS -I$(ROOT)/dv/model $(COV_TOP_OPT) \
                      $(TOP_DEFINES_$(1)) $(TOP_RTL) $(TOP_SV) $(TOP_CPP)
 COV_UNITS += top_$(1)
-$(foreach test,$(TOP_TESTS_$(1)),$(eval COV_ARGS_top_$(1)_$(test) := \
-  +test=$(ROOT)/dv/tests/cases/$(test).test $(COV_SEED)$(TOP_SEED)))
-COV_RUNS += $(foreach test,$(TOP_TESTS_$(1)),top_$(1)_$(test))
+$(foreach test,$(COV_TOP_TESTS_$(1)),$(eval COV_ARGS_top_$(1)_$(test) := \
+  +test=$(ROOT)/dv/tests/cases/$(test).test $(COV_SEED)$(TOP_SEED) $(TOP_RUNARGS_$(1))))
+COV_RUNS += $(foreach test,$(COV_TOP_TESTS_$(1)),top_$(1)_$(test))
 endef
 
 $(foreach config,$(COV_TOP_CONFIGS),$(eval $(call COV_TOP_CONFIG,$(config))))
@@ -126,8 +153,8 @@ $(COV_DIR)/$(1)/built: $(COV_DEPS)
 	@echo "coverage build $(1)"
 	@verilator $(or $(COV_MODE_$(1)),--binary) $(COV_VFLAGS) --top-module $(COV_TOP_$(1)) \
 	  --Mdir $(COV_DIR)/$(1)/obj -o ../Vtb $(COV_SRC_$(1)) > $(COV_DIR)/$(1)/build.log 2>&1 \
+	  && touch $$@ \
 	  || { echo "coverage build $(1) failed:"; tail -n 20 $(COV_DIR)/$(1)/build.log; }
-	@touch $$@
 endef
 
 define COV_RUN_RULE
@@ -143,7 +170,10 @@ endef
 $(foreach unit,$(COV_UNITS),$(eval $(call COV_BUILD_RULE,$(unit))))
 $(foreach run,$(COV_RUNS),$(eval $(call COV_RUN_RULE,$(run),$(call cov_build,$(run)))))
 
-COV_RESULTS := $(foreach run,$(COV_RUNS),$(COV_DIR)/$(call cov_build,$(run))/$(run).result)
+# The long top-level runs go first
+COV_RESULTS  := $(foreach run,$(filter top_%,$(COV_RUNS)) $(filter-out top_%,$(COV_RUNS)), \
+                  $(COV_DIR)/$(call cov_build,$(run))/$(run).result)
+COV_TOP_LOGS := $(foreach run,$(filter top_%,$(COV_RUNS)),$(COV_DIR)/$(call cov_build,$(run))/$(run).log)
 
 # ----------------------------------------------------------------------------
 # Merge and report
@@ -152,13 +182,17 @@ COV_RESULTS := $(foreach run,$(COV_RUNS),$(COV_DIR)/$(call cov_build,$(run))/$(r
 # The report is written even when a run failed. Then the target fails, as
 # it does when the report cannot be made. Below the threshold it fails only
 # with COVERAGE_STRICT=1.
-.PHONY: coverage coverage-clean
+.PHONY: coverage coverage-build coverage-clean
+coverage-build: $(foreach unit,$(filter top_%,$(COV_UNITS)) $(filter-out top_%,$(COV_UNITS)), \
+                  $(COV_DIR)/$(unit)/built)
+
 coverage: $(COV_RESULTS)
 	@rm -f $(COV_DIR)/merged.dat $(COV_REPORT)
 	@verilator_coverage --write $(COV_DIR)/merged.dat \
 	  $(wildcard $(foreach run,$(COV_RUNS),$(COV_DIR)/$(call cov_build,$(run))/$(run).dat))
 	@python3 dv/coverage/coverage_report.py $(COV_DIR)/merged.dat --root $(ROOT) \
 	  --exclude dv/coverage/exclusions.txt --threshold $(COV_THRESHOLD) \
+	  --plan $(COV_PLAN) --logs $(COV_TOP_LOGS) \
 	  $(if $(filter 1,$(COVERAGE_STRICT)),--strict) > $(COV_REPORT).tmp; \
 	  status=$$?; cat $(COV_REPORT).tmp; \
 	  { echo; echo "Runs:"; cat $(COV_RESULTS); } >> $(COV_REPORT).tmp; \

@@ -15,6 +15,18 @@ import sys
 # ----------------------------------------------------------------------------
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+COVER_ROW = re.compile(r"^  (\S+)\s+(\d+)$")
+
+# Unit groups of the summary, first match wins
+GROUPS = [
+    ("common", ["rtl/common/*"]),
+    ("router", ["rtl/router/*"]),
+    ("initiator port", ["rtl/ni/wn_ni_init*", "rtl/ni/wn_mc_split.sv", "rtl/ni/wn_rob*"]),
+    ("target port", ["rtl/ni/wn_ni_targ*"]),
+    ("crossings", ["rtl/ni/wn_cdc*"]),
+    ("registers and QoS", ["rtl/ni/wn_csr.sv", "rtl/ni/wn_qos.sv"]),
+    ("tile and top", ["rtl/top/*"]),
+]
 
 
 def read_points(path, root):
@@ -60,6 +72,47 @@ def read_exclusions(path):
     return rules
 
 
+def read_plan(path):
+    """Cover points of the test plan, one name and its plan item a line."""
+    names = []
+    with open(path, encoding="utf-8") as table:
+        for number, text in enumerate(table, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split(None, 1)
+            if len(parts) < 2:
+                sys.exit(f"{path}:{number}: cover point without its plan item")
+            names.append(parts[0])
+    return names
+
+
+def read_covers(paths):
+    """Cover point tallies of the top-level runs, summed over runs."""
+    counts = {}
+    for path in paths:
+        with open(path, encoding="utf-8", errors="replace") as log:
+            lines = log.read().splitlines()
+        starts = [index for index, text in enumerate(lines) if text.startswith("COVER  ")]
+        if len(starts) != 1:
+            sys.exit(f"{path}: expected one COVER section, found {len(starts)}")
+        for text in lines[starts[0] + 1:]:
+            if not text.startswith("  "):
+                break
+            match = COVER_ROW.match(text)
+            if not match:
+                sys.exit(f"{path}: unparsed cover line: {text}")
+            counts[match.group(1)] = counts.get(match.group(1), 0) + int(match.group(2))
+    return counts
+
+
+def group_of(name):
+    for group, patterns in GROUPS:
+        if any(fnmatch.fnmatch(name, pattern) for pattern in patterns):
+            return group
+    return "other"
+
+
 def expand(ranges):
     lines = set()
     for part in ranges.split(","):
@@ -77,6 +130,11 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def cell(hit, total):
+    shown = f"{percent(hit, total):6.1f}" if total else f"{'-':>6}"
+    return f"{hit:>5}/{total:<5} {shown}"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("data")
@@ -84,6 +142,8 @@ def main():
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--threshold", type=float, default=90.0)
     parser.add_argument("--strict", action="store_true")
+    parser.add_argument("--plan", required=True)
+    parser.add_argument("--logs", nargs="*", default=[])
     args = parser.parse_args()
 
     points = read_points(args.data, args.root)
@@ -118,38 +178,70 @@ def main():
     missing = [name for name in sources if name not in files and name not in whole
                and re.search(r"^\s*module\b", open(os.path.join(args.root, name)).read(), re.M)]
 
+    # Per file
     print(f"{'File':<40} {'Lines':>11} {'%':>6} {'Branches':>11} {'%':>6}")
-    line_hit = line_all = branch_hit = branch_all = 0
+    sums = {}
     for name in sorted(files):
         if name in whole:
             continue
         lines, branches = files[name]
-        hit_l, all_l = sum(lines.values()), len(lines)
-        hit_b, all_b = sum(branches.values()), len(branches)
-        line_hit, line_all = line_hit + hit_l, line_all + all_l
-        branch_hit, branch_all = branch_hit + hit_b, branch_all + all_b
-        print(f"{name:<40} {hit_l:>5}/{all_l:<5} {percent(hit_l, all_l):>6.1f} "
-              f"{hit_b:>5}/{all_b:<5} {percent(hit_b, all_b):>6.1f}")
-    total_line = percent(line_hit, line_all)
-    total_branch = percent(branch_hit, branch_all)
-    print(f"{'Total':<40} {line_hit:>5}/{line_all:<5} {total_line:>6.1f} "
-          f"{branch_hit:>5}/{branch_all:<5} {total_branch:>6.1f}")
+        figures = (sum(lines.values()), len(lines), sum(branches.values()), len(branches))
+        for key in (group_of(name), "Total"):
+            sums[key] = [a + b for a, b in zip(sums.get(key, [0, 0, 0, 0]), figures)]
+        print(f"{name:<40} {cell(figures[0], figures[1])} {cell(figures[2], figures[3])}")
+
+    # Per unit group and in total
     print()
-    print(f"Threshold {args.threshold:.0f}% of lines and of branches")
-    for name in missing:
-        print(f"No coverage data: {name}")
+    print(f"{'Group':<40} {'Lines':>11} {'%':>6} {'Branches':>11} {'%':>6}")
+    for key in [group for group, _ in GROUPS] + ["other", "Total"]:
+        if key in sums:
+            hit_l, all_l, hit_b, all_b = sums[key]
+            print(f"{key:<40} {cell(hit_l, all_l)} {cell(hit_b, all_b)}")
+    hit_l, all_l, hit_b, all_b = sums.get("Total", [0, 0, 0, 0])
+    total_line = percent(hit_l, all_l)
+    total_branch = percent(hit_b, all_b)
+
+    # Cover points of the test plan over the top-level runs
+    plan = read_plan(args.plan)
+    covers = read_covers(args.logs)
+    unhit = [name for name in plan if not covers.get(name)]
+    print()
+    print(f"Cover points of the test plan over {len(args.logs)} top-level runs")
+    for name in plan:
+        print(f"  {name:<38} {covers.get(name, 0):>8}")
+
+    print()
     for pattern, span, reason in rules:
         where = pattern if span is None else f"{pattern}:{span[0]}-{span[1]}"
         print(f"Excluded: {where} ({reason})")
+    print()
 
-    if line_all == 0:
-        print("ERROR: no RTL coverage points found")
+    # Missing data and unparsed input fail whatever the threshold
+    failed = False
+    for name in missing:
+        print(f"ERROR: no coverage data for {name}")
+        failed = True
+    if all_l == 0 or all_b == 0:
+        print("ERROR: no RTL line or branch coverage points found")
+        failed = True
+    if not args.logs:
+        print("ERROR: no top-level run logs for the cover points")
+        failed = True
+    if failed:
         return 2
-    below = total_line < args.threshold or total_branch < args.threshold or missing
+
+    below = []
+    if total_line < args.threshold:
+        below.append(f"lines {total_line:.1f}%")
+    if total_branch < args.threshold:
+        below.append(f"branches {total_branch:.1f}%")
+    if unhit:
+        below.append(f"{len(unhit)} cover points not hit ({' '.join(unhit)})")
     if below:
-        print("Result: below threshold")
+        print(f"Result: BELOW TARGET of {args.threshold:.0f}%: {', '.join(below)}")
         return 1 if args.strict else 0
-    print("Result: at or above threshold")
+    print(f"Result: lines {total_line:.1f}% and branches {total_branch:.1f}% at or above "
+          f"{args.threshold:.0f}%, every cover point hit")
     return 0
 
 
