@@ -939,12 +939,96 @@ with multicast VCs.
 8. Coverage
 ===========
 
-``make coverage`` rebuilds the unit and router testbenches with Verilator line
-and branch counters, runs each with the arguments of its unit test, merges the
-data and writes coverage per file of ``rtl/`` to ``build/coverage/report.txt``.
-Testbench files carry no counters. The target fails when a build or run fails
-or no report can be made, and fails below the 90 % threshold only with
-``COVERAGE_STRICT=1``. Exclusions are listed with their reasons in
-``dv/coverage/exclusions.txt``. The top-level harness does not yet write
-coverage data, so the crossings, the target port and the top levels have no
-figure.
+Line and branch coverage of ``rtl/`` is measured with Verilator, because the
+simulator counts none. ``make coverage`` rebuilds the unit, router and
+top-level testbenches with line and branch counters, runs them, merges the
+data with ``verilator_coverage`` and writes ``build/coverage/report.txt``. The
+report gives lines and branches per file, per unit group and in total, the
+exclusions, and the count of each cover point of the test plan
+(``dv/coverage/cover_points.txt``) over the top-level runs. Testbench files
+carry no counters, and a point shared by several instances or parameter sets
+counts once.
+
+The top-level harness writes its data at the end of a run only when it is
+built for coverage. Its C++ is compiled without optimization, because the
+model of one tile is some 200 MB of C++ and an optimized compile took most of
+the time. The 2x2 build runs the tests below, chosen for two adaptive VCs,
+multicast, both single-domain resets, the registers and QoS. ``mcast_hold``,
+which CI runs on 4x4, also passes on 2x2 and is run there for the hold cover
+point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Build
+     - Tests
+   * - 2x2
+     - power_on, decerr, slverr, reorder, same_id, narrow, multi_packet,
+       backpressure, random_mixed, regs, qos_rate, the multicast tests
+       (mcast_directed, mcast_random, mcast_dateline, mcast_storm, mcast_hold)
+       and the reset tests (reset, reset_tile_init, reset_tile_targ, reset_net,
+       reset_mid_packet, reset_response_crossing, reset_slow_target)
+
+The target fails when a build or run fails, a run leaves no data, a module of
+``rtl/`` that is not excluded has no data, or a data file, a cover section of
+a run log or an exclusion cannot be parsed. The coverage target is 90 % of
+lines and of branches in total, with every cover point of the test plan hit
+at least once. A miss is printed as ``BELOW TARGET`` with the figures, and
+fails the target only with ``COVERAGE_STRICT=1``. Each exclusion in
+``dv/coverage/exclusions.txt`` carries its reason. They are the register file
+models, the two synthesis tops and the tile, which hold instances and
+continuous assignments only, and the functions of ``wn_noc``,
+``wn_ram_1r1w`` and ``wn_csr`` that are evaluated only at elaboration.
+
+The unit runs are those of section 5 except ``test-mctree``, whose testbench
+Verilator refuses in a coverage build (duplicate declarations in two
+``foreach`` loops). The top-level multicast tests measure the split and the
+route instead. A 2x3 list (two link stages, two multicast VCs, 512-bit AXI on
+128-bit flits) is kept in ``dv/coverage/coverage.mk`` and runs with
+``COV_TOP_CONFIGS="2x2 2x3"``. It was not run, so the link stages and the width
+converters are measured by their unit tests alone.
+
+The whole flow is ``make -j6 JOBS=2 coverage``. The figures below are
+from the 24 top-level runs, all passing with every cover point of the test
+plan hit, merged with the unit runs of ``test-ram``, ``test-inbuf`` and
+``test-link``. The other unit and router runs had not finished when they were
+taken, so ``wn_cdc_pack`` and ``wn_cdc_unpack``, which only the crossing unit
+test instantiates, have no figure yet and the target still fails on them.
+
+The table below gives the figures per unit group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit group
+     - Lines
+     - Branches
+   * - common
+     - 47 of 51 (92.2 %)
+     - 42 of 42 (100.0 %)
+   * - router
+     - 552 of 553 (99.8 %)
+     - 319 of 322 (99.1 %)
+   * - initiator port
+     - 403 of 403 (100.0 %)
+     - 265 of 276 (96.0 %)
+   * - target port
+     - 142 of 145 (97.9 %)
+     - 128 of 130 (98.5 %)
+   * - crossings
+     - 182 of 182 (100.0 %)
+     - 172 of 178 (96.6 %)
+   * - registers and QoS
+     - 119 of 119 (100.0 %)
+     - 40 of 40 (100.0 %)
+   * - Total
+     - 1445 of 1453 (99.4 %)
+     - 966 of 988 (97.8 %)
+
+Both totals are above the 90 % target. The lines not reached are the flush
+branch of ``wn_fifo``, the extra word that ``wn_ni_targ_wdata`` writes after a
+rotated last beat, and the empty default arm of a case in ``wn_mc_next``. The
+branches not taken are spread over the crossing queues, the multicast split
+and the initiator write and read paths.
