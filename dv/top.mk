@@ -13,6 +13,7 @@ TOP_SV  := $(ROOT)/dv/tb/tb_dpi_pkg.sv \
            $(ROOT)/dv/tb/tb_credit_check.sv \
            $(ROOT)/dv/tb/tb_hs_check.sv \
            $(ROOT)/dv/tb/tb_inj_count.sv \
+           $(ROOT)/dv/tb/tb_stall_monitor.sv \
            $(ROOT)/dv/tb/tb_noc.sv
 TOP_RTL ?= -f $(ROOT)/rtl/sim_models.f -f $(ROOT)/rtl/wn_noc.f
 TOP_DEPS = $(TOP_CPP) $(TOP_HDR) $(TOP_SV) $(wildcard $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*.f)

@@ -11,6 +11,7 @@
 #include "Vtb_noc__Dpi.h"
 #include "mcast_model.h"
 #include "reset_plan.h"
+#include "stall_count.h"
 #include "tb_checks.h"
 #include "test_case.h"
 #include "verilated.h"
@@ -345,6 +346,7 @@ void report_throughput() {
       env.error("throughput for %s is %.3f flits per tile per cycle, below the target %.2f",
                 run.pattern.c_str(), rate, target);
   }
+  stall_report();
 }
 
 }  // namespace
@@ -469,11 +471,14 @@ int main(int argc, char** argv) {
         if (cfg.tile_sync) env.tile_cycle++;
       }
     }
+    bool tile_up = cfg.tile_sync && noc_up;
     if (!cfg.tile_sync && now == next_tile) {
       top->clk_tile_i = !top->clk_tile_i;
       next_tile += tile_half;
       if (top->clk_tile_i) env.tile_cycle++;
+      tile_up = top->clk_tile_i;
     }
+    stall_clock(noc_up, tile_up);
     top->eval();
     if (!noc_up) continue;
 
@@ -490,10 +495,12 @@ int main(int argc, char** argv) {
         if (!run.started && env.noc_cycle >= run.warm_end) {
           run.started        = true;
           run.count_at_start = bench.target_packets();
+          stall_window(true);
         }
         if (!run.ended && env.noc_cycle >= run.window_end) {
           run.ended        = true;
           run.count_at_end = bench.target_packets();
+          stall_window(false);
         }
       }
       if (current.reset && env.noc_cycle - phase_start >= current.reset_after) {

@@ -102,6 +102,13 @@ package tb_dpi_pkg;
     output int pprot
   );
 
+  // Stall causes, counted by the harness inside a throughput window
+  import "DPI-C" function int tb_stall_window();
+  import "DPI-C" function void tb_stall_note(
+    input int where,
+    input int cause
+  );
+
   // Burst control fields packed into one word
   function automatic int ax_ctl(input logic [7:0] len, input logic [2:0] size,
                                 input logic [1:0] burst, input logic lock, input logic [3:0] cache,

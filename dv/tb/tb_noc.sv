@@ -591,4 +591,88 @@ module tb_noc (
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Stall causes of the request network
+  // --------------------------------------------------------------------------
+
+  // Every probe of the stall monitor is listed here. Ports of the input
+  // buffers, output ports and allocators are used where they carry the
+  // signal, and registers only where no port does.
+  `define TB_ROUTER u_dut.g_tile[i].u_tile.u_req_router
+  `define TB_INJECT u_dut.g_tile[i].u_tile.u_cdc.u_req_inj
+  `define TB_INIT u_dut.g_tile[i].u_tile.u_ini
+
+  for (genvar i = 0; i < NumTiles; i++) begin : g_stall
+    localparam int unsigned NumVcs = num_vcs(Cfg);
+
+    logic         [WnNumPorts-1:0][NumVcs-1:0]                 vc_ready;
+    logic         [WnNumPorts-1:0][NumVcs-1:0]                 vc_head;
+    wn_hdr_info_t [WnNumPorts-1:0][NumVcs-1:0]                 vc_info;
+    logic         [WnNumPorts-1:0][NumVcs-1:0][WnNumPorts-1:0] vc_branch;
+    logic         [WnNumPorts-1:0][NumVcs-1:0][WnNumPorts-1:0] vc_pick;
+    logic         [WnNumPorts-1:0][NumVcs-1:0][WnNumPorts-1:0] held;
+    logic         [WnNumPorts-1:0][NumVcs-1:0]                 can_max;
+    logic         [WnNumPorts-1:0][NumVcs-1:0]                 can_one;
+    logic         [WnNumPorts-1:0][NumVcs-1:0]                 busy;
+
+    for (genvar p = 0; p < WnNumPorts; p++) begin : g_in
+      assign vc_ready[p]  = `TB_ROUTER.g_in[p].u_inbuf.vc_ready_o;
+      assign vc_head[p]   = `TB_ROUTER.g_in[p].u_inbuf.vc_head_o;
+      assign vc_info[p]   = `TB_ROUTER.g_in[p].u_inbuf.vc_info_o;
+      assign vc_branch[p] = `TB_ROUTER.g_in[p].u_inbuf.vc_branch_o;
+      assign vc_pick[p]   = `TB_ROUTER.g_in[p].u_inbuf.vc_pick_o;
+      assign held[p]      = `TB_ROUTER.g_in[p].u_inbuf.vc_held_i;
+    end
+
+    for (genvar p = 1; p < WnNumPorts; p++) begin : g_out
+      assign can_max[p] = `TB_ROUTER.g_out[p].u_outport.can_max_o;
+      assign can_one[p] = `TB_ROUTER.g_out[p].u_outport.can_one_o;
+      assign busy[p]    = `TB_ROUTER.g_out[p].u_outport.busy_q;
+    end
+
+    assign can_max[0] = NumVcs'(`TB_ROUTER.u_eject_port.can_max_o);
+    assign can_one[0] = NumVcs'(`TB_ROUTER.u_eject_port.can_one_o);
+    assign busy[0]    = NumVcs'(`TB_ROUTER.u_eject_port.busy_q);
+
+    tb_stall_monitor #(
+        .Cfg(Cfg)
+    ) u_stall_monitor (
+        .clk_noc_i       (clk_noc_i),
+        .clk_tile_i      (clk_tile[i]),
+        .rst_noc_ni      (rst_noc_ni),
+        .rst_tile_ni     (rst_tile_n[i]),
+        .vc_ready_i      (vc_ready),
+        .vc_head_i       (vc_head),
+        .vc_info_i       (vc_info),
+        .vc_branch_i     (vc_branch),
+        .vc_pick_i       (vc_pick),
+        .held_i          (held),
+        .out_vc_i        (`TB_ROUTER.out_vc_q),
+        .cand_i          (`TB_ROUTER.u_vcalloc.cand_o),
+        .want_i          (`TB_ROUTER.u_vcalloc.spec_port_o),
+        .admit_i         (`TB_ROUTER.u_vcalloc.admit_o),
+        .xfer_i          (`TB_ROUTER.u_swalloc.xfer_o),
+        .claim_i         (`TB_ROUTER.u_vcalloc.claim_q),
+        .can_max_i       (can_max),
+        .can_one_i       (can_one),
+        .busy_i          (busy),
+        .inj_sent_i      (`TB_INJECT.flit_o.valid),
+        .inj_body_i      (`TB_INJECT.body_q),
+        .inj_body_valid_i(`TB_INJECT.body_valid),
+        .inj_stage_i     (`TB_INJECT.stage_valid_q),
+        .inj_hdr_valid_i (2'(`TB_INJECT.q_hdr_valid)),
+        .inj_fits_i      (2'(`TB_INJECT.q_fits)),
+        .inj_busy_i      (`TB_INJECT.u_outport.busy_q),
+        .src_valid_i     (`TB_INIT.wr_pkt_valid),
+        .src_ready_i     (`TB_INIT.wr_pkt_ready),
+        .src_pending_i   (`TB_INIT.u_wr.send_pending),
+        .src_slot_ready_i(`TB_INIT.wr_alloc_ready),
+        .src_hazard_i    (`TB_INIT.wr_hazard)
+    );
+  end
+
+  `undef TB_ROUTER
+  `undef TB_INJECT
+  `undef TB_INIT
+
 endmodule
