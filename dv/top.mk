@@ -22,6 +22,9 @@ TOP_DEPS = $(TOP_CPP) $(TOP_HDR) $(TOP_SV) $(wildcard $(ROOT)/rtl/*/*.sv $(ROOT)
 TOP_VFLAGS := $(VFLAGS) $(TOP_VFLAGS_EXTRA) --cc --exe --build -j 4 --top-module tb_noc \
               -CFLAGS -std=c++17 -CFLAGS -I$(ROOT)/dv/model
 
+# Throughput variants add themselves here and get build rules, but no CI tests
+PERF_VARIANTS :=
+
 include $(wildcard $(ROOT)/dv/configs/*.mk)
 
 # ----------------------------------------------------------------------------
@@ -46,7 +49,8 @@ $(TOP_DIR)/$(1)/%.result: $(TOP_DIR)/$(1)/Vtb_noc $(ROOT)/dv/tests/cases/%.test
 top-build-$(1): $(TOP_DIR)/$(1)/Vtb_noc
 endef
 
-$(foreach config,$(TOP_CONFIGS) $(PERF_CONFIG),$(eval $(call TOP_CONFIG_RULES,$(config))))
+$(foreach config,$(sort $(TOP_CONFIGS) $(PERF_CONFIG) $(PERF_VARIANTS)), \
+  $(eval $(call TOP_CONFIG_RULES,$(config))))
 
 # ----------------------------------------------------------------------------
 # CI set and performance runs
