@@ -146,3 +146,136 @@ was neither laid out nor proved, the gate-level test from an unknown start
 state was not run, and the layout figures were taken on the RTL before the
 last timing changes. The per-path report of the final tile run still lists
 paths up to 434 ps short, which the estimate closes by repair.
+
+4. Throughput
+=============
+
+Accepted throughput is measured by ``make perf`` on the 8x8 request network of
+the perf8x8 build, which ties the tile clock to the network clock and leaves
+the design's assertions out. Every tile writes 256-byte packets (nine flits)
+for 3,000 warm-up cycles, and the packets that reach their targets in the next
+20,000 cycles are counted (``perf_uniform`` on seed 20, ``perf_transpose`` on
+seed 21). The targets are 0.6 flits per tile per cycle for uniform traffic
+and 0.45 for transpose traffic.
+
+Over the same window the testbench's stall monitor gives every cycle of each
+router output, of the injection port and of the ejection port exactly one
+cause, read from the router's stage-1 state, and gives every tile cycle of the
+initiator's write path one cause. The harness checks that each port was
+counted in every cycle of the window, and a test whose count differs fails.
+``make perf`` prints the share of each cause after the throughput figures.
+The causes of a network port are listed in the table below. A cycle counts
+as a flit sent or a held VC before any waiting header is looked at, and a
+header that fits counts before one that finds no room or a busy VC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cause
+     - Cycle of an output (or the injection port) in which
+   * - flit sent
+     - a flit won the switch for this output
+   * - VC held, input served another VC
+     - a packet holds a downstream VC of the output, but its input read
+       another VC or the packet's next flit has not arrived
+   * - no packet wants the output
+     - no waiting header has the output among its candidates
+   * - header fits, lost allocation
+     - a waiting header can take a VC of the output but was not sent: its
+       input offered another header, it took another output, it lost the
+       output to another input, or it was admitted while its input read a
+       held VC
+   * - VC free, no room for the whole packet
+     - a usable downstream VC is not busy, but its reservation and the shared
+       space cannot take the whole packet
+   * - downstream VC busy
+     - every usable downstream VC is busy with another packet, including the
+       cycle in which a VC stays busy while its tail is in stage 2
+   * - credits in flight, claims, other
+     - the VC is claimed by another header, or an injected header was
+       admitted and leaves in the next cycle
+
+4.1 Results
+-----------
+
+The builds measured are given in the table below. The second and third rows
+are the same router, built as perf8x8 and as perf8x8a2. A build other than
+perf8x8 is measured with ``make perf PERF_CONFIG=<build>`` and is not run in
+CI. The highlights are shares of X-link cycles, with Y links, injection or
+the initiator named where they are quoted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 10 50
+
+   * - Build
+     - Uniform
+     - Transpose
+     - Breakdown highlights (uniform)
+   * - one adaptive VC, two shared packets, VC released when the tail is
+       sent
+     - 0.442
+     - 0.466
+     - flit sent 0.442, VC free but no room 0.400 (Y 0.370), input served
+       another VC 0.085 (next flit not arrived 0.020), no packet wants the
+       output 0.060 (Y 0.111), tail still in stage 2 0.006 (ejection 0.030);
+       injection finds no room 0.509, initiator crossing full 0.815
+   * - VC released at the tail's switch grant, per-input switch order moved
+       on a tail or after ``max_pkt`` reads
+     - 0.472
+     - 0.510
+     - flit sent 0.473, no room 0.396 (Y 0.364), input served another VC
+       0.061 (next flit not arrived 0.014), no packet wants the output 0.060
+       (Y 0.108), tail still in stage 2 0.000; injection finds no room
+       0.480, initiator crossing full 0.806
+   * - as above, two adaptive VCs (``TB_VC_ADAPTIVE=2``)
+     - 0.546
+     - not run
+     - flit sent 0.545, no room 0.332 (Y 0.327), input served another VC
+       0.090, no packet wants the output 0.021 (Y 0.037); injection finds
+       no room 0.328, initiator reorder slots full 0.268 and crossing full
+       0.568
+
+On transpose traffic the second build carries a flit in 61 % of link cycles
+(56 % before), and the wait for room falls from 22 % to 20 % of X-link cycles.
+The builds with two adaptive VCs and three or four shared packets
+(``perf8x8a2b3``, ``perf8x8a2b4``), the transpose run with two adaptive VCs
+and the zero-load latency test on it were not run.
+
+4.2 Where the cycles go
+-----------------------
+
+On the first build a link carries a flit in 44 % of its cycles. In 40 % of
+X-link cycles (37 % of Y-link cycles) a header waits for a downstream VC that
+is free but cannot take a whole packet. Such a buffer is full because the
+packets in it are blocked in turn, so the back pressure reaches the sources:
+the injection port finds no room in half of its cycles and the initiator's
+header crossing is full in 82 % of tile cycles. Outputs that no packet wants
+while the buffers are full (6 % of X-link and 11 % of Y-link cycles) are
+head-of-line blocking, because with one adaptive VC every adaptive packet of
+an input waits in one list behind its front packet. A held VC whose input
+served another VC costs 8.5 %, of which 2 % is a packet whose next flit has
+not arrived. The cycle in which a VC stays busy while its tail is in stage 2
+costs 0.6 % of X-link and 3 % of ejection cycles. No header found every
+usable VC busy with another packet, claims took no cycles, and the allocators
+lost about 1 % to each other.
+
+4.3 Router change
+-----------------
+
+The breakdown bounds what each change can recover. Releasing a VC at its
+tail's switch grant can only remove the tail cycle (0.6 %), and moving the
+switch order of an input only on a tail or after ``max_pkt`` reads shortens
+the time a held VC waits for its input (8.5 %). Together they raise uniform
+throughput from 0.442 to 0.472. The tail cycle is gone and the held VC loss
+falls to 6.1 %, but the wait for room stays at 40 %, so neither change
+reaches the main loss.
+
+A second adaptive VC attacks the head-of-line blocking and raises uniform
+throughput to 0.546. The wait for room falls to 33 %, and outputs that no
+packet wants fall to 2 % of X-link and 4 % of Y-link cycles. The loss to a
+held VC that its input does not serve rises back to 9 %, which points to the limit
+of one read per input per cycle. The initiator then finds its reorder slots
+full in 27 % of tile cycles, against 4 % before. The target of 0.6 is not
+reached by any build measured.
