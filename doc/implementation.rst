@@ -239,9 +239,11 @@ the initiator named where they are quoted.
 
 On transpose traffic the second build carries a flit in 61 % of link cycles
 (56 % before), and the wait for room falls from 22 % to 20 % of X-link cycles.
-The builds with two adaptive VCs and three or four shared packets
-(``perf8x8a2b3``, ``perf8x8a2b4``), the transpose run with two adaptive VCs
-and the zero-load latency test on it were not run.
+On the third build the zero-load latency test (``perf_latency``) meets 3H + 6
+at every distance from 0 to 8 hops, for reads, one-word writes and full
+256-byte writes. The builds with two adaptive VCs and three or four shared
+packets (``perf8x8a2b3``, ``perf8x8a2b4``) and the transpose run of the third
+build were not run.
 
 4.2 Where the cycles go
 -----------------------
