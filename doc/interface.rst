@@ -45,7 +45,7 @@ elaboration.
      - flit data bits
    * - ``vc_adaptive``
      - 1, 2
-     - 1
+     - 2
      - adaptive VCs per input port
    * - ``vc_escape``
      - 1, 2
@@ -58,7 +58,7 @@ elaboration.
        network has none)
    * - ``buf_packets``
      - 2 to 8
-     - 2
+     - 4
      - shared maximum-size packets per input port, beyond one per VC
    * - ``link_stages``
      - 0 to 2

@@ -15,7 +15,7 @@
 `define TB_FLIT_WIDTH 256
 `endif
 `ifndef TB_VC_ADAPTIVE
-`define TB_VC_ADAPTIVE 1
+`define TB_VC_ADAPTIVE 2
 `endif
 `ifndef TB_VC_ESCAPE
 `define TB_VC_ESCAPE 1
@@ -24,7 +24,7 @@
 `define TB_VC_MCAST 1
 `endif
 `ifndef TB_BUF_PACKETS
-`define TB_BUF_PACKETS 2
+`define TB_BUF_PACKETS 4
 `endif
 `ifndef TB_LINK_STAGES
 `define TB_LINK_STAGES 0

@@ -14,7 +14,7 @@
 `define WN_FLIT_WIDTH 256
 `endif
 `ifndef WN_VC_ADAPTIVE
-`define WN_VC_ADAPTIVE 1
+`define WN_VC_ADAPTIVE 2
 `endif
 `ifndef WN_VC_ESCAPE
 `define WN_VC_ESCAPE 1
@@ -23,7 +23,7 @@
 `define WN_VC_MCAST 1
 `endif
 `ifndef WN_BUF_PACKETS
-`define WN_BUF_PACKETS 2
+`define WN_BUF_PACKETS 4
 `endif
 `ifndef WN_LINK_STAGES
 `define WN_LINK_STAGES 0
