@@ -39,18 +39,24 @@ The requirements give a 32-flit default buffer, and also one reserved packet
 per VC with dateline pairs in the escape and multicast classes. A dateline
 pair cannot share one reservation (section 5.3), so the reservations alone
 exceed 32 flits. The default has two adaptive VCs, one escape pair and one
-multicast pair, six VCs per request input and four per response input, and
-two shared packets. With 9-flit packets a request input buffer holds 72 flits
-and a response input buffer 54. A single adaptive VC (63 and 45 flits) left
-uniform traffic at 0.44 flits per tile per cycle, because every adaptive
-packet of an input queued behind the front packet of one list (section 4.1).
+multicast pair, so six VCs per request input and four per response input,
+and four shared packets. With 9-flit packets a request input buffer holds 90
+flits and a response input buffer 72. ``buf_packets`` counts the shared
+packets on top of the reservations, so the requirements' range of 2 to 8
+packets applies to the shared space.
 
-``buf_packets`` counts the shared packets on top of the reservations, so the
-requirements' range of 2 to 8 packets applies to the shared space. The data
-array of a request input grows from five ``fakeregfile`` macros of 64x64 (63
-words, 1,170 square microns) to five of 128x64 (72 words, 1,404 square
-microns), 20 % more macro area on each of the five request inputs. The
-response inputs keep five macros of 64x64.
+The earlier default of one adaptive VC and two shared packets (63 and 45
+flits) carried 0.44 flits per tile per cycle of uniform traffic, because
+every adaptive packet of an input queued behind the front packet of one list
+and the buffers filled behind it. The second adaptive VC gives each input two
+such lists, and the shared packets keep both supplied. The throughput of each
+build is given in the implementation notes, section 4.
+
+Both buffers fit in one row of five ``fakeregfile`` macros of 128x64 (1,404
+square microns) instead of five of 64x64 (1,170 square microns), so the macro
+area of every input grows by 20 %. The sizes of 72, 81 and 90 words all take
+the same five macros, and four shared packets cost only the flops that follow
+the slot count (free list, link entries and header summaries).
 
 3. Unit interfaces
 ==================
