@@ -346,10 +346,11 @@ credit count that the credit invariant observes.
    * - ``send_i``
      - in
      - one flit loaded into the output register this cycle (credit count)
-   * - ``release_i``, ``release_vc_i``
+   * - ``release_i[r]``, ``release_vc_i[r]``
      - in
-     - the tail of the packet admitted to the VC won the switch this cycle;
-       clears the VC's busy bit
+     - the tail of requester *r* won the switch this cycle and clears the
+       busy bit of VC ``release_vc_i[r]``. The VC is valid before the switch
+       grant and is decoded then. At most one ``release_i`` bit is set
    * - ``credit_i``
      - in
      - credit from the link, registered here before it is applied

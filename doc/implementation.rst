@@ -96,8 +96,11 @@ with the release of a downstream VC at its tail's switch grant and the
 per-input switch order, alone and together with this change. The worst slack
 and the total negative slack are those of the per-path report before repair.
 The extra cells are mostly the outcome selects, one per input at each of the
-four network outputs. The release adds a VC decode after the switch grant to
-the busy bit and the admit flags.
+four network outputs. The release first added a VC decode after the switch
+grant to the busy bit and the admit flags. In the last row each output port
+decodes every input's release VC ahead of the grant, and the transfer grant
+only selects one of the decoded VCs. The worst path then ends in VC
+allocation, and the output port paths are up to 91 ps short.
 
 The tile was synthesized again (``make synth``) on the RTL before this
 change and with the per-input outcomes, both without the release (rows "same
@@ -142,6 +145,12 @@ worst ends in an output port.
      - -53 ps
      - -129 ps
      - -23.4 ns
+   * - wn_router, both, release per input
+     - 87,129
+     - 17,603
+     - -5 ps
+     - -122 ps
+     - -3.0 ns
 
 3. Layout
 =========

@@ -18,8 +18,8 @@ module wn_outport
     input  logic       [   Inputs-1:0][ WnVcBits-1:0] admit_vc_i,
     input  logic       [   Inputs-1:0][WnLenBits-1:0] admit_len_i,
     input  logic                                      send_i,
-    input  logic                                      release_i,
-    input  logic       [ WnVcBits-1:0]                release_vc_i,
+    input  logic       [   Inputs-1:0]                release_i,
+    input  logic       [   Inputs-1:0][ WnVcBits-1:0] release_vc_i,
     input  wn_credit_t                                credit_i,
     output logic       [   NumVcs-1:0]                can_max_o,
     output logic       [   NumVcs-1:0]                can_one_o,
@@ -84,13 +84,11 @@ module wn_outport
   logic [   NumVcs-1:0]                busy_q;
   logic [WnCntBits-1:0]                shared_used_q;
 
-  logic [   NumVcs-1:0]                release_hit;
   logic                                credit_from_shared;
 
   always_comb begin
     credit_from_shared = 1'b0;
     for (int v = 0; v < NumVcs; v++) begin
-      release_hit[v] = release_i && (release_vc_i == WnVcBits'(v));
       if (credit_hit_q[v] && !McMask[v] && charged_q[v] > Res) credit_from_shared = 1'b1;
     end
   end
@@ -273,6 +271,23 @@ module wn_outport
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Release
+  // --------------------------------------------------------------------------
+
+  // Each requester's release VC is decoded before the switch grant, and the
+  // one-hot release_i then only selects it
+  logic [Inputs-1:0][NumVcs-1:0] req_release;
+  logic [NumVcs-1:0]             release_hit;
+
+  always_comb begin
+    release_hit = '0;
+    for (int r = 0; r < Inputs; r++) begin
+      for (int v = 0; v < NumVcs; v++) req_release[r][v] = (release_vc_i[r] == WnVcBits'(v));
+      release_hit = release_hit | ({NumVcs{release_i[r]}} & req_release[r]);
+    end
+  end
+
   logic [   NumVcs-1:0][WnCntBits-1:0] charged_next;
   logic [   NumVcs-1:0]                busy_next;
   logic [   NumVcs-1:0]                can_max_next;
@@ -353,15 +368,18 @@ module wn_outport
   logic [ WnVcBits-1:0] admit_vc;
   logic [WnCntBits-1:0] admit_len;
   logic [   NumVcs-1:0] admit_fits;
+  logic [ WnVcBits-1:0] release_vc;
 
   always_comb begin
-    admit_vc  = '0;
-    admit_len = '0;
+    admit_vc   = '0;
+    admit_len  = '0;
+    release_vc = '0;
     for (int r = 0; r < Inputs; r++) begin
       if (admit_i[r]) begin
         admit_vc  = admit_vc | admit_vc_i[r];
         admit_len = admit_len | WnCntBits'(admit_len_i[r]);
       end
+      if (release_i[r]) release_vc = release_vc | release_vc_i[r];
     end
   end
 
@@ -383,12 +401,14 @@ module wn_outport
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit_any |-> |(admit_hit & admit_fits));
   a_admit_not_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit_any |-> !(|(admit_hit & busy_q)));
+  a_release_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(release_i));
   a_release_vc_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   release_i |-> release_vc_i < WnVcBits'(NumVcs));
+                   |release_i |-> release_vc < WnVcBits'(NumVcs));
   a_release_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   release_i |-> |(release_hit & (busy_q | admit_hit)));
+                   |release_i |-> |(release_hit & (busy_q | admit_hit)));
   a_release_clears :
   assert property (@(posedge clk_i) disable iff (!rst_ni) |release_hit |=> !(|($past(
       release_hit

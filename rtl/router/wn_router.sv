@@ -103,8 +103,8 @@ module wn_router
   logic [    Ports-1:0][WnLenBits-1:0]                req_len;
   logic [    Ports-1:0][    Ports-1:0]                va_gnt;
   logic [    Ports-1:0]                               send;
-  logic [    Ports-1:0]                               tail_won;
-  vc_t  [    Ports-1:0]                               release_vc;
+  logic [    Ports-1:0][    Ports-1:0]                tail_won;
+  vc_t  [    Ports-1:0][    Ports-1:0]                offer_out_vc;
   logic [    Ports-1:0][   NumVcs-1:0]                can_max;
   logic [    Ports-1:0][   NumVcs-1:0]                can_one;
   logic [    Ports-1:0][   NumVcs-1:0][WnCntBits-1:0] free;
@@ -130,7 +130,7 @@ module wn_router
       .admit_len_i (req_len),
       .send_i      (send[WnPortLocal]),
       .release_i   (tail_won[WnPortLocal]),
-      .release_vc_i(release_vc[WnPortLocal]),
+      .release_vc_i(offer_out_vc[WnPortLocal]),
       .credit_i    (out_credit_i[WnPortLocal]),
       .can_max_o   (eject_can_max),
       .can_one_o   (eject_can_one),
@@ -163,7 +163,7 @@ module wn_router
         .admit_len_i (req_len),
         .send_i      (send[o]),
         .release_i   (tail_won[o]),
-        .release_vc_i(release_vc[o]),
+        .release_vc_i(offer_out_vc[o]),
         .credit_i    (out_credit_i[o]),
         .can_max_o   (can_max[o]),
         .can_one_o   (can_one[o]),
@@ -368,8 +368,6 @@ module wn_router
   // Each input's downstream VC is taken from its offer before the switch
   // grant, which then only selects it. A transfer reads the offered VC, and
   // a header that leaves without a VC was admitted as the top request.
-  vc_t  [Ports-1:0][Ports-1:0] offer_out_vc;
-
   always_comb begin
     for (int o = 0; o < Ports; o++) begin
       for (int i = 0; i < Ports; i++) begin
@@ -398,15 +396,14 @@ module wn_router
   // --------------------------------------------------------------------------
 
   // Every output that grants a tail frees its VC on the same edge, each
-  // branch of a multicast tail on its own output
-  logic [Ports-1:0] tail_read;
+  // branch of a multicast tail on its own output. The release VC of every
+  // input is its offer's downstream VC, which the output port decodes
+  // before the grant.
+  logic [Ports-1:0] tail_offer;
 
   always_comb begin
-    for (int i = 0; i < Ports; i++) tail_read[i] = |(rd_sel[i] & is_tail[i]);
-    for (int o = 0; o < Ports; o++) begin
-      tail_won[o]   = |(xfer[o] & tail_read);
-      release_vc[o] = s2_vc_next[o];
-    end
+    for (int i = 0; i < Ports; i++) tail_offer[i] = |(offer[i] & is_tail[i]);
+    for (int o = 0; o < Ports; o++) tail_won[o] = xfer[o] & tail_offer;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
