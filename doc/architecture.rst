@@ -892,7 +892,8 @@ is not behind the VC grant.
    * - 7
      - output port state (charge, shared use, busy, admit flags)
      - one-hot select of the five outcomes by the VC grant. The busy bit and
-       the admit flags also take the release, a VC decode after step 8
+       the admit flags also take the release, a one-hot select after step 8
+       of release VCs decoded from each input's offer ahead of it
      - register
    * - 8
      - switch grant (``rd_valid_i``, per-output transfer)
@@ -904,10 +905,12 @@ is not behind the VC grant.
        selected from each input's offer
      - register
 
-The times were taken before the release at the switch grant was added. Steps
-7 and 9 end after step 8 and are the longest chains. They end up to 129 ps
-late before repair, on the release decode and on the fan-out of the switch
-grant inside the input buffer (known issues, item 6).
+The times were taken with one adaptive VC and before the release at the
+switch grant was added. Steps 7 and 9 end after step 8 and are the longest
+chains. With the release decoded ahead of the grant the router misses by up
+to 122 ps before repair, and with the default of six VCs per input by up to
+177 ps, from one input's header register through both allocations to
+another input's VC count in step 9 (Waratah-NoC Known Issues, item 5).
 
 5. Routing and deadlock freedom
 ===============================

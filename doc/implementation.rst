@@ -100,7 +100,11 @@ four network outputs. The release first added a VC decode after the switch
 grant to the busy bit and the admit flags. In the last row each output port
 decodes every input's release VC ahead of the grant, and the transfer grant
 only selects one of the decoded VCs. The worst path then ends in VC
-allocation, and the output port paths are up to 91 ps short.
+allocation, and the output port paths are up to 91 ps short. The default
+then moved to two adaptive VCs and four shared packets (Microarchitecture,
+section 2), so every input has six VCs and a 90-word array. The router grows
+by a third, and its worst path, from one input's header register through VC
+and switch allocation to another input's VC count, is 177 ps short.
 
 The tile was synthesized again (``make synth``) on the RTL before this
 change and with the per-input outcomes, both without the release (rows "same
@@ -151,6 +155,13 @@ worst ends in an output port.
      - -5 ps
      - -122 ps
      - -3.0 ns
+   * - wn_router, as above, default of two adaptive VCs and four shared
+       packets
+     - 118,470
+     - 23,142
+     - -38 ps
+     - -177 ps
+     - -56.3 ns
 
 3. Layout
 =========
@@ -278,11 +289,12 @@ header that fits counts before one that finds no room or a busy VC.
 4.1 Results
 -----------
 
-The builds measured are given in the table below. The second and third rows
-are the same router, built as perf8x8 and as perf8x8a2. A build other than
-perf8x8 is measured with ``make perf PERF_CONFIG=<build>`` and is not run in
-CI. The highlights are shares of X-link cycles, with Y links, injection or
-the initiator named where they are quoted.
+The builds measured are given in the table below. The default build is
+perf8x8, and the other rows are measured with ``make perf
+PERF_CONFIG=<build>`` (perf8x8a1, perf8x8a2, perf8x8a2b3), which CI does not
+run. The first row was measured on the router before the allocation change,
+whose inputs matched perf8x8a1. The highlights are shares of X-link cycles,
+with Y links, injection or the initiator named where they are quoted.
 
 .. list-table::
    :header-rows: 1
@@ -301,28 +313,39 @@ the initiator named where they are quoted.
        output 0.060 (Y 0.111), tail still in stage 2 0.006 (ejection 0.030);
        injection finds no room 0.509, initiator crossing full 0.815
    * - VC released at the tail's switch grant, per-input switch order moved
-       on a tail or after ``max_pkt`` reads
+       on a tail or after ``max_pkt`` reads (perf8x8a1)
      - 0.472
      - 0.510
      - flit sent 0.473, no room 0.396 (Y 0.364), input served another VC
        0.061 (next flit not arrived 0.014), no packet wants the output 0.060
        (Y 0.108), tail still in stage 2 0.000; injection finds no room
        0.480, initiator crossing full 0.806
-   * - as above, two adaptive VCs (``TB_VC_ADAPTIVE=2``)
+   * - as above, two adaptive VCs (perf8x8a2)
      - 0.546
      - not run
      - flit sent 0.545, no room 0.332 (Y 0.327), input served another VC
        0.090, no packet wants the output 0.021 (Y 0.037); injection finds
        no room 0.328, initiator reorder slots full 0.268 and crossing full
        0.568
+   * - two adaptive VCs, three shared packets (perf8x8a2b3)
+     - 0.621
+     - not run
+     - flit sent 0.621, no room 0.215 (Y 0.173), input served another VC
+       0.124 (Y 0.138), no packet wants the output 0.027; initiator reorder
+       slots full 0.512
+   * - two adaptive VCs, four shared packets, the default (perf8x8)
+     - 0.662
+     - TRANSPOSE_A2B4
+     - flit sent 0.662, no room 0.124 (Y 0.061), input served another VC
+       0.161 (Y 0.180), no packet wants the output 0.041 (Y 0.086);
+       injection finds no packet 0.253, initiator reorder slots full 0.583
+       and crossing full 0.243
 
 On transpose traffic the second build carries a flit in 61 % of link cycles
 (56 % before), and the wait for room falls from 22 % to 20 % of X-link cycles.
-On the third build the zero-load latency test (``perf_latency``) meets 3H + 6
-at every distance from 0 to 8 hops, for reads, one-word writes and full
-256-byte writes. The builds with two adaptive VCs and three or four shared
-packets (``perf8x8a2b3``, ``perf8x8a2b4``) and the transpose run of the third
-build were not run.
+On the third build and on the default the zero-load latency test
+(``perf_latency``) meets 3H + 6 at every distance from 0 to 8 hops, for reads,
+one-word writes and full 256-byte writes.
 
 4.2 Where the cycles go
 -----------------------
@@ -355,8 +378,12 @@ reaches the main loss.
 
 A second adaptive VC attacks the head-of-line blocking and raises uniform
 throughput to 0.546. The wait for room falls to 33 %, and outputs that no
-packet wants fall to 2 % of X-link and 4 % of Y-link cycles. The loss to a
-held VC that its input does not serve rises back to 9 %, which points to the limit
-of one read per input per cycle. The initiator then finds its reorder slots
-full in 27 % of tile cycles, against 4 % before. The target of 0.6 is not
-reached by any build measured.
+packet wants fall to 2 % of X-link and 4 % of Y-link cycles. With two lists
+per input the shared space becomes the limit, so a third and a fourth shared
+packet raise uniform throughput to 0.621 and 0.662, and the wait for room
+falls to 12 % of X-link cycles. The 72-, 81- and 90-word arrays take the same
+five macros of 128x64 (Microarchitecture, section 2), so the default takes
+four shared packets. The largest losses are then a held VC whose input reads
+another of its VCs (16 % of X-link and 18 % of Y-link cycles), which is the
+limit of one read per input per cycle, and the initiator, whose 32 write
+reorder slots are all in use in 58 % of tile cycles.

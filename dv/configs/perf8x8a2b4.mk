@@ -1,9 +1,0 @@
-# ============================================================================
-# perf8x8a2b4.mk : perf8x8 with two adaptive VCs, 4 shared packets
-# ============================================================================
-
-# A throughput variant for make perf PERF_CONFIG=perf8x8a2b4, kept out of CI
-TOP_DEFINES_perf8x8a2b4 := +define+TB_NUM_X=8 +define+TB_NUM_Y=8 +define+TB_TILE_SYNC=1 +define+SYNTHESIS \
-                      +define+TB_VC_ADAPTIVE=2 +define+TB_BUF_PACKETS=4
-TOP_TESTS_perf8x8a2b4   :=
-PERF_VARIANTS += perf8x8a2b4
