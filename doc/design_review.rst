@@ -398,17 +398,21 @@ the changes were built into the multicast router (section 6).
        flits and crosses a macro row boundary, for 50 to 100 % more macro
        area. The credit loop does not need the extra space.
      - major
-     - Keep the default until synthesis gives the area and timing of the
-       larger buffer and the requirement owner accepts it.
-     - not built
+     - The default takes two adaptive VCs and four shared packets, because
+       uniform traffic needs them. The 90-word array takes one row of five
+       128x64 macros, 20 % more macro area than the 63-word array
+       (Microarchitecture, section 2). The router grows by a third and its
+       stage-1 timing is listed as a known issue.
+     - ``make perf`` (``perf_uniform``), ``make synth-unit UNIT=wn_router``
    * - 40
      - The stage-1 argument counted the release as one gate. It is about
        three levels after admission, and a second adaptive VC adds a compare
        ahead of the candidate choice.
      - minor
-     - Register a per-output adaptive free-space value and write the stage-1
-       level budget into section 4.
-     - not built
+     - The output preference compares registered free space, and the
+       stage-1 level budget is in section 4.4. The release is decoded per
+       input ahead of the switch grant.
+     - ``make synth-unit UNIT=wn_router``
 
 The reviewer also reported that the credit invariant, the VC of body flits
 and the shared-space repayment could fail as the text was worded. The design
@@ -421,7 +425,8 @@ so these are covered by rows 21 and 22 and by the credit checks of every run.
 
 The two router changes of section 5 were written into the microarchitecture
 (sections 2, 3.6 and 4.1 to 4.3) for the router with asynchronous multicast,
-with two adaptive VCs and two shared packets as the new default. A reviewer
+with two adaptive VCs as the new default. Four shared packets were chosen
+after the review, from the throughput measured with two, three and four. A reviewer
 who read only the requirements and that text worked the cases of section 5
 again, with full buffers, a claimed VC, escape fallback, a dateline pair and
 multicast beside unicast. The findings and their fixes are given in the
@@ -446,7 +451,7 @@ table below.
        meets the top rank within ten cycles, and rule 1 is stated with ten
        cycles per read. The skip is kept, because it lets an input read
        another VC past a contended output.
-     - COVER_41
+     - ``make test-router`` (``single:starve``, ``single:mc_order``)
    * - 42
      - A multicast branch ahead of the lowest cursor waits for the branches
        behind it, up to 52 reads of its VC at the default, beyond rule 1 of
@@ -454,22 +459,24 @@ table below.
      - major
      - Rule 1 states the multicast bound in reads of the VC, counting the
        cursor gap and the live branches.
-     - COVER_42
+     - ``make test-router`` (``single:mc_order``)
    * - 43
      - Release and the per-input order need the unicast tail in stage 1, and
        the text gave a tail flag for multicast VCs only.
      - minor
      - The text names the router's count of flits still to be read, which
        gives the unicast tail without the flit.
-     - COVER_43
+     - ``make test-router`` (``single:one_flit_train``, and the busy
+       assertion of the router in every run)
    * - 44
      - A request input buffer of 72 flits crosses the 64-word macro, so its
        data array moves to larger macros.
      - major
      - Kept, because the target needs the second adaptive VC. Section 2 gives
        the macro area, 20 % more on each request input, and states that
-       ``buf_packets`` counts the shared packets.
-     - COVER_44
+       ``buf_packets`` counts the shared packets. Four shared packets take
+       the same macros.
+     - ``make synth``, ``make perf`` (``perf_uniform``)
    * - 45
      - Packets on one downstream VC follow without a gap only while the
        shared space can take the next packet.
