@@ -910,7 +910,7 @@ switch grant was added. Steps 7 and 9 end after step 8 and are the longest
 chains. With the release decoded ahead of the grant the router misses by up
 to 122 ps before repair, and with the default of six VCs per input by up to
 177 ps, from one input's header register through both allocations to
-another input's VC count in step 9 (Waratah-NoC Known Issues, item 5).
+another input's VC count in step 9 (Waratah-NoC Known Issues, item 1).
 
 5. Routing and deadlock freedom
 ===============================

@@ -29,7 +29,7 @@ the per-path report before repair lists router stage-1 paths up to 448 ps
 short. Reading the input buffer at the offered VC and precomputing the
 free-list, summary and admission outcomes took the worst path to 414 ps and
 the total negative slack from 910 ns to 234 ns, at a smaller margin on the
-estimate (known issues, item 5). The clk_noc column gives the estimate, with
+estimate (known issues, item 1). The clk_noc column gives the estimate, with
 the worst per-path slack before repair in parentheses.
 
 .. list-table::

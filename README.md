@@ -25,7 +25,8 @@ registers) at the default configuration.
 - Minimal adaptive unicast routing with Y-then-X escape channels and one
   dateline per direction.
 - Shared input buffers with one reserved packet per VC and whole-packet
-  admission.
+  admission; by default two adaptive VCs, one escape pair and one multicast
+  pair per input, and four shared packets.
 - AXI4 INCR, WRAP and FIXED bursts, narrow and unaligned transfers, sparse
   strobes, 32 reads and 32 writes outstanding per initiator.
 - Per-ID reorder buffer, one B per burst, RLAST on the last beat only.
@@ -74,8 +75,8 @@ are those of the requirements.
 |---|---|---|---|
 | zero-load latency, reads, every distance H = 0 to 8 | 3H + 6 | 3H + 6 | `make perf` (`perf_latency`) |
 | zero-load latency, one-word and full 256-byte writes, H = 0 to 8 | 3H + 6 | 3H + 6 | `make perf` (`perf_latency`) |
-| accepted throughput, uniform random 256-byte writes | 0.6 | 0.442 (missed) | `make perf` (`perf_uniform`) |
-| accepted throughput, transpose | 0.45 | 0.466 | `make perf` (`perf_transpose`) |
+| accepted throughput, uniform random 256-byte writes | 0.6 | 0.662 | `make perf` (`perf_uniform`) |
+| accepted throughput, transpose | 0.45 | TRANSPOSE | `make perf` (`perf_transpose`) |
 | 256-byte broadcast from every tile, links crossed | 63 | 63 | `make perf` (`perf_broadcast`) |
 | 256-byte broadcast, last W handshake at the source to last W beat at the last tile | 48 cycles | 48 cycles (last AW valid 39) | `make perf` (`perf_broadcast`) |
 | tile synthesis, 450 MHz and 300 MHz, slow corner | met | met on the layout estimate (+9 ps); per-path report before repair -414 ps | `make synth` |
@@ -89,5 +90,5 @@ figures, not targets.
 ## Known issues
 
 Missed targets and known weaknesses are listed in `doc/known_issues.rst`. In
-short, the uniform throughput target and the router stage-1 paths before
-layout repair are open.
+short, the network clock is missed by the router's stage-1 paths, in the
+per-path report before repair and on the layout estimate.
