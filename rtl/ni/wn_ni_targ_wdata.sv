@@ -160,6 +160,8 @@ module wn_ni_targ_wdata
   logic       [LaneBits-1:0] fill_rot;
   logic       [ ChunkBits:0] fill_first;
   logic       [         5:0] word_q;
+  logic       [ ChunkBits:0] chunk_index_q;
+  logic       [         5:0] missing_q;
   chunk_t                    prev_q;
   logic                      extra_q;
   chunk_t                    rotated;
@@ -177,8 +179,8 @@ module wn_ni_targ_wdata
   assign fill_open_o  = (used_q != 2'(full_q[0]) + 2'(full_q[1]));
   assign fill_last_o  = (word_q + 1'b1 == fill_q.words);
   assign rotated      = rotate_up('{be: be_i, data: data_i}, fill_rot);
-  assign chunk_index  = fill_first + (ChunkBits + 1)'(word_q);
-  assign need_extra   = (fill_rot != '0) && (chunk_index + 1'b1 < (ChunkBits + 1)'(Chunks));
+  assign chunk_index  = chunk_index_q;
+  assign need_extra   = (fill_rot != '0) && (chunk_index_q < (ChunkBits + 1)'(Chunks - 1));
 
   always_comb begin
     for (int lane = 0; lane < WordBytes; lane++) begin
@@ -221,6 +223,23 @@ module wn_ni_targ_wdata
   always_ff @(posedge clk_i) begin
     if (alloc_i && alloc_ptr_q == fill_ptr_next) fill_q <= alloc_slot;
     else if (fill_done) fill_q <= slot_q[!fill_ptr_q];
+  end
+
+  // Chunk index and words missing before an early start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chunk_index_q <= '0;
+      missing_q     <= '0;
+    end else if (alloc_i && alloc_ptr_q == fill_ptr_next) begin
+      chunk_index_q <= (ChunkBits + 1)'(alloc_slot.base >> WordShift);
+      missing_q     <= alloc_slot.threshold;
+    end else if (fill_done) begin
+      chunk_index_q <= (ChunkBits + 1)'(slot_q[!fill_ptr_q].base >> WordShift);
+      missing_q     <= slot_q[!fill_ptr_q].threshold;
+    end else if (take) begin
+      chunk_index_q <= chunk_index_q + 1'b1;
+      if (missing_q != '0) missing_q <= missing_q - 1'b1;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -275,7 +294,6 @@ module wn_ni_targ_wdata
   chunk_t                     forward_word_q;
   beat_pos_t                  beat;
   logic       [          7:0] beats_left;
-  logic       [          5:0] words_in;
   logic                       slot_ready;
   logic                       start;
   logic                       issue;
@@ -304,8 +322,8 @@ module wn_ni_targ_wdata
   assign w_fire = w_valid_o && w_ready_i;
 
   // A slot that is not yet full is the one being filled
-  assign words_in = word_q + 6'(take);
-  assign slot_ready = full_q[drain_ptr_q] || (drain.early && words_in >= drain.threshold);
+  assign slot_ready = full_q[drain_ptr_q] ||
+      (drain.early && (missing_q == '0 || (missing_q == 6'd1 && take)));
   assign start = !active_q && slot_ready && aw_sent_q[drain_ptr_q] && !last_pending_q;
 
   // The first beat issues in the cycle that starts the burst
@@ -421,6 +439,12 @@ module wn_ni_targ_wdata
   a_fill_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (take || extra_q) |-> fill_q == slot_q[fill_ptr_q]);
+  a_chunk_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   used_q != '0 |-> chunk_index_q == fill_first + (ChunkBits + 1)'(word_q));
+  a_missing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   used_q != '0 |-> (missing_q == '0) == (word_q >= fill_q.threshold));
   a_w_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_q |-> w_room);
   a_aw_first :
