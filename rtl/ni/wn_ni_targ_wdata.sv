@@ -281,6 +281,7 @@ module wn_ni_targ_wdata
   // The draining side needs only the burst of its slot
   /* verilator lint_off UNUSEDSIGNAL */
   slot_geom_t                 drain;
+  logic                       drain_ptr_next;
   /* verilator lint_on UNUSEDSIGNAL */
   beat_pos_t                  beat_q;
   logic       [          7:0] beats_left_q;
@@ -316,7 +317,16 @@ module wn_ni_targ_wdata
   logic                       w_room;
   logic       [          1:0] w_count;
 
-  assign drain = slot_q[drain_ptr_q];
+  // The draining side keeps a copy of its slot in the same way as the fill
+  // side, so that the start and store read decisions do not pass through
+  // the slot pointer.
+  assign drain_ptr_next = drain_done ? !drain_ptr_q : drain_ptr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i && alloc_ptr_q == drain_ptr_next) drain <= alloc_slot;
+    else if (drain_done) drain <= slot_q[!drain_ptr_q];
+  end
+
   assign size = drain.geom.size;
   assign fixed = (drain.geom.burst == WnBurstFixed);
   assign w_fire = w_valid_o && w_ready_i;
@@ -445,6 +455,9 @@ module wn_ni_targ_wdata
   a_missing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    used_q != '0 |-> (missing_q == '0) == (word_q >= fill_q.threshold));
+  a_drain_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   used_q != '0 |-> drain == slot_q[drain_ptr_q]);
   a_w_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_q |-> w_room);
   a_aw_first :
