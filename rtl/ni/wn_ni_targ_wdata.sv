@@ -61,11 +61,13 @@ module wn_ni_targ_wdata
 
   function automatic chunk_t rotate_up(input chunk_t value, input logic [LaneBits-1:0] amount);
     chunk_t result;
+    // Each lane selects its source, so that the rotation is a mux per lane
+    // and not a chain of writes to a variable index
     for (int lane = 0; lane < WordBytes; lane++) begin
-      logic [LaneBits-1:0] to;
-      to                   = LaneBits'(lane) + amount;
-      result.be[to]        = value.be[lane];
-      result.data[8*to+:8] = value.data[8*lane+:8];
+      logic [LaneBits-1:0] from;
+      from                   = LaneBits'(lane) - amount;
+      result.be[lane]        = value.be[from];
+      result.data[8*lane+:8] = value.data[8*from+:8];
     end
     return result;
   endfunction
