@@ -78,6 +78,12 @@ the worst per-path slack before repair in parentheses.
      - 74,809
      - +2 ps (per path -400 ps)
      - met
+   * - wn_tile_top, early W start registered
+     - 422,517
+     - 79,459
+     - 83,734
+     - -38 ps (per path -406 ps)
+     - met (target port per path +517 ps)
    * - wn_router
      - 77,497
      - 17,251
