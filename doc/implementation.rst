@@ -78,7 +78,8 @@ the worst per-path slack before repair in parentheses.
      - 74,809
      - +2 ps (per path -400 ps)
      - met
-   * - wn_tile_top, early W start registered
+   * - wn_tile_top, default of two adaptive VCs and four shared packets,
+       target port start decision registered
      - 422,517
      - 79,459
      - 83,734

@@ -21,8 +21,8 @@ open; a release has all its features and no known data corruption or hang.
        router alone at the default (``make synth-unit UNIT=wn_router``) has
        paths up to 177 ps short and 56.3 ns of total negative slack in the
        per-path report before repair, and misses its layout estimate by 38 ps.
-       The tile (``make synth``) misses its layout estimate by TILE_EST ps on
-       the network clock.
+       The tile (``make synth``) misses its layout estimate by 38 ps on
+       the network clock, with paths up to 406 ps short before repair.
      - The worst paths run from one input's header register through VC and
        switch allocation to another input's VC count and free list. Each
        input's admission outcome and release VC are now decoded ahead of the
@@ -89,7 +89,7 @@ open; a release has all its features and no known data corruption or hang.
    * - 9
      - The whole tile is synthesized but not laid out or proved equivalent, and
        the gate-level test from an unknown start state was not run.
-     - The tile is about TILE_CELLS cells. Units were laid out and proved one by
+     - The tile is about 423,000 cells. Units were laid out and proved one by
        one (``make pnr``, ``make eq``) before the multicast and reset changes,
        and not since.
    * - 10
