@@ -135,8 +135,8 @@ ratio to the network clock are all run.
    * - 8x8
      - 256
      - 512
-     - 1/1/1
-     - 2
+     - 2/1/1
+     - 4
      - 0
      - 6
      - 3334
@@ -144,8 +144,8 @@ ratio to the network clock are all run.
    * - 4x4
      - 256
      - 512
-     - 1/1/1
-     - 2
+     - 2/1/1
+     - 4
      - 0
      - 4
      - network
@@ -173,8 +173,8 @@ ratio to the network clock are all run.
    * - 16x16
      - 256
      - 256
-     - 1/1/1
-     - 2
+     - 2/1/1
+     - 4
      - 0
      - 6
      - network
@@ -191,8 +191,8 @@ ratio to the network clock are all run.
    * - 1x1
      - 256
      - 512
-     - 1/1/1
-     - 2
+     - 2/1/1
+     - 4
      - 0
      - 16
      - network
@@ -273,8 +273,8 @@ ratio to the network clock are all run.
    * - perf8x8
      - 256
      - 512
-     - 1/1/1
-     - 2
+     - 2/1/1
+     - 4
      - 0
      - 6
      - network
