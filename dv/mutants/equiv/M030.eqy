@@ -3,11 +3,11 @@
 # ============================================================================
 
 [gold]
-read_slang rtl/common/wn_pkg.sv rtl/common/wn_matrix_arb.sv rtl/common/wn_rr_arb.sv rtl/router/wn_vcalloc.sv --top wn_vcalloc
+read_slang rtl/common/wn_pkg.sv rtl/common/wn_matrix_arb.sv rtl/common/wn_rr_arb.sv rtl/router/wn_vcalloc.sv --top wn_vcalloc --unroll-limit=100000
 prep -top wn_vcalloc
 
 [gate]
-read_slang rtl/common/wn_pkg.sv rtl/common/wn_matrix_arb.sv rtl/common/wn_rr_arb.sv gate/rtl/router/wn_vcalloc.sv --top wn_vcalloc
+read_slang rtl/common/wn_pkg.sv rtl/common/wn_matrix_arb.sv rtl/common/wn_rr_arb.sv gate/rtl/router/wn_vcalloc.sv --top wn_vcalloc --unroll-limit=100000
 prep -top wn_vcalloc
 
 [strategy sat]

@@ -791,7 +791,9 @@ module tb_cdc_reset;
       req_inj_log.delete();
       req_credit_hold = 1'b1;
       fork
-        for (int k = 0; k < 8 && net_ready; k++) begin
+        // Enough packets to fill the router's input buffer behind the held
+        // credits and then the crossing
+        for (int k = 0; k < int'(buf_depth(Cfg) / FullLen) + 8 && net_ready; k++) begin
           send_request(make_hdr(WnPktWriteReq, FullLen, 1, 8'(8'h70 + k)), FullWords);
         end
         begin
