@@ -342,7 +342,7 @@ with Y links, injection or the initiator named where they are quoted.
        slots full 0.512
    * - two adaptive VCs, four shared packets, the default (perf8x8)
      - 0.662
-     - TRANSPOSE_A2B4
+     - 0.519
      - flit sent 0.662, no room 0.124 (Y 0.061), input served another VC
        0.161 (Y 0.180), no packet wants the output 0.041 (Y 0.086);
        injection finds no packet 0.253, initiator reorder slots full 0.583

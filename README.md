@@ -76,7 +76,7 @@ are those of the requirements.
 | zero-load latency, reads, every distance H = 0 to 8 | 3H + 6 | 3H + 6 | `make perf` (`perf_latency`) |
 | zero-load latency, one-word and full 256-byte writes, H = 0 to 8 | 3H + 6 | 3H + 6 | `make perf` (`perf_latency`) |
 | accepted throughput, uniform random 256-byte writes | 0.6 | 0.662 | `make perf` (`perf_uniform`) |
-| accepted throughput, transpose | 0.45 | TRANSPOSE | `make perf` (`perf_transpose`) |
+| accepted throughput, transpose | 0.45 | 0.519 | `make perf` (`perf_transpose`) |
 | 256-byte broadcast from every tile, links crossed | 63 | 63 | `make perf` (`perf_broadcast`) |
 | 256-byte broadcast, last W handshake at the source to last W beat at the last tile | 48 cycles | 48 cycles (last AW valid 39) | `make perf` (`perf_broadcast`) |
 | tile synthesis, 450 MHz and 300 MHz, slow corner | met | 300 MHz met; 450 MHz missed by 38 ps on the layout estimate, per-path report before repair -406 ps | `make synth` |
