@@ -94,7 +94,9 @@ open; a release has all its features and no known data corruption or hang.
        and not since.
    * - 10
      - CI takes longer than the aim of ten minutes.
-     - ``perf_uniform`` and ``perf_transpose`` each simulate 23,000 cycles of the
-       8x8 network and take about 15 processor minutes on one core, and the
-       16x16 testbench build more than 12. CI starts them first and runs every
-       other check beside them (Verification, section 9).
+     - ``.ci/run`` took 41 minutes on a clean clone on the 8-core machine.
+       ``perf_uniform`` and ``perf_transpose`` each simulate 23,000 cycles of
+       the 8x8 network and take 22 to 23 minutes of wall time there, and the
+       16x16 testbench build more than 12 processor minutes. CI starts them
+       first and runs every other check beside them (Verification, section
+       9).

@@ -1221,8 +1221,15 @@ processor times are given beside them. The table below lists the pieces.
      - not run
    * - ``.ci/run``
      - 51 minutes
-     - not run in full
-     - --
+     - 41 minutes on a clean clone with an empty home folder
+     - 8 to 24
+
+The 41-minute run was taken after the default moved to two adaptive VCs and
+four shared packets, and two of its checks failed for that reason. The
+stalled-crossing case of ``test-cdc-reset`` sent too few packets to fill the
+larger router buffer, and the proof of M030 reached the unroll limit of the
+reader with six VCs. The case now sends enough packets for any buffer, the
+limit was raised, and both targets pass when run again alone.
 
 Without the model optimisation, a 4x4 run with assertions took the same
 processor time (49 s), but a 4x4 run without them took 14 s instead of 6 s.
