@@ -150,8 +150,6 @@ void stall_report() {
 // DPI entry points
 // ----------------------------------------------------------------------------
 
-int tb_stall_window() { return tb::window_open ? 1 : 0; }
-
 void tb_stall_note(int where, int cause) {
   int limit = where == tb::kSource ? tb::kSourceCauses : tb::kCauses;
   if (where < 0 || where >= tb::kWheres || cause < 0 || cause >= limit) {
@@ -161,4 +159,13 @@ void tb_stall_note(int where, int cause) {
   }
   tb::counts[where][cause]++;
   tb::totals[where]++;
+}
+
+void tb_stall_ports(int eject, int east, int west, int north, int south, int inject) {
+  tb_stall_note(tb::kEject, eject);
+  if (east != -1) tb_stall_note(tb::kLinkX, east);
+  if (west != -1) tb_stall_note(tb::kLinkX, west);
+  if (north != -1) tb_stall_note(tb::kLinkY, north);
+  if (south != -1) tb_stall_note(tb::kLinkY, south);
+  tb_stall_note(tb::kInject, inject);
 }

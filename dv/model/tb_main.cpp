@@ -84,12 +84,14 @@ void tb_init(int num_x, int num_y, int flit_width, int vc_adaptive, int vc_escap
 
 void tb_check_fail(const char* message) { env.error("%s", message); }
 
-void tb_ini_step(int tile, svBit rst_n, svBit aw_ready, svBit w_ready, svBit ar_ready,
-                 svBit b_valid, int b_id, int b_resp, svBit r_valid, int r_id, int r_resp,
-                 svBit r_last, const svBitVecVal* r_data, svBit* aw_valid, int* aw_id,
-                 long long* aw_addr, int* aw_ctl, svBit* w_valid, svBitVecVal* w_data,
-                 svBitVecVal* w_strb, svBit* w_last, svBit* b_ready, svBit* ar_valid, int* ar_id,
-                 long long* ar_addr, int* ar_ctl, svBit* r_ready) {
+namespace {
+
+void ini_step(int tile, svBit rst_n, svBit aw_ready, svBit w_ready, svBit ar_ready,
+              svBit b_valid, int b_id, int b_resp, svBit r_valid, int r_id, int r_resp,
+              svBit r_last, const svBitVecVal* r_data, svBit* aw_valid, int* aw_id,
+              long long* aw_addr, int* aw_ctl, svBit* w_valid, svBitVecVal* w_data,
+              svBitVecVal* w_strb, svBit* w_last, svBit* b_ready, svBit* ar_valid, int* ar_id,
+              long long* ar_addr, int* ar_ctl, svBit* r_ready) {
   IniIn in;
   in.aw_ready = aw_ready;
   in.w_ready  = w_ready;
@@ -123,12 +125,12 @@ void tb_ini_step(int tile, svBit rst_n, svBit aw_ready, svBit w_ready, svBit ar_
   *r_ready = out.r_ready;
 }
 
-void tb_targ_step(int tile, svBit rst_n, svBit aw_valid, int aw_id, long long aw_addr, int aw_ctl,
-                  svBit w_valid, const svBitVecVal* w_data, const svBitVecVal* w_strb,
-                  svBit w_last, svBit b_ready, svBit ar_valid, int ar_id, long long ar_addr,
-                  int ar_ctl, svBit r_ready, svBit* aw_ready, svBit* w_ready, svBit* ar_ready,
-                  svBit* b_valid, int* b_id, int* b_resp, svBit* r_valid, int* r_id, int* r_resp,
-                  svBit* r_last, svBitVecVal* r_data) {
+void targ_step(int tile, svBit rst_n, svBit aw_valid, int aw_id, long long aw_addr, int aw_ctl,
+               svBit w_valid, const svBitVecVal* w_data, const svBitVecVal* w_strb,
+               svBit w_last, svBit b_ready, svBit ar_valid, int ar_id, long long ar_addr,
+               int ar_ctl, svBit r_ready, svBit* aw_ready, svBit* w_ready, svBit* ar_ready,
+               svBit* b_valid, int* b_id, int* b_resp, svBit* r_valid, int* r_id, int* r_resp,
+               svBit* r_last, svBitVecVal* r_data) {
   TargIn in;
   in.aw_valid = aw_valid;
   in.aw_id    = uint32_t(aw_id);
@@ -164,9 +166,9 @@ void tb_targ_step(int tile, svBit rst_n, svBit aw_valid, int aw_id, long long aw
   put_bytes(out.r_data, r_data);
 }
 
-void tb_apb_step(int tile, svBit rst_n, svBit pready, int prdata, svBit pslverr, svBit irq,
-                 svBit* psel, svBit* penable, svBit* pwrite, int* paddr, int* pwdata, int* pstrb,
-                 int* pprot) {
+void apb_step(int tile, svBit rst_n, svBit pready, int prdata, svBit pslverr, svBit irq,
+              svBit* psel, svBit* penable, svBit* pwrite, int* paddr, int* pwdata, int* pstrb,
+              int* pprot) {
   ApbDriver& apb = *bench.apbs[tile];
   apb.step(rst_n, pready, uint32_t(prdata), pslverr, irq);
   *psel    = apb.psel;
@@ -176,6 +178,33 @@ void tb_apb_step(int tile, svBit rst_n, svBit pready, int prdata, svBit pslverr,
   *pwdata  = int(apb.pwdata);
   *pstrb   = int(apb.pstrb);
   *pprot   = int(apb.pprot);
+}
+
+}  // namespace
+
+void tb_tile_step(int tile, svBit rst_n, svBit aw_ready, svBit w_ready, svBit ar_ready,
+                  svBit b_valid, int b_id, int b_resp, svBit r_valid, int r_id, int r_resp,
+                  svBit r_last, const svBitVecVal* r_data, svBit t_aw_valid, int t_aw_id,
+                  long long t_aw_addr, int t_aw_ctl, svBit t_w_valid, const svBitVecVal* t_w_data,
+                  const svBitVecVal* t_w_strb, svBit t_w_last, svBit t_b_ready, svBit t_ar_valid,
+                  int t_ar_id, long long t_ar_addr, int t_ar_ctl, svBit t_r_ready, svBit pready,
+                  int prdata, svBit pslverr, svBit irq, svBit* aw_valid, int* aw_id,
+                  long long* aw_addr, int* aw_ctl, svBit* w_valid, svBitVecVal* w_data,
+                  svBitVecVal* w_strb, svBit* w_last, svBit* b_ready, svBit* ar_valid, int* ar_id,
+                  long long* ar_addr, int* ar_ctl, svBit* r_ready, svBit* t_aw_ready,
+                  svBit* t_w_ready, svBit* t_ar_ready, svBit* t_b_valid, int* t_b_id,
+                  int* t_b_resp, svBit* t_r_valid, int* t_r_id, int* t_r_resp, svBit* t_r_last,
+                  svBitVecVal* t_r_data, svBit* psel, svBit* penable, svBit* pwrite, int* paddr,
+                  int* pwdata, int* pstrb, int* pprot) {
+  ini_step(tile, rst_n, aw_ready, w_ready, ar_ready, b_valid, b_id, b_resp, r_valid, r_id, r_resp,
+           r_last, r_data, aw_valid, aw_id, aw_addr, aw_ctl, w_valid, w_data, w_strb, w_last,
+           b_ready, ar_valid, ar_id, ar_addr, ar_ctl, r_ready);
+  targ_step(tile, rst_n, t_aw_valid, t_aw_id, t_aw_addr, t_aw_ctl, t_w_valid, t_w_data, t_w_strb,
+            t_w_last, t_b_ready, t_ar_valid, t_ar_id, t_ar_addr, t_ar_ctl, t_r_ready, t_aw_ready,
+            t_w_ready, t_ar_ready, t_b_valid, t_b_id, t_b_resp, t_r_valid, t_r_id, t_r_resp,
+            t_r_last, t_r_data);
+  apb_step(tile, rst_n, pready, prdata, pslverr, irq, psel, penable, pwrite, paddr, pwdata, pstrb,
+           pprot);
 }
 
 // ----------------------------------------------------------------------------
@@ -381,6 +410,7 @@ int main(int argc, char** argv) {
   top->rst_noc_ni = 1;
   top->rst_tile_ni = 1;
   top->strict_reset_i = 0;
+  top->stall_window_i = 0;
   top->eval();
   drive_tile_resets(top->rst_tiles_ni, reset_plan, env.cfg.tiles());
   top->eval();
@@ -496,11 +526,13 @@ int main(int argc, char** argv) {
           run.started        = true;
           run.count_at_start = bench.target_packets();
           stall_window(true);
+          top->stall_window_i = 1;
         }
         if (!run.ended && env.noc_cycle >= run.window_end) {
           run.ended        = true;
           run.count_at_end = bench.target_packets();
           stall_window(false);
+          top->stall_window_i = 0;
         }
       }
       if (current.reset && env.noc_cycle - phase_start >= current.reset_after) {

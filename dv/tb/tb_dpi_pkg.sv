@@ -24,10 +24,13 @@ package tb_dpi_pkg;
 
   import "DPI-C" function void tb_check_fail(input string message);
 
-  // Initiator port: sampled responses in, next requests out
-  import "DPI-C" function void tb_ini_step(
+  // One tile clock edge of the initiator, target and register models:
+  // sampled design outputs in, next inputs out
+  import "DPI-C" function void tb_tile_step(
     input  int             tile,
     input  bit             rst_n,
+
+    // Initiator port
     input  bit             aw_ready,
     input  bit             w_ready,
     input  bit             ar_ready,
@@ -39,6 +42,30 @@ package tb_dpi_pkg;
     input  int             r_resp,
     input  bit             r_last,
     input  bit     [511:0] r_data,
+
+    // Target port
+    input  bit             t_aw_valid,
+    input  int             t_aw_id,
+    input  longint         t_aw_addr,
+    input  int             t_aw_ctl,
+    input  bit             t_w_valid,
+    input  bit     [511:0] t_w_data,
+    input  bit     [ 63:0] t_w_strb,
+    input  bit             t_w_last,
+    input  bit             t_b_ready,
+    input  bit             t_ar_valid,
+    input  int             t_ar_id,
+    input  longint         t_ar_addr,
+    input  int             t_ar_ctl,
+    input  bit             t_r_ready,
+
+    // Register port
+    input  bit             pready,
+    input  int             prdata,
+    input  bit             pslverr,
+    input  bit             irq,
+
+    // Initiator port
     output bit             aw_valid,
     output int             aw_id,
     output longint         aw_addr,
@@ -52,58 +79,41 @@ package tb_dpi_pkg;
     output int             ar_id,
     output longint         ar_addr,
     output int             ar_ctl,
-    output bit             r_ready
+    output bit             r_ready,
+
+    // Target port
+    output bit             t_aw_ready,
+    output bit             t_w_ready,
+    output bit             t_ar_ready,
+    output bit             t_b_valid,
+    output int             t_b_id,
+    output int             t_b_resp,
+    output bit             t_r_valid,
+    output int             t_r_id,
+    output int             t_r_resp,
+    output bit             t_r_last,
+    output bit     [511:0] t_r_data,
+
+    // Register port
+    output bit             psel,
+    output bit             penable,
+    output bit             pwrite,
+    output int             paddr,
+    output int             pwdata,
+    output int             pstrb,
+    output int             pprot
   );
 
-  // Target port: sampled requests in, next responses out
-  import "DPI-C" function void tb_targ_step(
-    input  int             tile,
-    input  bit             rst_n,
-    input  bit             aw_valid,
-    input  int             aw_id,
-    input  longint         aw_addr,
-    input  int             aw_ctl,
-    input  bit             w_valid,
-    input  bit     [511:0] w_data,
-    input  bit     [ 63:0] w_strb,
-    input  bit             w_last,
-    input  bit             b_ready,
-    input  bit             ar_valid,
-    input  int             ar_id,
-    input  longint         ar_addr,
-    input  int             ar_ctl,
-    input  bit             r_ready,
-    output bit             aw_ready,
-    output bit             w_ready,
-    output bit             ar_ready,
-    output bit             b_valid,
-    output int             b_id,
-    output int             b_resp,
-    output bit             r_valid,
-    output int             r_id,
-    output int             r_resp,
-    output bit             r_last,
-    output bit     [511:0] r_data
+  // Stall causes, counted by the harness inside a throughput window. A port
+  // that the array does not have sends -1.
+  import "DPI-C" function void tb_stall_ports(
+    input int eject,
+    input int east,
+    input int west,
+    input int north,
+    input int south,
+    input int inject
   );
-
-  import "DPI-C" function void tb_apb_step(
-    input  int tile,
-    input  bit rst_n,
-    input  bit pready,
-    input  int prdata,
-    input  bit pslverr,
-    input  bit irq,
-    output bit psel,
-    output bit penable,
-    output bit pwrite,
-    output int paddr,
-    output int pwdata,
-    output int pstrb,
-    output int pprot
-  );
-
-  // Stall causes, counted by the harness inside a throughput window
-  import "DPI-C" function int tb_stall_window();
   import "DPI-C" function void tb_stall_note(
     input int where,
     input int cause

@@ -57,7 +57,8 @@ module tb_noc (
     input logic                           rst_noc_ni,
     input logic                           rst_tile_ni,
     input logic [`TB_NUM_X*`TB_NUM_Y-1:0] rst_tiles_ni,
-    input logic                           strict_reset_i
+    input logic                           strict_reset_i,
+    input logic                           stall_window_i
 );
 
   import wn_pkg::*;
@@ -172,8 +173,10 @@ module tb_noc (
       end
     end
 
-    // Initiator port
-    always @(posedge clk_tile[i]) begin : p_ini
+    // One DPI call per edge serves all three ports, to save the simulator's
+    // cost per call. The harness steps the initiator, target and register
+    // models in that order, which keeps the random sequence of every test.
+    always @(posedge clk_tile[i]) begin : p_step
       bit             aw_valid;
       int             aw_id;
       longint         aw_addr;
@@ -188,14 +191,54 @@ module tb_noc (
       longint         ar_addr;
       int             ar_ctl;
       bit             r_ready;
+      bit             t_aw_ready;
+      bit             t_w_ready;
+      bit             t_ar_ready;
+      bit             t_b_valid;
+      int             t_b_id;
+      int             t_b_resp;
+      bit             t_r_valid;
+      int             t_r_id;
+      int             t_r_resp;
+      bit             t_r_last;
+      bit     [511:0] t_r_data;
+      bit             psel;
+      bit             penable;
+      bit             pwrite;
+      int             paddr;
+      int             pwdata;
+      int             pstrb;
+      int             pprot;
 
-      tb_ini_step(i, rst_tile_n[i], ini_resp[i].aw_ready, ini_resp[i].w_ready, ini_resp[i].ar_ready,
-                  ini_resp[i].b_valid, 32'(ini_resp[i].b.id), 32'(ini_resp[i].b.resp),
-                  ini_resp[i].r_valid, 32'(ini_resp[i].r.id), 32'(ini_resp[i].r.resp),
-                  ini_resp[i].r.last, 512'(ini_resp[i].r.data), aw_valid, aw_id, aw_addr, aw_ctl,
-                  w_valid, w_data, w_strb, w_last, b_ready, ar_valid, ar_id, ar_addr, ar_ctl,
-                  r_ready);
+      tb_tile_step(i, rst_tile_n[i], ini_resp[i].aw_ready, ini_resp[i].w_ready, ini_resp[i].ar_ready,
+                   ini_resp[i].b_valid, 32'(ini_resp[i].b.id), 32'(ini_resp[i].b.resp),
+                   ini_resp[i].r_valid, 32'(ini_resp[i].r.id), 32'(ini_resp[i].r.resp),
+                   ini_resp[i].r.last, 512'(ini_resp[i].r.data), targ_req[i].aw_valid,
+                   32'(targ_req[i].aw.id), 64'(targ_req[i].aw.addr), ax_ctl(
+                   targ_req[i].aw.len,
+                   targ_req[i].aw.size,
+                   targ_req[i].aw.burst,
+                   targ_req[i].aw.lock,
+                   targ_req[i].aw.cache,
+                   targ_req[i].aw.prot,
+                   targ_req[i].aw.qos
+                   ), targ_req[i].w_valid, 512'(targ_req[i].w.data), 64'(targ_req[i].w.strb),
+                   targ_req[i].w.last, targ_req[i].b_ready, targ_req[i].ar_valid,
+                   32'(targ_req[i].ar.id), 64'(targ_req[i].ar.addr), ax_ctl(
+                   targ_req[i].ar.len,
+                   targ_req[i].ar.size,
+                   targ_req[i].ar.burst,
+                   targ_req[i].ar.lock,
+                   targ_req[i].ar.cache,
+                   targ_req[i].ar.prot,
+                   targ_req[i].ar.qos
+                   ), targ_req[i].r_ready, apb_resp[i].pready, apb_resp[i].prdata,
+                   apb_resp[i].pslverr, irq[i], aw_valid, aw_id, aw_addr, aw_ctl, w_valid, w_data,
+                   w_strb, w_last, b_ready, ar_valid, ar_id, ar_addr, ar_ctl, r_ready, t_aw_ready,
+                   t_w_ready, t_ar_ready, t_b_valid, t_b_id, t_b_resp, t_r_valid, t_r_id, t_r_resp,
+                   t_r_last, t_r_data, psel, penable, pwrite, paddr, pwdata, pstrb, pprot);
 
+      // Initiator port
       ini_q.aw_valid <= aw_valid;
       ini_q.aw.id    <= aw_id[Cfg.axi_id_width-1:0];
       ini_q.aw.addr  <= aw_addr[Cfg.axi_addr_width-1:0];
@@ -222,70 +265,21 @@ module tb_noc (
       ini_q.ar.prot  <= ar_ctl[22:20];
       ini_q.ar.qos   <= ar_ctl[27:24];
       ini_q.r_ready  <= r_ready;
-    end
 
-    // Target port
-    always @(posedge clk_tile[i]) begin : p_targ
-      bit         aw_ready;
-      bit         w_ready;
-      bit         ar_ready;
-      bit         b_valid;
-      int         b_id;
-      int         b_resp;
-      bit         r_valid;
-      int         r_id;
-      int         r_resp;
-      bit         r_last;
-      bit [511:0] r_data;
+      // Target port
+      targ_q.aw_ready <= t_aw_ready;
+      targ_q.w_ready  <= t_w_ready;
+      targ_q.ar_ready <= t_ar_ready;
+      targ_q.b_valid  <= t_b_valid;
+      targ_q.b.id     <= t_b_id[WnTargIdBits-1:0];
+      targ_q.b.resp   <= t_b_resp[1:0];
+      targ_q.r_valid  <= t_r_valid;
+      targ_q.r.id     <= t_r_id[WnTargIdBits-1:0];
+      targ_q.r.resp   <= t_r_resp[1:0];
+      targ_q.r.last   <= t_r_last;
+      targ_q.r.data   <= t_r_data[DataBits-1:0];
 
-      tb_targ_step(i, rst_tile_n[i], targ_req[i].aw_valid, 32'(targ_req[i].aw.id),
-                   64'(targ_req[i].aw.addr), ax_ctl(
-                   targ_req[i].aw.len,
-                   targ_req[i].aw.size,
-                   targ_req[i].aw.burst,
-                   targ_req[i].aw.lock,
-                   targ_req[i].aw.cache,
-                   targ_req[i].aw.prot,
-                   targ_req[i].aw.qos
-                   ), targ_req[i].w_valid, 512'(targ_req[i].w.data), 64'(targ_req[i].w.strb),
-                   targ_req[i].w.last, targ_req[i].b_ready, targ_req[i].ar_valid,
-                   32'(targ_req[i].ar.id), 64'(targ_req[i].ar.addr), ax_ctl(
-                   targ_req[i].ar.len,
-                   targ_req[i].ar.size,
-                   targ_req[i].ar.burst,
-                   targ_req[i].ar.lock,
-                   targ_req[i].ar.cache,
-                   targ_req[i].ar.prot,
-                   targ_req[i].ar.qos
-                   ), targ_req[i].r_ready, aw_ready, w_ready, ar_ready, b_valid, b_id, b_resp,
-                   r_valid, r_id, r_resp, r_last, r_data);
-
-      targ_q.aw_ready <= aw_ready;
-      targ_q.w_ready  <= w_ready;
-      targ_q.ar_ready <= ar_ready;
-      targ_q.b_valid  <= b_valid;
-      targ_q.b.id     <= b_id[WnTargIdBits-1:0];
-      targ_q.b.resp   <= b_resp[1:0];
-      targ_q.r_valid  <= r_valid;
-      targ_q.r.id     <= r_id[WnTargIdBits-1:0];
-      targ_q.r.resp   <= r_resp[1:0];
-      targ_q.r.last   <= r_last;
-      targ_q.r.data   <= r_data[DataBits-1:0];
-    end
-
-    // Register port
-    always @(posedge clk_tile[i]) begin : p_apb
-      bit psel;
-      bit penable;
-      bit pwrite;
-      int paddr;
-      int pwdata;
-      int pstrb;
-      int pprot;
-
-      tb_apb_step(i, rst_tile_n[i], apb_resp[i].pready, apb_resp[i].prdata, apb_resp[i].pslverr,
-                  irq[i], psel, penable, pwrite, paddr, pwdata, pstrb, pprot);
-
+      // Register port
       apb_q.psel    <= psel;
       apb_q.penable <= penable;
       apb_q.pwrite  <= pwrite;
@@ -641,6 +635,7 @@ module tb_noc (
         .clk_tile_i      (clk_tile[i]),
         .rst_noc_ni      (rst_noc_ni),
         .rst_tile_ni     (rst_tile_n[i]),
+        .window_i        (stall_window_i),
         .vc_ready_i      (vc_ready),
         .vc_head_i       (vc_head),
         .vc_info_i       (vc_info),

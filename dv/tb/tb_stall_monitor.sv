@@ -17,6 +17,7 @@ module tb_stall_monitor
     input logic clk_tile_i,
     input logic rst_noc_ni,
     input logic rst_tile_ni,
+    input logic window_i,
 
     // Router input buffers and packet state
     input logic         [Ports-1:0][NumVcs-1:0]                          vc_ready_i,
@@ -63,10 +64,6 @@ module tb_stall_monitor
   // Places and causes, numbered as stall_count.cpp lists them
   // --------------------------------------------------------------------------
 
-  localparam int WhereX = 0;
-  localparam int WhereY = 1;
-  localparam int WhereInject = 2;
-  localparam int WhereEject = 3;
   localparam int WhereSource = 4;
 
   localparam int CauseSent = 0;
@@ -83,6 +80,8 @@ module tb_stall_monitor
   localparam int CauseElsewhere = 11;
   localparam int CauseLostOutput = 12;
   localparam int CauseInjStage = 13;
+
+  localparam int NoPort = -1;
 
   localparam int SrcTaken = 0;
   localparam int SrcEmpty = 1;
@@ -260,24 +259,20 @@ module tb_stall_monitor
   // --------------------------------------------------------------------------
 
   // The harness opens the window and checks that every port was counted in
-  // every cycle of it, so nothing is worked out outside a window.
+  // every cycle of it, so nothing is worked out outside a window. One DPI
+  // call carries all ports of a cycle.
   always @(posedge clk_noc_i) begin
-    if (rst_noc_ni && tb_stall_window() != 0) begin
-      tb_stall_note(WhereEject, output_cause(int'(WnPortLocal)));
-      if (Cfg.num_x > 1) begin
-        tb_stall_note(WhereX, output_cause(int'(WnPortEast)));
-        tb_stall_note(WhereX, output_cause(int'(WnPortWest)));
-      end
-      if (Cfg.num_y > 1) begin
-        tb_stall_note(WhereY, output_cause(int'(WnPortNorth)));
-        tb_stall_note(WhereY, output_cause(int'(WnPortSouth)));
-      end
-      tb_stall_note(WhereInject, inject_cause());
+    if (rst_noc_ni && window_i) begin
+      tb_stall_ports(output_cause(int'(WnPortLocal)),
+                     (Cfg.num_x > 1) ? output_cause(int'(WnPortEast)) : NoPort,
+                     (Cfg.num_x > 1) ? output_cause(int'(WnPortWest)) : NoPort,
+                     (Cfg.num_y > 1) ? output_cause(int'(WnPortNorth)) : NoPort,
+                     (Cfg.num_y > 1) ? output_cause(int'(WnPortSouth)) : NoPort, inject_cause());
     end
   end
 
   always @(posedge clk_tile_i) begin
-    if (rst_tile_ni && tb_stall_window() != 0) tb_stall_note(WhereSource, source_cause());
+    if (rst_tile_ni && window_i) tb_stall_note(WhereSource, source_cause());
   end
 
 endmodule
