@@ -22,6 +22,10 @@ TOP_DEPS = $(TOP_CPP) $(TOP_HDR) $(TOP_SV) $(wildcard $(ROOT)/rtl/*/*.sv $(ROOT)
 TOP_VFLAGS := $(VFLAGS) $(TOP_VFLAGS_EXTRA) --cc --exe --build -j 4 --top-module tb_noc \
               -CFLAGS -std=c++17 -CFLAGS -I$(ROOT)/dv/model
 
+# Every top-level build compiles the same harness files, which ccache shares
+# between them where it is installed (CI installs it)
+TOP_OBJCACHE ?= $(shell command -v ccache 2> /dev/null)
+
 # Throughput variants add themselves here and get build rules, but no CI tests
 PERF_VARIANTS :=
 
@@ -35,7 +39,8 @@ define TOP_CONFIG_RULES
 $(TOP_DIR)/$(1)/Vtb_noc: $(TOP_DEPS) $(ROOT)/dv/configs/$(1).mk
 	@mkdir -p $$(@D)
 	@echo "build  top $(1)"
-	@cd $(ROOT) && $(SIM_VERILATE) $(TOP_VFLAGS) $(TOP_DEFINES_$(1)) --Mdir $$(@D) -o Vtb_noc \
+	@cd $(ROOT) && OBJCACHE=$(TOP_OBJCACHE) $(SIM_VERILATE) $(TOP_VFLAGS) \
+	  $(TOP_DEFINES_$(1)) --Mdir $$(@D) -o Vtb_noc \
 	  $(TOP_RTL) $(TOP_SV) $(TOP_CPP) > $$(@D)/build.txt 2>&1 || \
 	  { tail -n 40 $$(@D)/build.txt; exit 1; }
 
