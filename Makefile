@@ -30,11 +30,6 @@ VFLAGS := --assert --timing -Wno-fatal -Wno-lint -Wno-style \
 
 TEST_TARGETS :=
 
-# Top-level builds keep the simulator's model optimisation. Without it the
-# 16x16 build ran past 18 processor minutes unfinished, and runs without
-# assertions took twice as long.
-TOP_VFLAGS_EXTRA ?= -O2
-
 include $(wildcard dv/unit/*/unit.mk)
 include dv/top.mk
 include dv/murphi/model.mk

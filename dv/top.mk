@@ -18,6 +18,11 @@ TOP_SV  := $(ROOT)/dv/tb/tb_dpi_pkg.sv \
 TOP_RTL ?= -f $(ROOT)/rtl/sim_models.f -f $(ROOT)/rtl/wn_noc.f
 TOP_DEPS = $(TOP_CPP) $(TOP_HDR) $(TOP_SV) $(wildcard $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*.f)
 
+# Builds with the design's assertions go without the model optimisation,
+# which gains nothing on the simulator's assertion engine and takes most of
+# the build. A build without assertions sets -O2 in TOP_VFLAGS_<build>.
+TOP_VFLAGS_EXTRA ?=
+
 # The harness must also build with plain Verilator, so only shared options go here
 TOP_VFLAGS := $(VFLAGS) $(TOP_VFLAGS_EXTRA) --cc --exe --build -j 4 --top-module tb_noc \
               -CFLAGS -std=c++17 -CFLAGS -I$(ROOT)/dv/model
@@ -39,7 +44,7 @@ define TOP_CONFIG_RULES
 $(TOP_DIR)/$(1)/Vtb_noc: $(TOP_DEPS) $(ROOT)/dv/configs/$(1).mk
 	@mkdir -p $$(@D)
 	@echo "build  top $(1)"
-	@cd $(ROOT) && OBJCACHE=$(TOP_OBJCACHE) $(SIM_VERILATE) $(TOP_VFLAGS) \
+	@cd $(ROOT) && OBJCACHE=$(TOP_OBJCACHE) $(SIM_VERILATE) $(TOP_VFLAGS) $(TOP_VFLAGS_$(1)) \
 	  $(TOP_DEFINES_$(1)) --Mdir $$(@D) -o Vtb_noc \
 	  $(TOP_RTL) $(TOP_SV) $(TOP_CPP) > $$(@D)/build.txt 2>&1 || \
 	  { tail -n 40 $$(@D)/build.txt; exit 1; }

@@ -2,6 +2,9 @@
 # 16x16.mk : largest torus, short runs
 # ============================================================================
 
+# Without the model optimisation this build ran past 18 processor minutes
+# unfinished, where it takes about 12 with it
 TOP_DEFINES_16x16 := +define+TB_NUM_X=16 +define+TB_NUM_Y=16 +define+TB_AXI_DATA_WIDTH=256 \
                   +define+TB_TILE_SYNC=1
+TOP_VFLAGS_16x16  := -O2
 TOP_TESTS_16x16   := random_short
