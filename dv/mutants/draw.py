@@ -191,6 +191,18 @@ def shuffle(items, count):
     return result.stdout.splitlines()
 
 
+def parse_unit(spec):
+    """Unit name and its inclusive line ranges, none for the whole file."""
+    unit, _, text = spec.partition(":")
+    ranges = []
+    for part in filter(None, text.split("+")):
+        match = re.fullmatch(r"(\d+)-(\d+)", part)
+        if not match or int(match.group(1)) > int(match.group(2)):
+            sys.exit(f"draw.py: bad line range {part} in {spec}")
+        ranges.append((int(match.group(1)), int(match.group(2))))
+    return unit, ranges
+
+
 # ----------------------------------------------------------------------------
 # Table
 # ----------------------------------------------------------------------------
@@ -214,12 +226,15 @@ def write_rows(table, rows):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--units", required=True, help="units, e.g. wn_rob wn_inbuf")
+    parser.add_argument("--units", required=True,
+                        help="units, each with optional line ranges, e.g. wn_rob wn_inbuf:120-180+400-460")
     parser.add_argument("--count", type=int, required=True, help="rows to add")
     parser.add_argument("--root", default=".", help="repository root")
     parser.add_argument("--table", default=str(TABLE))
     parser.add_argument("--test", default="test-{short}",
                         help="catching make target; {unit} and {short} expand")
+    parser.add_argument("--list", action="store_true",
+                        help="print the candidate lines and leave the table alone")
     args = parser.parse_args()
 
     root = pathlib.Path(args.root).resolve()
@@ -237,7 +252,8 @@ def main():
 
     control, datapath = [], []
     units = args.units.replace(",", " ").split()
-    for unit in units:
+    for spec in units:
+        unit, ranges = parse_unit(spec)
         files = sorted((root / "rtl").rglob(unit + ".sv"))
         if not files:
             sys.exit(f"draw.py: no RTL for unit {unit}")
@@ -245,8 +261,16 @@ def main():
         for number, _, is_control in classify(files[0]):
             if (relative, str(number)) in taken:
                 continue
+            if ranges and not any(first <= number <= last for first, last in ranges):
+                continue
             key = f"{unit}\t{relative}\t{number}"
             (control if is_control else datapath).append(key)
+
+    if args.list:
+        for kind, keys in (("control", control), ("datapath", datapath)):
+            for key in keys:
+                print(kind + "\t" + key.replace("\t", " "))
+        return
 
     half = args.count // 2
     picks = shuffle(control, half) + shuffle(datapath, args.count - half)
