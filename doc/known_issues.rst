@@ -100,3 +100,13 @@ open; a release has all its features and no known data corruption or hang.
        16x16 testbench build more than 12 processor minutes. CI starts them
        first and runs every other check beside them (Verification, section
        9).
+   * - 11
+     - ``test-cdc-reset-cut`` fails on an assertion (``a_hdr_stable`` in
+       ``wn_cdc_inj_queue``) in the build with one clock. With the response
+       credits used up, complete responses wait in the target's injection
+       queue, and a tile reset cuts the response being written behind them.
+       The queue then drops its front header valid for one cycle while that
+       header is not taken.
+     - The flush gates the valid of whichever header is at the front, also
+       when that header belongs to a complete packet. The case runs in
+       ``make test`` without failing it, until the queue is fixed.

@@ -18,6 +18,9 @@ module tb_cdc_reset;
   int passed = 0;
   int failed = 0;
   int cfgs_done = 0;
+  bit cut_stalled = 1'b0;
+
+  initial cut_stalled = $test$plusargs("cut_stalled");
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -192,8 +195,10 @@ module tb_cdc_reset;
     flit_t      rsp_inj_log            [$];
     wn_credit_t req_owed               [$];
     wn_credit_t req_mc_owed            [$];
+    wn_credit_t rsp_owed               [$];
     bit         req_credit_hold = 1'b0;
     bit         req_mc_hold = 1'b0;
+    bit         rsp_credit_hold = 1'b0;
 
     // Request credits can be held back to model a congested local input
     always @(posedge clk_noc) begin
@@ -202,14 +207,17 @@ module tb_cdc_reset;
       end else if (req_inj_flit.valid) begin
         req_owed.push_back('{valid: 1'b1, vc: req_inj_flit.vc});
       end
+      if (rsp_inj_flit.valid) rsp_owed.push_back('{valid: 1'b1, vc: rsp_inj_flit.vc});
       if (!rst_noc_n) begin
         req_owed.delete();
         req_mc_owed.delete();
+        rsp_owed.delete();
       end
       if (!req_credit_hold && req_owed.size() != 0) req_inj_credit <= req_owed.pop_front();
       else if (!req_mc_hold && req_mc_owed.size() != 0) req_inj_credit <= req_mc_owed.pop_front();
       else req_inj_credit <= '0;
-      rsp_inj_credit <= '{valid: rsp_inj_flit.valid, vc: rsp_inj_flit.vc};
+      if (!rsp_credit_hold && rsp_owed.size() != 0) rsp_inj_credit <= rsp_owed.pop_front();
+      else rsp_inj_credit <= '0;
       if (rst_noc_n && req_inj_flit.valid) req_inj_log.push_back(req_inj_flit);
       if (rst_noc_n && rsp_inj_flit.valid) rsp_inj_log.push_back(rsp_inj_flit);
     end
@@ -228,6 +236,28 @@ module tb_cdc_reset;
       if (targ_req_data_valid) targ_word_count++;
       if (ini_rsp_hdr_valid) ini_hdr_log.push_back(ini_rsp_hdr);
       if (ini_rsp_data_valid) ini_word_count++;
+    end
+
+    // ------------------------------------------------------------------------
+    // Target guard ports: error responses ahead of the first new request
+    // ------------------------------------------------------------------------
+
+    int guard_errors = 0;
+    int errors_at_pass = -1;
+    bit watch_pass = 1'b0;
+
+    // The pass is sampled ahead of the count, so an error response leaving in
+    // the same cycle as the request is not counted before it.
+    always @(posedge clk_noc) begin
+      if (watch_pass && errors_at_pass < 0 && u_dut.u_targ_guard.req_valid_o &&
+          u_dut.u_targ_guard.req_ready_i && u_dut.u_targ_guard.req_head_o) begin
+        errors_at_pass = guard_errors;
+      end
+      if (u_dut.u_targ_guard.rsp_valid_o && u_dut.u_targ_guard.rsp_ready_i &&
+          u_dut.u_targ_guard.rsp_head_o &&
+          hdr_of(u_dut.u_targ_guard.rsp_data_o[WnHdrBits-1:0]).resp == WnRespSlverr) begin
+        guard_errors++;
+      end
     end
 
     // ------------------------------------------------------------------------
@@ -858,6 +888,77 @@ module tb_cdc_reset;
       check(ini_hdr_log.size() == 0, $sformatf("cfg %0d responses of four resets earlier dropped", c
             ));
       first_access("fourth tile reset");
+
+      // ----------------------------------------------------------------------
+      // Target: the last error response waits for room while a new request
+      // waits behind it
+      // ----------------------------------------------------------------------
+
+      // With response credits held, the tile answers reads until the
+      // injection queue is full and its answer stalls. Header-only answers
+      // stall whole. Full answers (+cut_stalled) stall in mid-packet, so the
+      // reset below also cuts a packet behind complete ones.
+      rsp_credit_hold = 1'b1;
+      count           = 0;
+      waited          = 0;
+      while (waited < 300 && count < 400) begin
+        seen_before = targ_hdr_log.size();
+        eject(1'b0, make_hdr(WnPktReadReq, 1, 1, 8'h80 + 8'(count % 64)), 99);
+        while (targ_hdr_log.size() == seen_before) noc_cycles(1);
+        hdr           = make_hdr(WnPktReadResp, cut_stalled ? FullLen : 1, 0, 8'h80 + 8'(count % 64));
+        hdr.hdr.dst_x = 4'd5;
+        hdr.hdr.dst_y = 4'd6;
+        waited        = 0;
+        fork
+          send_response(hdr, cut_stalled ? FullWords : 0);
+        join_none
+        while (targ_rsp_hdr_valid || targ_rsp_data_valid || waited == 0) begin
+          noc_cycles(1);
+          if (++waited >= 300) break;
+        end
+        count++;
+      end
+      check(waited >= 300, $sformatf("cfg %0d response stream stalls without credits", c));
+
+      // The stalled answer is cut by a tile reset, and a new request arrives
+      // once the tile is up
+      rsp_inj_log.delete();
+      targ_hdr_log.delete();
+      guard_errors   = 0;
+      errors_at_pass = -1;
+      watch_pass     = 1'b0;
+      tile_reset(30);
+      noc_cycles(40);
+      watch_pass = 1'b1;
+      eject(1'b0, make_hdr(WnPktReadReq, 1, 1, 8'hd0), 99);
+      noc_cycles(40);
+
+      // One credit at a time, so that each error response waits for room
+      waited = 0;
+      while (targ_hdr_log.size() == 0 && waited < 600) begin
+        rsp_credit_hold = 1'b0;
+        noc_cycles(1);
+        rsp_credit_hold = 1'b1;
+        noc_cycles(19);
+        waited++;
+      end
+      rsp_credit_hold = 1'b0;
+      noc_cycles(100);
+      count = 0;
+      foreach (rsp_inj_log[i]) if (flit_hdr(rsp_inj_log[i]).resp == WnRespSlverr) count++;
+      check(targ_hdr_log.size() == 1 && targ_hdr_log[0].hdr.tag == 8'hd0, $sformatf(
+            "cfg %0d request after stalled error responses", c));
+      check(count != 0 && errors_at_pass == count, $sformatf(
+            "cfg %0d request passed after %0d of %0d error responses", c, errors_at_pass, count));
+      hdr           = make_hdr(WnPktReadResp, 1, 0, 8'hd0);
+      hdr.hdr.dst_x = 4'd5;
+      hdr.hdr.dst_y = 4'd6;
+      send_response(hdr, 0);
+      noc_cycles(20);
+      watch_pass = 1'b0;
+      rsp_inj_log.delete();
+      targ_hdr_log.delete();
+      ini_hdr_log.delete();
 
       $display("cfg %0d (tile_sync %0d) finished at %0t", c, Cfg.tile_sync, $time);
       cfgs_done++;
