@@ -25,6 +25,10 @@ TEST_RAN = re.compile(r"\d+ passed, \d+ failed|%Fatal|Assertion failed|^FAIL|^ER
 BUILD_COMMAND = re.compile(r"--binary|--build|--cc\b|--exe\b|\bmkdir\b|\b(cc|c\+\+|g\+\+)\s")
 MAKE_FAILURE = re.compile(r"^make(\[\d+\])?: \*\*\* \[", re.MULTILINE)
 
+# The router suite counts the runs of a testbench that did not build as
+# failed, so its own build message decides first.
+ROUTER_BUILD_FAILED = re.compile(r"^build of router testbench \S+ failed", re.M)
+
 # ----------------------------------------------------------------------------
 # Copy and apply
 # ----------------------------------------------------------------------------
@@ -80,6 +84,8 @@ def classify(returncode, log, work):
     """Killed, unless the recipe line that failed is a build command."""
     if returncode == 0:
         return "survived"
+    if ROUTER_BUILD_FAILED.search(log):
+        return "build-error"
     # A test that ran and reported is a kill, whatever line make names: make
     # gives the first line of a recipe that spans several lines
     if TEST_RAN.search(log):
@@ -107,12 +113,14 @@ def run_one(row, root, work_root, timeout):
     work = work_root / row["id"]
     copy_tree(root, work)
     if not apply(row, work):
-        return row["id"], "line-gone", 0
+        return row["id"], "line-gone", 0, 0
     # The test column is a make target, with variables that narrow it where
     # given. A make that started this script shares its job slots with the
     # make of each copy, which stops at the first failure even under make -k.
     # Own process group, so a time-out also ends the simulation under make.
-    command = ["make", "--no-keep-going"] + shlex.split(row["test"])
+    usage = work_root / (row["id"] + ".cpu")
+    command = ["/usr/bin/time", "-f", "%U %S", "-o", str(usage),
+               "make", "--no-keep-going"] + shlex.split(row["test"])
     process = subprocess.Popen(
         command, cwd=work, stdout=subprocess.PIPE,
         stderr=subprocess.STDOUT, text=True, start_new_session=True,
@@ -122,12 +130,21 @@ def run_one(row, root, work_root, timeout):
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
         process.communicate()
-        return row["id"], "timeout", round(time.monotonic() - start)
+        return row["id"], "timeout", round(time.monotonic() - start), None
     (work_root / (row["id"] + ".log")).write_text(log)
     status = classify(process.returncode, log, work)
     if status == "killed":
         shutil.rmtree(work, ignore_errors=True)
-    return row["id"], status, round(time.monotonic() - start)
+    return row["id"], status, round(time.monotonic() - start), processor_seconds(usage)
+
+
+def processor_seconds(usage):
+    """User plus system time of the test's make and its children."""
+    try:
+        user, system = usage.read_text().split()[-2:]
+        return round(float(user) + float(system))
+    except (OSError, ValueError):
+        return None
 
 
 def main():
@@ -139,6 +156,7 @@ def main():
     parser.add_argument("--allowed", type=int, default=2, help="survivors allowed")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--first", default="", help="tests whose rows start first")
+    parser.add_argument("--ids", default="", help="run only these rows, e.g. M039 M040")
     args = parser.parse_args()
 
     root = pathlib.Path(args.root).resolve()
@@ -156,18 +174,26 @@ def main():
     # make target of the proof, which is not a test of the mutant
     # The longest tests start first, so that none of them is left alone at the end
     pending = [r for r in rows if r["status"] != "equivalent"]
+    if args.ids:
+        chosen = set(args.ids.replace(",", " ").split())
+        unknown = chosen - {r["id"] for r in rows}
+        if unknown:
+            sys.exit(f"run.py: no rows {' '.join(sorted(unknown))}")
+        pending = [r for r in pending if r["id"] in chosen]
     first = shlex.split(args.first)
     pending.sort(key=lambda r: first.index(r["test"]) if r["test"] in first else len(first))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda r: run_one(r, root, work_root, args.timeout), pending))
 
     status = {r["id"]: r["status"] for r in rows}
-    status.update({mutant: result for mutant, result, _ in results})
-    seconds = {mutant: elapsed for mutant, _, elapsed in results}
+    status.update({mutant: result for mutant, result, _, _ in results})
+    seconds = {mutant: (elapsed, cpu) for mutant, _, elapsed, cpu in results}
+    print("id\tstatus\twall\tcpu\tline\toperator")
     for row in rows:
         row["status"] = status[row["id"]]
-        elapsed = f"{seconds[row['id']]} s" if row["id"] in seconds else "-"
-        print(f"{row['id']}\t{row['status']}\t{elapsed}\t{row['file']}:{row['line']}\t{row['operator']}")
+        elapsed, cpu = seconds.get(row["id"], ("-", "-"))
+        cpu = "?" if cpu is None else cpu
+        print(f"{row['id']}\t{row['status']}\t{elapsed}\t{cpu}\t{row['file']}:{row['line']}\t{row['operator']}")
     draw.write_rows(table, rows)
 
     survivors = [r for r in rows if r["status"] in ("survived", "timeout")]
