@@ -847,8 +847,12 @@ written from the unit's contract.
    * - ``test-cdc-reset``, ``test-targ-netrst``
      - each reset alone in mid-packet on the four crossings in both clock
        modes, an access in the first cycle after each reset, the guard
-       counts, epoch discard and write hold, target error responses, target
-       bursts finished across a network reset, the multicast queue credits
+       counts, epoch discard and write hold, target error responses and the
+       hold of new requests behind them, target bursts finished across a
+       network reset, the multicast queue credits
+   * - ``test-cdc-reset-cut``
+     - the error response case with the tile's answer cut in mid-packet behind
+       complete ones, which fails and is listed in the known issues
    * - ``formal-sim``
      - the formal checkers of the input buffer bound into its testbench, with
        and without multicast VCs
@@ -856,16 +860,33 @@ written from the unit's contract.
 6. Mutants
 ==========
 
-``dv/mutants/mutants.tsv`` holds deliberate test bugs, each applied by
-``make mutants`` to a copy of the repository and run against the test named in
-its row. The rows were drawn by ``dv/mutants/draw.py`` with ``shuf`` from the
-units' RTL, half in control logic, with the fault picked from a fixed list of
-operators, and the table was committed before the first run. A row of the
-router suite names the one run that kills its mutant, as a ``ROUTER_RUNS``
-setting beside ``test-router`` (M029 ``single:starve``, M031 and M032
-``single:random``). Each of these was checked to fail under its mutant, and the
-waived M028 runs against the whole suite. The outcome of the last run is given
-in the table below.
+``dv/mutants/mutants.tsv`` holds deliberate test bugs. Each row gives one RTL
+line, its old and new text and the test that must catch it. ``make mutants``
+applies every row to a copy of the repository and runs the row's test there,
+so the product tree is never changed. A run fails when more than two rows
+survive. A failure reported by the testbench, an assertion or the cycle
+watchdog is a kill. A build error or a run that reaches the wall-clock limit
+is not.
+
+The rows were drawn by ``dv/mutants/draw.py`` with ``shuf`` and a fixed
+random source, half in control logic, with the fault picked from a fixed list
+of operators. Each draw was committed before its first run. Later draws only
+add rows, and a row leaves only when its mutant does not build or its line is
+gone. The first draw gave M001 to M038 across the units. The second gave
+M039 to M050 in the multicast split, route and header rewrite, in the ack
+counting of the reorder buffer (``--units wn_rob_wr:81-176``, a line range
+of the draw) and in the two port guards.
+
+Each row names the shortest test found to catch it. A row of the router suite
+names the one run that kills it, as a ``ROUTER_RUNS`` setting beside
+``test-router`` (M029 ``single:starve``, M031 and M032 ``single:random``).
+The multicast route and rewrite rows M039, M040, M042 and M044 run against
+``test-xbar``, which drives headers that no split produces and catches each
+in seconds. ``test-mctree`` also caught M039, M042 and M044, M039 after
+215 processor seconds. M043 runs against ``test-rob-3x5`` because the 3x5
+torus has halves of unequal height.
+
+The outcome of the last run is given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -874,13 +895,14 @@ in the table below.
    * - Outcome
      - Rows
    * - killed by the catching test
-     - 25
+     - 33
    * - proved equivalent (``make mutants-equiv``)
-     - M030 (eqy), M009, M021, M022 and M036 (SymbiYosys miter, abc pdr)
+     - M030, M041 and M048 (eqy), and M009, M021, M022, M036 and M050
+       (SymbiYosys miter, abc pdr)
    * - killed by a new check
-     - M018, by the check of unused request header fields in ``test-rob``;
-       M035, by ``test-xbar``, which drives headers that no multicast split
-       produces
+     - M018, by the check of unused request header fields in ``test-rob``,
+       M035, by ``test-xbar``, and M045, by the error response case of
+       ``test-cdc-reset``
    * - removed, line gone
      - M002, whose line left the input buffer when its occupancy began to
        count credits, and M024, whose line in the target port changed when
@@ -888,13 +910,245 @@ in the table below.
    * - waived
      - M004 and M028
 
+The rows per unit are listed below, with removed rows left out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 16 12
+
+   * - Unit
+     - Rows
+     - Killed
+     - Equivalent
+     - Waived
+   * - ``wn_inbuf``
+     - 3
+     - 2
+     - 0
+     - 1
+   * - ``wn_route``
+     - 2
+     - 2
+     - 0
+     - 0
+   * - ``wn_link``
+     - 1
+     - 1
+     - 0
+     - 0
+   * - ``wn_xbar``
+     - 2
+     - 1
+     - 1
+     - 0
+   * - ``wn_vcalloc``
+     - 5
+     - 3
+     - 1
+     - 1
+   * - ``wn_mc_route``
+     - 2
+     - 2
+     - 0
+     - 0
+   * - ``wn_mc_next``
+     - 6
+     - 6
+     - 0
+     - 0
+   * - ``wn_mc_split``
+     - 4
+     - 2
+     - 2
+     - 0
+   * - ``wn_qos``
+     - 1
+     - 1
+     - 0
+     - 0
+   * - ``wn_rob_wr``
+     - 3
+     - 2
+     - 1
+     - 0
+   * - ``wn_rob_rd``
+     - 2
+     - 2
+     - 0
+     - 0
+   * - ``wn_rob_list``
+     - 1
+     - 1
+     - 0
+     - 0
+   * - ``wn_ni_init_geom``
+     - 2
+     - 2
+     - 0
+     - 0
+   * - ``wn_ni_init_rd``
+     - 1
+     - 1
+     - 0
+     - 0
+   * - ``wn_ni_targ_rdata``
+     - 1
+     - 1
+     - 0
+     - 0
+   * - ``wn_cdc_pack``
+     - 1
+     - 1
+     - 0
+     - 0
+   * - ``wn_cdc_inj``
+     - 2
+     - 0
+     - 2
+     - 0
+   * - ``wn_cdc_ini_guard``
+     - 1
+     - 0
+     - 1
+     - 0
+   * - ``wn_cdc_targ_guard``
+     - 3
+     - 3
+     - 0
+     - 0
+   * - ``wn_csr``
+     - 2
+     - 2
+     - 0
+     - 0
+   * - ``wn_ram_1r1w``
+     - 1
+     - 1
+     - 0
+     - 0
+   * - total
+     - 46
+     - 36
+     - 8
+     - 2
+
 Two survivors are waived. M004 sets the input register's tail flag to one in
 reset. The flag is read only together with the valid flag, except on a read
-of an empty VC, which the router never issues; a miter proof with that
+of an empty VC, which the router never issues. A miter proof with that
 assumption did not finish within eight minutes. M028 turns a header high one
 cycle after its age reaches ``age_threshold`` instead of at that cycle. No test
 observes the cycle at which a header turns high, and the service bound of the
 microarchitecture, section 4.3, holds either way.
+
+The rows of the second draw proved equivalent are explained below.
+
+- M041 runs the reach scan of the multicast split one slot past its end. The
+  extra step reads past the pending bits and writes a reach bit that does not
+  exist, so nothing that is used changes.
+- M048 widens the header slice of a response in the initiator guard. The
+  header function takes only the header's own bits.
+- M050 gives the write side of the reorder buffer an all-ones retire slot
+  when no slot is granted. Every use of that slot is qualified by the retire
+  flag, which is set only with a grant. The proof cuts every register into a
+  shared input and a compared output, so it holds from any state. It took
+  144 s, where eqy with a partition per bit had not finished after twenty
+  minutes.
+
+M045 lets a request into a tile that is back up from reset while the last
+error response of that reset still waits in the guard's error register.
+``test-cdc-reset`` now holds the response credits until the tile's answers
+stall, resets the tile and presents a new request once the tile is up. It
+then returns one credit every 20 cycles and checks at the target guard's
+ports that the request passes into the tile only after every error response
+of the reset has left the guard (microarchitecture, section 7.3).
+
+The table below gives the run of each row of the second draw, measured one
+row at a time on a shared machine. The processor time counts the make of
+the copy and everything it starts. The proofs ran with two jobs and give wall
+time only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 34 26 10 10 10
+
+   * - Row
+     - Line
+     - Test
+     - Outcome
+     - Wall (s)
+     - CPU (s)
+   * - M039
+     - ``wn_mc_next.sv:65``
+     - ``test-xbar``
+     - killed
+     - 2
+     - 1
+   * - M040
+     - ``wn_mc_route.sv:87``
+     - ``test-xbar``
+     - killed
+     - 3
+     - 1
+   * - M041
+     - ``wn_mc_split.sv:174``
+     - ``mutants-equiv-M041``
+     - equivalent
+     - 32
+     - \-
+   * - M042
+     - ``wn_mc_next.sv:53``
+     - ``test-xbar``
+     - killed
+     - 1
+     - 0
+   * - M043
+     - ``wn_mc_split.sv:79``
+     - ``test-rob-3x5``
+     - killed
+     - 2
+     - 1
+   * - M044
+     - ``wn_mc_next.sv:87``
+     - ``test-xbar``
+     - killed
+     - 2
+     - 1
+   * - M045
+     - ``wn_cdc_targ_guard.sv:135``
+     - ``test-cdc-reset``
+     - killed
+     - 4
+     - 1
+   * - M046
+     - ``wn_cdc_targ_guard.sv:140``
+     - ``test-cdc-reset``
+     - killed
+     - 1
+     - 1
+   * - M047
+     - ``wn_cdc_targ_guard.sv:91``
+     - ``test-cdc-reset``
+     - killed
+     - 1
+     - 1
+   * - M048
+     - ``wn_cdc_ini_guard.sv:160``
+     - ``mutants-equiv-M048``
+     - equivalent
+     - 75
+     - \-
+   * - M049
+     - ``wn_rob_wr.sv:165``
+     - ``test-rob-acks``
+     - killed
+     - 3
+     - 2
+   * - M050
+     - ``wn_rob_wr.sv:130``
+     - ``mutants-equiv-M050``
+     - equivalent
+     - 144
+     - \-
 
 7. Formal proofs
 ================
