@@ -93,13 +93,17 @@ open; a release has all its features and no known data corruption or hang.
        one (``make pnr``, ``make eq``) before the multicast and reset changes,
        and not since.
    * - 10
-     - CI takes longer than the aim of ten minutes.
-     - ``.ci/run`` took 41 minutes on a clean clone on the 8-core machine.
-       ``perf_uniform`` and ``perf_transpose`` each simulate 23,000 cycles of
-       the 8x8 network and take 22 to 23 minutes of wall time there, and the
-       16x16 testbench build more than 12 processor minutes. CI starts them
-       first and runs every other check beside them (Verification, section
-       9).
+     - CI takes longer than the aim of half an hour. It took 41 minutes on a
+       clean clone on the 8-core machine, and needs an estimated 70 to 80
+       minutes on two cores, which was not measured.
+     - CI needs about 140 processor minutes. Most of it is top-level
+       simulation, which the simulator spends in its own model of the design.
+       Runs with assertions use its assertion engine, four to eight times
+       slower than runs without. ``perf_uniform`` and ``perf_transpose`` each
+       simulate about 23,000 cycles of the 8x8 network at 25 to 29 cycles per
+       processor second, and the 16x16 testbench build takes more than 12
+       processor minutes. CI starts them first and runs every other check
+       beside them (Verification, sections 3.5 and 9).
    * - 11
      - ``test-cdc-reset-cut`` fails on an assertion (``a_hdr_stable`` in
        ``wn_cdc_inj_queue``) in the build with one clock. With the response

@@ -339,93 +339,118 @@ through other errors.
 3.5 Run time
 ------------
 
-The table below gives the processor time of each build's tests in
-``make test-top``, measured with ``TOP_WRAP='/usr/bin/time -f %U -o $@.cpu'``.
-The machine was shared with other heavy jobs during the measurement, so wall
-times were several times longer than an idle machine gives and are not
-quoted. The 8x8 build with assertions simulates about 10 network cycles per
-processor second and perf8x8, without them, about 57 at zero load.
+Nearly all of a top-level run is spent in the simulator's model of the design.
+A profile of ``perf_uniform`` on perf8x8, with its warm-up and window cut to
+1,000 and 2,000 cycles (3,829 network cycles in all), put about 96 % of the
+samples in the simulator's model and run-time code and under 4 % in the
+harness, the reference model and the tile models together. The falling clock
+edges take under 1 % of the evaluation time. Without assertions the 8x8
+network simulates about 65 network cycles per processor second when idle and
+25 to 29 under saturating traffic, so each throughput run of about 23,000
+cycles costs 13 to 15 processor minutes. With assertions the simulator moves
+to its assertion engine, which runs the 8x8 network at about 9 cycles per
+processor second (``smoke`` on 8x8, 760 cycles in 88 s).
+
+The table below gives what each option or change did to the processor time
+of the same run or build. The machine was shared at load averages of 14 to 30
+during these runs, which moves a processor time by up to about 10 %, so only
+larger differences are taken as real. Runs marked as side by side ran at the
+same time on one load. Every changed run, except the probe that switches the
+stall monitor off, gave the same log as the run before it, line for line.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 10 16 60
+   :widths: 30 26 14 14 16
+
+   * - Option or change
+     - Run or build (make target)
+     - Before (s)
+     - After (s)
+     - Result
+   * - ``--timing`` left out
+     - profiling run, ``top-build-perf8x8``
+     - 162
+     - 151
+     - noise, kept
+   * - ``-O3`` instead of ``-O2``
+     - profiling run, ``top-build-perf8x8``
+     - 162
+     - 151
+     - noise, kept ``-O2``
+   * - build cache of the simulator
+     - ``top-build-perf8x8``
+     - 276
+     - 266
+     - none, not used
+   * - stall monitor switched off (probe only)
+     - profiling run, ``top-build-perf8x8``
+     - 162
+     - 146
+     - bound on its cost
+   * - one DPI call per tile and edge, stall window as a testbench input
+     - profiling run with a 300-cycle window, side by side
+     - 47.6
+     - 46.3
+     - adopted
+   * - no model optimisation with assertions
+     - ``top-build-8x8``
+     - 196
+     - 10
+     - adopted
+   * - no model optimisation with assertions
+     - ``smoke`` on 8x8, side by side
+     - 89.7
+     - 87.5
+     - adopted
+   * - no model optimisation with assertions
+     - ``random_mixed`` and ``reset_net`` on 2x2, side by side
+     - 10.1, 6.8
+     - 8.9, 6.4
+     - adopted
+   * - harness objects shared through ccache
+     - ``top-build-2x2`` without optimisation
+     - 42
+     - 7
+     - adopted
+
+The ``--threads 2`` option was tried but not timed to the end, because at a
+load of 28 its threads waited on each other. CI fills every core with jobs,
+so it would not lower the processor total. The perf8x8 build keeps ``-O2``,
+because a run without assertions takes about twice as long without it. The
+16x16 build keeps it too, because its build without it has not finished
+(section 9).
+
+The builds and their CI tests are listed below. Every build except perf8x8
+runs with the design's assertions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
 
    * - Build
-     - Tests
-     - Processor time (s)
-     - Longest test, processor time (s)
+     - CI tests
+     - Model optimisation and notes
    * - 8x8
-     - 5
-     - 426
-     - random_full, 219
-   * - 4x4
-     - 14
-     - 452
-     - qos_rate, 132
-   * - 1x7
-     - 16
-     - 358
-     - bursts, 91
-   * - 3x5
-     - 11
-     - 432
-     - regs_short, 71
+     - 8
+     - none, asynchronous tile clock
    * - 16x16
-     - 1
-     - 139
-     - random_short, 139
-   * - 2x2
-     - 20
-     - 271
-     - bursts, 59
-   * - 1x1
-     - 14
-     - 21
-     - bursts, 7
-   * - 5x1
-     - 7
-     - 102
-     - widths, 58
-   * - 2x3
-     - 4
-     - 155
-     - widths, 121
-   * - 3x2
-     - 4
-     - 153
-     - widths, 103
-   * - 1x3
-     - 3
-     - 26
-     - widths, 21
-   * - 2x1
-     - 3
-     - 31
-     - widths, 28
-   * - 1x2
-     - 3
-     - 32
-     - widths, 25
-   * - 3x1
-     - 3
-     - 23
-     - widths, 19
-   * - 1x4
-     - 3
-     - 55
-     - widths, 46
+     - 2
+     - ``-O2``, synchronous tile clock, AXI width 256
    * - perf8x8
-     - 3
-     - 1,588
-     - perf_transpose, 725
-
-The tests take about 4,300 processor seconds together, about nine minutes on
-eight cores. Builds of the small arrays take under a minute of processor time
-each, and the 16x16 build more than 12 minutes. The throughput runs simulate
-23,000 cycles of saturated 8x8 traffic each and take 11 to 12 processor
-minutes, so they and the 16x16 build set the wall time of ``make -j``, and
-``make lint elab test`` runs past the aim of ten minutes while the throughput
-runs are part of ``make test``.
+     - 4
+     - ``-O2``, no assertions, the four performance tests of section 3.4
+   * - 4x4, 1x7, 2x2
+     - 27, 26, 37
+     - none
+   * - 3x5, 1x1
+     - 17, 14
+     - none
+   * - 5x1, 4x3, 7x1
+     - 7, 6, 6
+     - none
+   * - 2x3, 3x2, 1x2, 1x3, 1x4, 2x1, 3x1
+     - 3 or 4 each
+     - none
 
 3.6 Single-domain resets
 ------------------------
@@ -1424,7 +1449,9 @@ ahead of the many short jobs instead of last. The make of each mutant copy
 shares the job slots of this make and stops at its first failure. The rows of
 the whole router suite and of ``test-rob`` start first. Simulation models are
 built without the simulator's model optimisation, except the throughput build,
-which runs without assertions and keeps ``-O2``.
+which runs without assertions, and the 16x16 build, which did not finish
+without it. Both keep ``-O2``. The top-level builds share their compiled
+harness files through ccache, which ``.ci/run`` installs when it is missing.
 
 The pieces were timed in the working tree's ``build/`` on the 8-core machine
 while other engineers ran simulations and synthesis on it, at the load
@@ -1467,12 +1494,16 @@ processor times are given beside them. The table below lists the pieces.
    * - 16x16 build (``top-build-16x16``)
      - over 12 minutes, not finished here
      - not finished after 18 processor minutes without the model
-       optimisation, so the top-level builds keep it
+       optimisation, so it keeps it
      - 80 to 110
+   * - the 16 top-level builds with assertions, one job, clean clone
+     - 196 processor s for 8x8 and about 60 for each other build
+     - 107 processor s (222 s) with an empty ccache
+     - 27
    * - ``perf_uniform``, ``perf_transpose``
      - 11 to 12 processor minutes each (section 3.5)
-     - unchanged, started first
-     - not run
+     - about 3 % less through fewer DPI calls, figures unchanged
+     - 14 to 30
    * - ``.ci/run``
      - 51 minutes
      - 41 minutes on a clean clone with an empty home folder
@@ -1487,8 +1518,26 @@ limit was raised, and both targets pass when run again alone.
 
 Without the model optimisation, a 4x4 run with assertions took the same
 processor time (49 s), but a 4x4 run without them took 14 s instead of 6 s.
-Unit and router builds therefore go without it, and top-level builds keep it.
+Runs with assertions on 8x8 and 2x2 gave the same result (section 3.5), so
+every build with assertions goes without it, and only perf8x8 and 16x16 keep
+it. A second build of 16x16 without it was stopped after 10 minutes at a load
+of 28, with 2.5 processor minutes spent and no result.
+
+CI took about 160 processor minutes before these changes (41 to 56 minutes
+on eight cores), against the half hour that the requirements aim at. The
+top-level builds now save about 17 processor minutes and the fewer DPI calls
+about 3 % of each throughput run, so CI takes an estimated 140 processor
+minutes. On two cores (``taskset -c 0,1``) that is at least 70 minutes,
+because no chain of dependent jobs comes close to half the total. The longest
+chains are the perf8x8 build with one throughput run and the 16x16 build with
+its two tests, each 15 to 20 processor minutes. A full two-core run of
+``.ci/run`` was not made, because the machine ran at load averages of 25 to 35
+throughout, and the figure is an estimate from the pieces above.
+
 The longest pieces that remain are the 16x16 build and the two throughput
 runs, each at least 11 processor minutes on one core, the whole router suite
 under the waived mutant M028, and M038, under which the multicast tree test
-simulates about 58 times as long as without it before it fails.
+simulates about 58 times as long as without it before it fails. Every
+top-level run with assertions runs on the simulator's assertion engine, four
+to eight times slower than a run without them, and the top-level tests are
+the largest share of the total.
