@@ -121,8 +121,9 @@ ports marked multicast below are zero on unicast VCs.
    * - ``vc_ready_o[v]``
      - out
      - VC *v* has a flit that can be read this cycle. For a unicast VC that
-       is its front flit, buffered on an earlier edge or in the input
-       register while the VC holds nothing else. For a multicast VC it is
+       is its front flit once the read of the previous cycle is taken off,
+       buffered on an earlier edge or in the input register while the VC
+       holds nothing else. For a multicast VC it is
        the flit at the cursor of the ``vc_pick_o`` branches, or else the
        header for branches that hold no VC
    * - ``vc_head_o[v]``, ``vc_tail_o[v]``
@@ -172,35 +173,50 @@ ports marked multicast below are zero on unicast VCs.
 A slot of the data array holds the data and byte enables of one flit. The
 lower ``Depth - 2 * vc_mcast * max_pkt`` slots are shared by the unicast VCs
 through a free list, a FIFO of slot numbers in flops. Every unicast flit in
-the input register is written at the slot at the head of the free list. A
-flit that is not read in its arrival cycle takes that slot and is appended to
-the list of its VC. A flit read in its arrival cycle is copied to the bypass
-register and its slot stays free.
+the input register takes the slot at the head of the free list, is written
+there and is appended to the list of its VC, whether or not it is read in its
+arrival cycle. A flit read in its arrival cycle is also copied to the bypass
+register, which feeds stage 2 in place of the array.
 
 Each unicast VC keeps its count, its tail slot and its first two list
 elements (front and second) in flops. An element records its slot, the head
 and tail flags and the header summary, and the link entry of a slot records
-the same for its successor. When the front is read, the second element moves
-up and the next one is taken from the link entries in the following cycle.
-Only the VC read on the previous edge can lack its second element, so every
-VC can be read in every cycle, and ``vc_ready_o``, ``vc_head_o`` and
-``vc_info_o`` come from flops and the input register through at most a 2:1
-multiplexer.
+the same for its successor. The second element is present whenever the count
+is two or more. When a read is applied, the second element moves up and the
+link entry of its slot becomes the new second element on the same edge.
+
+The switch grant settles late in stage 1, so in the input buffer it loads
+only the stage-2 register, the credit register, the occupancy count, the
+multicast cursors and one pending-read flag per unicast VC. The list of the
+VC that was read (count, front and second elements, packet summary) and the
+free list take the read on the next edge, from the pending-read flag and
+registers alone. In the cycle between, the stage-1 outputs of that VC already
+show the list without the flit that was read: the second element stands in
+for the front, or the input register when the count is one. A VC read in one
+cycle can therefore be read again in the next, and ``vc_ready_o``,
+``vc_head_o`` and ``vc_info_o`` come from flops and the input register
+through at most a 3:1 multiplexer.
 
 The data array is read in every cycle in which ``offer_i`` is set, at the
-front slot of the offered VC (for a multicast VC, at the cursor of its
-``vc_pick_o`` branches, or of its branches without a VC when ``vc_pick_o`` is
-empty). The grant only decides whether the read counts, and a read that does
-not count is dropped at stage 2. A read that would meet a write to its own
-slot is not issued, because the macro returns no value then. A counted read
-never meets a write, because a freed slot can be allocated only from the next
-cycle on.
+front slot of the offered VC as shown on the stage-1 outputs (for a multicast
+VC, at the cursor of its ``vc_pick_o`` branches, or of its branches without a
+VC when ``vc_pick_o`` is empty). The grant only decides whether the read
+counts, and a read that does not count is dropped at stage 2. A read is not
+issued while the front is in the input register, because the macro returns no
+value for a slot written on the same edge. A counted read never meets a
+write, because its slot returns to the free list one edge after the read and
+can be taken only after that.
 
-A counted read frees the front slot and loads the credit register. The free
-list is written at its write pointer in every cycle with the front slot of the
-offered VC, which is off the list while the list is not full, and a read only
-advances the pointer. The array address and the free-list data therefore
-depend on the input's own state and offer, never on another input's header.
+A counted read loads the credit register on its own edge. Its slot
+goes back to the free list on the next edge, at the write pointer, and the
+free count rises then. The credit is registered again in the upstream output
+port before it can admit a flit, and that flit then passes stage 2, the
+output register and the input register, so a slot is always back on the free
+list before a flit that was sent on its credit arrives. For one cycle after
+a read the free list is one slot short of the returned credits, but it never
+runs out. The array address, the free-list data and the list updates
+depend on the input's own registers and offer, never on another input's
+header.
 
 Multicast VCs do not use the lists. Each owns a fixed region of ``max_pkt``
 slots at the top of the array, outside the free list, and holds one packet at
@@ -701,7 +717,9 @@ data array into the stage-2 register. A flit that waited is read from the
 array at the end of stage 1, at the address of the VC that its input offers to
 switch allocation, before the outputs have granted. One flit is read per input
 per cycle. Stage 2 crosses the crossbar, rewrites the header and loads the
-output register.
+output register. The input buffer's list and free-list state take a read one
+edge after its grant, from a registered pending-read flag, while the read VC
+shows its next flit to stage 1 at once (section 3.2).
 
 Each output port keeps the outcome of an admission for every VC and length,
 computed from its registers. Each input's candidate header selects its own
@@ -725,8 +743,11 @@ the earliest to the latest.
      - picks one input's outcome as the charge, shared use and admit flags
        of the output port
    * - switch grant (``rd_valid_i``, per-output transfer)
-     - whether the array read counts, free-list pointer, credit, stage-2
-       valid, crossbar select
+     - whether the array read counts, pending-read flag, credit, stage-2
+       valid, crossbar select, multicast cursors, held-VC release
+   * - pending-read flag (register, next cycle)
+     - count, front and second elements, packet summary and free list of the
+       VC read in the previous cycle
 
 4.1 Allocation
 --------------
@@ -900,17 +921,24 @@ is not behind the VC grant.
      - per-input choice, per-output arbiter, check against the top request
      - 1,850
    * - 9
-     - input buffer state and stage-2 registers
-     - read count, free list, front and second registers, downstream VC
-       selected from each input's offer
+     - pending-read flags, stage-2 and credit registers, held and
+       remaining-flit counts
+     - enable of one-hot registers by the grant, downstream VC selected from
+       each input's offer
+     - register
+   * - 10
+     - list, free list and packet summary of the VC read (next cycle)
+     - link lookup and list shift from the pending-read flag, off stage 1
      - register
 
 The times were taken with one adaptive VC and before the release at the
 switch grant was added. Steps 7 and 9 end after step 8 and are the longest
-chains. With the release decoded ahead of the grant the router misses by up
-to 122 ps before repair, and with the default of six VCs per input by up to
-177 ps, from one input's header register through both allocations to
-another input's VC count in step 9 (Waratah-NoC Known Issues, item 1).
+chains. Before step 10 was split off, the grant also drove every VC's count,
+list elements and packet summary and the free list of its input, and the
+router at the default of six VCs per input missed by up to 177 ps on those
+paths. Step 10 starts from registers in the next cycle, and in return step 1
+selects the front of the VC read in the previous cycle from its second
+element or the input register.
 
 5. Routing and deadlock freedom
 ===============================
