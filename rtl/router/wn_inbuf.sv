@@ -110,8 +110,9 @@ module wn_inbuf #(
   // --------------------------------------------------------------------------
 
   // Each VC keeps its first two elements in flops (front and second) so that
-  // stage 1 never looks through the link array. Elements past the second are
-  // reached through link_q, one refill per cycle.
+  // stage 1 never looks through the link array. The second is present
+  // whenever the list holds two or more, and elements past it are taken from
+  // link_q as reads move them up.
   count_t                       count_q       [ UcVcs];
   slot_t                        tail_slot_q   [ UcVcs];
   logic                         front_valid_q [ UcVcs];
@@ -125,18 +126,17 @@ module wn_inbuf #(
   elem_t        [FreeDepth-1:0] link_q;
 
   // --------------------------------------------------------------------------
-  // Read request decode
+  // Pending read
   // --------------------------------------------------------------------------
 
+  // The switch grant settles late in stage 1, so a unicast read only sets
+  // pend_q. The list and the free list take the read on the next edge, and
+  // the stage-1 view below already leaves the read flit out.
   logic         [   NumVcs-1:0] rd_match;
-  logic         [    UcVcs-1:0] pop;
-  logic         [    UcVcs-1:0] bypass;
-  logic         [    UcVcs-1:0] arrive;
+  logic         [    UcVcs-1:0] pend_q;
+  logic                         pend_any;
+  elem_t                        pend_front;
   logic                         in_unicast;
-  logic                         bypass_any;
-  logic                         pop_any;
-  logic                         alloc;
-  elem_t                        popped;
 
   assign in_unicast = in_valid_q && (32'(in_vc_q) < UcVcs);
 
@@ -146,27 +146,59 @@ module wn_inbuf #(
     assign rd_match[vc] = rd_valid_i && offer_i[vc];
   end
 
-  for (genvar vc = 0; vc < UcVcs; vc++) begin : g_rd_list
-    assign pop[vc]    = rd_match[vc] && front_valid_q[vc];
-    assign bypass[vc] = rd_match[vc] && !front_valid_q[vc];
-    assign arrive[vc] = in_match[vc] && !bypass[vc];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q <= '0;
+    end else begin
+      pend_q <= rd_match[UcVcs-1:0];
+    end
   end
 
-  assign bypass_any = |bypass;
-  assign pop_any    = |pop;
-  assign alloc      = in_unicast && !bypass_any;
+  assign pend_any = |pend_q;
 
   always_comb begin
-    popped = '0;
+    pend_front = '0;
     for (int vc = 0; vc < UcVcs; vc++) begin
-      if (pop[vc]) popped = popped | front_q[vc];
+      if (pend_q[vc]) pend_front = pend_front | front_q[vc];
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage-1 view
+  // --------------------------------------------------------------------------
+
+  // The front after the pending read has its valid and head flags and its
+  // packet summary in registers of their own, loaded through the grant, so
+  // that stage 1 starts from flops. Its slot and tail are needed only late
+  // and are selected by pend_q.
+  logic         [UcVcs-1:0] view_valid_q;
+  logic         [UcVcs-1:0] view_head_q;
+  elem_t        [UcVcs-1:0] view;
+  logic         [UcVcs-1:0] view_head;
+  logic         [UcVcs-1:0] view_tail;
+  wn_hdr_info_t [UcVcs-1:0] view_info;
+
+  for (genvar vc = 0; vc < UcVcs; vc++) begin : g_view
+    assign view[vc] = pend_q[vc] ? second_q[vc] : front_q[vc];
+    assign view_head[vc] = view_valid_q[vc] ? view_head_q[vc] : in_head_q;
+    assign view_tail[vc] = view_valid_q[vc] ? view[vc].tail : in_tail_q;
+    assign view_info[vc]  = (!view_valid_q[vc] && in_match[vc] && in_head_q) ? in_info :
+        pkt_info_q[vc];
+
+    assign vc_ready_o[vc] = view_valid_q[vc] || in_match[vc];
+    assign vc_head_o[vc] = view_head[vc];
+    assign vc_tail_o[vc] = 1'b0;
+    assign vc_info_o[vc] = view_info[vc];
+    assign vc_branch_o[vc] = '0;
+    assign vc_pick_o[vc] = '0;
   end
 
   // --------------------------------------------------------------------------
   // Free list
   // --------------------------------------------------------------------------
 
+  // Every unicast flit takes a slot, read in its arrival cycle or not, and a
+  // read slot comes back one edge after its grant.
   slot_t     free_slot_q  [FreeDepth];
   free_ptr_t free_rd_q;
   free_ptr_t free_wr_q;
@@ -174,36 +206,11 @@ module wn_inbuf #(
   slot_t     alloc_slot;
   slot_t     offer_front;
 
-  // The slot at the write pointer is off the list, so it takes the front
-  // slot of the offered VC every cycle and a pop only moves the pointer.
-  // This keeps the switch grant off the data and enables of the list.
   always_comb begin
     offer_front = '0;
     for (int vc = 0; vc < UcVcs; vc++) begin
-      if (offer_i[vc]) offer_front = offer_front | front_q[vc].slot;
+      if (offer_i[vc]) offer_front = offer_front | view[vc].slot;
     end
-  end
-
-  // Free count and allocation with and without a granted read, so that the
-  // grant selects between them last
-  logic   offer_pop;
-  logic   offer_bypass;
-  logic   alloc_read;
-  count_t count_read;
-  count_t count_idle;
-
-  always_comb begin
-    offer_pop    = 1'b0;
-    offer_bypass = 1'b0;
-    for (int vc = 0; vc < UcVcs; vc++) begin
-      if (offer_i[vc] && front_valid_q[vc]) offer_pop = 1'b1;
-      if (offer_i[vc] && !front_valid_q[vc]) offer_bypass = 1'b1;
-    end
-    alloc_read = in_unicast && !offer_bypass;
-    count_idle = in_unicast ? free_count_q - 1'b1 : free_count_q;
-    if (alloc_read && !offer_pop) count_read = free_count_q - 1'b1;
-    else if (offer_pop && !alloc_read) count_read = free_count_q + 1'b1;
-    else count_read = free_count_q;
   end
 
   function automatic free_ptr_t next_slot(input free_ptr_t slot);
@@ -226,10 +233,13 @@ module wn_inbuf #(
       free_wr_q    <= '0;
       free_count_q <= CountBits'(FreeDepth);
     end else begin
-      if (rd_valid_i ? alloc_read : in_unicast) free_rd_q <= next_slot(free_rd_q);
-      if (free_count_q != CountBits'(FreeDepth)) free_slot_q[free_wr_q] <= offer_front;
-      if (pop_any) free_wr_q <= next_slot(free_wr_q);
-      free_count_q <= rd_valid_i ? count_read : count_idle;
+      if (in_unicast) free_rd_q <= next_slot(free_rd_q);
+      if (pend_any) begin
+        free_slot_q[free_wr_q] <= pend_front.slot;
+        free_wr_q              <= next_slot(free_wr_q);
+      end
+      if (in_unicast && !pend_any) free_count_q <= free_count_q - 1'b1;
+      else if (pend_any && !in_unicast) free_count_q <= free_count_q + 1'b1;
     end
   end
 
@@ -237,10 +247,9 @@ module wn_inbuf #(
   // Link array and refill
   // --------------------------------------------------------------------------
 
-  // Only the VC read on the last edge can lack its second element while more
-  // follow, so one lookup per cycle keeps every VC topped up.
+  // A read moves the second element up and takes the new second from the
+  // link entry of its slot, so one lookup per cycle serves the read VC.
   elem_t                arriving;
-  logic  [   UcVcs-1:0] refill_due;
   slot_t                refill_from;
   elem_t                refill;
   logic                 link_we;
@@ -248,17 +257,12 @@ module wn_inbuf #(
 
   assign arriving = '{slot: alloc_slot, head: in_head_q, tail: in_tail_q, info: in_info};
 
-  for (genvar vc = 0; vc < UcVcs; vc++) begin : g_short
-    assign refill_due[vc] = front_valid_q[vc] && !second_valid_q[vc] &&
-        (count_q[vc] > CountBits'(1));
-  end
-
   always_comb begin
     refill_from = '0;
     link_addr   = '0;
     link_we     = 1'b0;
     for (int vc = 0; vc < UcVcs; vc++) begin
-      if (refill_due[vc]) refill_from = refill_from | front_q[vc].slot;
+      if (pend_q[vc]) refill_from = refill_from | second_q[vc].slot;
       if (in_match[vc]) begin
         link_addr = FreeBits'(tail_slot_q[vc]);
         link_we   = front_valid_q[vc];
@@ -273,7 +277,7 @@ module wn_inbuf #(
     end
   end
 
-  // A flit that arrives while its VC's only element is read links itself to
+  // A flit that arrives while its VC's only element leaves links itself to
   // the slot being freed. That entry is dead and is rewritten before any use.
   always_ff @(posedge clk_i) begin
     if (link_we) link_q[link_addr] <= arriving;
@@ -284,14 +288,11 @@ module wn_inbuf #(
   // --------------------------------------------------------------------------
 
   for (genvar vc = 0; vc < UcVcs; vc++) begin : g_vc
-    logic  all_visible;
-    logic  front_valid_d;
-    elem_t front_d;
-    logic  second_valid_d;
-    elem_t second_d;
-
-    assign all_visible = count_q[vc] ==
-        CountBits'({1'b0, front_valid_q[vc]} + {1'b0, second_valid_q[vc]});
+    logic         front_valid_d;
+    elem_t        front_d;
+    logic         second_valid_d;
+    elem_t        second_d;
+    wn_hdr_info_t info_d;
 
     always_comb begin
       front_valid_d  = front_valid_q[vc];
@@ -299,55 +300,28 @@ module wn_inbuf #(
       second_valid_d = second_valid_q[vc];
       second_d       = second_q[vc];
 
-      if (pop[vc]) begin
-        if (second_valid_q[vc]) begin
-          front_d        = second_q[vc];
-          second_valid_d = arrive[vc] && all_visible;
-          second_d       = arriving;
-        end else if (refill_due[vc]) begin
-          front_d = refill;
-        end else begin
-          front_valid_d = arrive[vc];
+      if (pend_q[vc]) begin
+        if (!second_valid_q[vc]) begin
+          front_valid_d = in_match[vc];
           front_d       = arriving;
+        end else begin
+          front_d = second_q[vc];
+          if (count_q[vc] > CountBits'(2)) begin
+            second_d = refill;
+          end else begin
+            second_valid_d = in_match[vc];
+            second_d       = arriving;
+          end
         end
       end else if (!front_valid_q[vc]) begin
-        front_valid_d = arrive[vc];
+        front_valid_d = in_match[vc];
         front_d       = arriving;
-      end else if (!second_valid_q[vc]) begin
-        if (refill_due[vc]) begin
-          second_valid_d = 1'b1;
-          second_d       = refill;
-        end else if (arrive[vc]) begin
-          second_valid_d = 1'b1;
-          second_d       = arriving;
-        end
+      end else if (!second_valid_q[vc] && in_match[vc]) begin
+        second_valid_d = 1'b1;
+        second_d       = arriving;
       end
-    end
 
-    // The packet summary follows the header to the front, bypass included.
-    // Both outcomes come from registers, so that the grant only picks one.
-    logic         next_head;
-    wn_hdr_info_t next_info;
-    logic         next_valid;
-    wn_hdr_info_t info_read;
-    wn_hdr_info_t info_kept;
-
-    always_comb begin
-      if (second_valid_q[vc]) begin
-        next_head = second_q[vc].head;
-        next_info = second_q[vc].info;
-      end else if (refill_due[vc]) begin
-        next_head = refill.head;
-        next_info = refill.info;
-      end else begin
-        next_head = in_head_q;
-        next_info = in_info;
-      end
-      next_valid = second_valid_q[vc] || refill_due[vc] || in_match[vc];
-      info_kept  = (!front_valid_q[vc] && in_match[vc] && in_head_q) ? in_info : pkt_info_q[vc];
-      if (!front_valid_q[vc]) info_read = in_head_q ? in_info : pkt_info_q[vc];
-      else if (next_valid && next_head) info_read = next_info;
-      else info_read = pkt_info_q[vc];
+      info_d = (rd_match[vc] && second_valid_d && second_d.head) ? second_d.info : view_info[vc];
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -359,30 +333,22 @@ module wn_inbuf #(
         second_valid_q[vc] <= 1'b0;
         second_q[vc]       <= '0;
         pkt_info_q[vc]     <= '0;
+        view_valid_q[vc]   <= 1'b0;
+        view_head_q[vc]    <= 1'b0;
       end else begin
-        if (arrive[vc] && !pop[vc]) count_q[vc] <= count_q[vc] + 1'b1;
-        else if (pop[vc] && !arrive[vc]) count_q[vc] <= count_q[vc] - 1'b1;
-        if (arrive[vc]) tail_slot_q[vc] <= alloc_slot;
+        if (in_match[vc] && !pend_q[vc]) count_q[vc] <= count_q[vc] + 1'b1;
+        else if (pend_q[vc] && !in_match[vc]) count_q[vc] <= count_q[vc] - 1'b1;
+        if (in_match[vc]) tail_slot_q[vc] <= alloc_slot;
 
         front_valid_q[vc]  <= front_valid_d;
         front_q[vc]        <= front_d;
         second_valid_q[vc] <= second_valid_d;
         second_q[vc]       <= second_d;
-        pkt_info_q[vc]     <= rd_match[vc] ? info_read : info_kept;
+        pkt_info_q[vc]     <= info_d;
+        view_valid_q[vc]   <= rd_match[vc] ? second_valid_d : front_valid_d;
+        view_head_q[vc]    <= rd_match[vc] ? second_d.head : front_d.head;
       end
     end
-
-    // ------------------------------------------------------------------------
-    // Stage-1 view
-    // ------------------------------------------------------------------------
-
-    assign vc_ready_o[vc] = front_valid_q[vc] || in_match[vc];
-    assign vc_head_o[vc] = front_valid_q[vc] ? front_q[vc].head : in_head_q;
-    assign vc_tail_o[vc] = 1'b0;
-    assign vc_info_o[vc]  = (!front_valid_q[vc] && in_match[vc] && in_head_q) ?
-        in_info : pkt_info_q[vc];
-    assign vc_branch_o[vc] = '0;
-    assign vc_pick_o[vc] = '0;
   end
 
   // ==========================================================================
@@ -399,9 +365,9 @@ module wn_inbuf #(
 
   // Per-VC outcome of a read by rd_branch_i, and the write slot of a flit
   logic  [NumVcs-1:0]            mc_keep;
-  logic  [NumVcs-1:0]            mc_bypass;
-  logic  [NumVcs-1:0]            mc_head;
-  logic  [NumVcs-1:0]            mc_tail;
+  logic  [NumVcs-1:0]            rd_bypass;
+  logic  [NumVcs-1:0]            rd_head;
+  logic  [NumVcs-1:0]            rd_tail;
   slot_t [NumVcs-1:0]            mc_read_slot;
   slot_t [NumVcs-1:0]            mc_pick_slot;
   logic  [NumVcs-1:0]            read_safe;
@@ -420,12 +386,12 @@ module wn_inbuf #(
 
   for (genvar vc = 0; vc < UcVcs; vc++) begin : g_no_region
     assign mc_keep[vc]       = 1'b0;
-    assign mc_bypass[vc]     = 1'b0;
-    assign mc_head[vc]       = 1'b0;
-    assign mc_tail[vc]       = 1'b0;
+    assign rd_bypass[vc]     = !view_valid_q[vc];
+    assign rd_head[vc]       = view_head[vc];
+    assign rd_tail[vc]       = view_tail[vc];
     assign mc_read_slot[vc]  = '0;
     assign mc_pick_slot[vc]  = '0;
-    assign read_safe[vc]     = front_valid_q[vc];
+    assign read_safe[vc]     = view_valid_q[vc];
     assign mc_write_slot[vc] = '0;
     assign mc_cursor[vc]     = '0;
     assign mc_avail[vc]      = '0;
@@ -454,8 +420,6 @@ module wn_inbuf #(
     pos_t                                offer_pos;
     pos_t                                read_pos;
     pos_t                                last_pos;
-    logic         [Ports-1:0]            at_first;
-    logic         [Ports-1:0]            at_last;
     logic         [Ports-1:0]            at_input;
     slot_t        [Ports-1:0]            cursor_slot;
     slot_t                               read_slot_vc;
@@ -474,8 +438,6 @@ module wn_inbuf #(
     always_comb begin
       for (int o = 0; o < Ports; o++) begin
         for (int p = 0; p < Ports; p++) below[o][p] = cursor_q[o] <= cursor_q[p];
-        at_first[o]    = cursor_q[o] == '0;
-        at_last[o]     = cursor_q[o] == last_pos;
         at_input[o]    = cursor_q[o] == stored;
         avail[o]       = (cursor_q[o] < stored) || (in_match[vc] && at_input[o]);
         cursor_slot[o] = region_base(vc) + SlotBits'(cursor_q[o]);
@@ -521,11 +483,11 @@ module wn_inbuf #(
     assign vc_branch_o[vc]   = branch;
     assign vc_pick_o[vc]     = pick;
 
-    assign read_tail         = |(rd_branch_i & at_last);
+    assign read_tail         = vc_tail_o[vc];
     assign mc_keep[vc]       = rd_match[vc] && ((lowest & ~rd_branch_i) != '0);
-    assign mc_bypass[vc]     = rd_match[vc] && (|(rd_branch_i & at_input));
-    assign mc_head[vc]       = rd_match[vc] && (|(rd_branch_i & at_first));
-    assign mc_tail[vc]       = rd_match[vc] && read_tail;
+    assign rd_bypass[vc]     = offer_pos == stored;
+    assign rd_head[vc]       = vc_head_o[vc];
+    assign rd_tail[vc]       = vc_tail_o[vc];
     assign mc_read_slot[vc]  = read_slot_vc;
     assign mc_pick_slot[vc]  = region_base(vc) + SlotBits'(offer_pos);
     assign read_safe[vc]     = !(in_match[vc] && offer_pos == stored);
@@ -559,32 +521,49 @@ module wn_inbuf #(
   // Data array
   // --------------------------------------------------------------------------
 
-  // Every unicast flit is written at the free-list head, bypassed or not, to
-  // keep the write port off the grant path. A bypassed flit does not take
-  // the slot, so the word is simply overwritten later. A multicast flit is
-  // written at its place in its region.
+  // Every unicast flit is written at the free-list head, bypassed or not. A
+  // multicast flit is written at its place in its region.
   //
   // The read address follows the offered VC, whatever the switch grants, so
-  // that no other input's header reaches it. A read that is not granted, or
-  // that meets a write to its slot, returns a word that stage 2 ignores.
-  // The macro gives no value on such a meeting, so the read is dropped then.
-  // Only a unicast VC without a buffered front or a multicast VC read at its
-  // arrival count can meet the write, and both are known from registers.
-  word_t ram_rdata;
-  logic  ram_we;
-  logic  ram_re;
-  logic  mc_read;
-  logic  mc_bypass_any;
-  slot_t offer_slot;
-  slot_t read_slot;
-  slot_t write_slot;
+  // that no other input's header reaches it. A read that is not granted
+  // returns a word that stage 2 ignores. The macro gives no value for a slot
+  // written on the same edge, so no read is issued while the front is still
+  // in the input register. Both cases are known from registers.
+  word_t                ram_rdata;
+  logic                 ram_we;
+  logic                 ram_re;
+  logic                 mc_read;
+  slot_t                offer_slot;
+  slot_t                read_slot;
+  slot_t                write_slot;
 
-  assign mc_bypass_any = |mc_bypass;
-  assign mc_read       = rd_valid_i && (32'(rd_vc_i) >= UcVcs) && !mc_bypass_any;
+  // Flags of the offered VC's next flit, ready before the grant, which then
+  // only loads them
+  logic                 offer_bypass;
+  logic  [WnVcBits-1:0] offer_vc;
+  logic                 read_is_head;
+  logic                 read_is_tail;
+
+  always_comb begin
+    offer_bypass = 1'b0;
+    offer_vc     = '0;
+    read_is_head = 1'b0;
+    read_is_tail = 1'b0;
+    for (int vc = 0; vc < NumVcs; vc++) begin
+      if (offer_i[vc]) begin
+        offer_bypass = rd_bypass[vc];
+        offer_vc     = WnVcBits'(vc);
+        read_is_head = rd_head[vc];
+        read_is_tail = rd_tail[vc];
+      end
+    end
+  end
+
+  assign mc_read = rd_valid_i && (32'(rd_vc_i) >= UcVcs) && !offer_bypass;
 
   always_comb begin
     offer_slot = offer_front;
-    read_slot  = popped.slot;
+    read_slot  = '0;
     write_slot = alloc_slot;
     for (int vc = UcVcs; vc < NumVcs; vc++) begin
       if (offer_i[vc]) offer_slot = mc_pick_slot[vc];
@@ -616,8 +595,6 @@ module wn_inbuf #(
 
   // A multicast read that leaves a branch behind frees nothing
   logic                       freed;
-  logic                       read_is_head;
-  logic                       read_is_tail;
   logic                       s2_valid_q;
   logic                       s2_head_q;
   logic                       s2_tail_q;
@@ -626,33 +603,30 @@ module wn_inbuf #(
   word_t                      bypass_word_q;
   word_t                      s2_word;
   wn_credit_t                 credit_q;
-  logic       [WnCntBits-1:0] occupancy_q;
+  logic       [WnCntBits-1:0] uncredited_q;
 
-  assign freed        = rd_valid_i && !(|mc_keep);
-  assign read_is_head = bypass_any ? in_head_q : (popped.head || (|mc_head));
-  assign read_is_tail = bypass_any ? in_tail_q : (popped.tail || (|mc_tail));
+  assign freed = rd_valid_i && !(|mc_keep);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_valid_q  <= 1'b0;
-      s2_head_q   <= 1'b0;
-      s2_tail_q   <= 1'b0;
-      s2_vc_q     <= '0;
-      s2_bypass_q <= 1'b0;
-      credit_q    <= '0;
-      occupancy_q <= '0;
+      s2_valid_q   <= 1'b0;
+      s2_head_q    <= 1'b0;
+      s2_tail_q    <= 1'b0;
+      s2_vc_q      <= '0;
+      s2_bypass_q  <= 1'b0;
+      credit_q     <= '0;
+      uncredited_q <= '0;
     end else begin
       s2_valid_q  <= rd_valid_i;
-      s2_bypass_q <= bypass_any || mc_bypass_any;
+      s2_bypass_q <= rd_valid_i && offer_bypass;
       if (rd_valid_i) begin
-        s2_vc_q   <= rd_vc_i;
+        s2_vc_q   <= offer_vc;
         s2_head_q <= read_is_head;
         s2_tail_q <= read_is_tail;
       end
       credit_q.valid <= freed;
-      credit_q.vc    <= freed ? rd_vc_i : '0;
-      if (in_flit_i.valid && !freed) occupancy_q <= occupancy_q + 1'b1;
-      else if (freed && !in_flit_i.valid) occupancy_q <= occupancy_q - 1'b1;
+      credit_q.vc    <= freed ? offer_vc : '0;
+      uncredited_q   <= uncredited_q + WnCntBits'(in_flit_i.valid) - WnCntBits'(credit_q.valid);
     end
   end
 
@@ -673,7 +647,9 @@ module wn_inbuf #(
   end
 
   assign credit_o    = credit_q;
-  assign occupancy_o = occupancy_q;
+  // The count follows the credit register rather than the grant, so the
+  // grant meets no adder. The credit on credit_o is taken off here.
+  assign occupancy_o = uncredited_q - WnCntBits'(credit_q.valid);
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -724,18 +700,15 @@ module wn_inbuf #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> 32'(rd_vc_i) < NumVcs);
   a_rd_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> ready_wide[rd_vc_i]);
-  a_alloc_split :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   alloc == (rd_valid_i ? alloc_read : in_unicast));
   a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> free_count_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_unicast |-> free_count_q != '0);
   a_slots :
   assert property (@(posedge clk_i) disable iff (!rst_ni) listed + 32'(free_count_q) == FreeDepth);
   a_occupancy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   32'(occupancy_q) == listed + resident + 32'(in_valid_q));
+                   32'(occupancy_o) == listed - 32'(pend_any) + resident + 32'(in_valid_q));
   a_occupancy_max :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(occupancy_q) <= Depth);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(occupancy_o) <= Depth);
   a_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) freed |=> credit_o.valid);
   a_credit_vc :
@@ -755,12 +728,14 @@ module wn_inbuf #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> offer_i == NumVcs'(1) << rd_vc_i);
   a_read_address :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (pop_any || mc_read) |-> ram_re && offer_slot == read_slot);
-  a_one_refill :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(refill_due));
+                   mc_read |-> ram_re && offer_slot == read_slot);
+  a_read_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i && !offer_bypass |-> ram_re);
   a_read_not_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (pop_any || mc_read) && in_valid_q |-> read_slot != write_slot);
+                   ram_re && ram_we |-> offer_slot != write_slot);
+  a_pend_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pend_q));
 
   for (genvar vc = 0; vc < UcVcs; vc++) begin : g_vc_assert
     a_front :
@@ -768,7 +743,15 @@ module wn_inbuf #(
                      front_valid_q[vc] == (count_q[vc] != '0));
     a_second :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     second_valid_q[vc] |-> count_q[vc] >= CountBits'(2));
+                     second_valid_q[vc] == (count_q[vc] >= CountBits'(2)));
+    a_view_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     view_valid_q[vc] == (pend_q[vc] ? second_valid_q[vc] : front_valid_q[vc]));
+    a_view_head :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     view_valid_q[vc] |-> view_head_q[vc] == view[vc].head);
+    a_pend_listed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pend_q[vc] |-> front_valid_q[vc]);
   end
 
   for (genvar vc = UcVcs; vc < NumVcs; vc++) begin : g_region_assert
