@@ -186,16 +186,18 @@ is two or more. When a read is applied, the second element moves up and the
 link entry of its slot becomes the new second element on the same edge.
 
 The switch grant settles late in stage 1, so in the input buffer it loads
-only the stage-2 register, the credit register, the occupancy count, the
-multicast cursors and one pending-read flag per unicast VC. The list of the
-VC that was read (count, front and second elements, packet summary) and the
-free list take the read on the next edge, from the pending-read flag and
-registers alone. In the cycle between, the stage-1 outputs of that VC already
-show the list without the flit that was read: the second element stands in
-for the front, or the input register when the count is one. A VC read in one
-cycle can therefore be read again in the next, and ``vc_ready_o``,
-``vc_head_o`` and ``vc_info_o`` come from flops and the input register
-through at most a 3:1 multiplexer.
+only the stage-2 register, the credit register, the multicast cursors and a
+few registers per unicast VC: a pending-read flag, and the valid flag, head
+flag and packet summary of the front as it will be after the read. Each of
+these takes one of two values prepared from registers. The list of the VC
+that was read (count, front and second elements) and the free list take the
+read on the next edge, from the pending-read flag and registers alone. In the
+cycle between, the stage-1 outputs of that VC already show the list without
+the flit that was read: the second element stands in for the front, or the
+input register when the count is one. A VC read in one cycle can therefore be
+read again in the next, and ``vc_ready_o``, ``vc_head_o`` and ``vc_info_o``
+come from flops and the input register through at most a 2:1 multiplexer.
+The occupancy count follows the credit register instead of the grant.
 
 The data array is read in every cycle in which ``offer_i`` is set, at the
 front slot of the offered VC as shown on the stage-1 outputs (for a multicast
@@ -746,8 +748,8 @@ the earliest to the latest.
      - whether the array read counts, pending-read flag, credit, stage-2
        valid, crossbar select, multicast cursors, held-VC release
    * - pending-read flag (register, next cycle)
-     - count, front and second elements, packet summary and free list of the
-       VC read in the previous cycle
+     - count, front and second elements and free list of the VC read in the
+       previous cycle
 
 4.1 Allocation
 --------------
@@ -921,24 +923,24 @@ is not behind the VC grant.
      - per-input choice, per-output arbiter, check against the top request
      - 1,850
    * - 9
-     - pending-read flags, stage-2 and credit registers, held and
-       remaining-flit counts
-     - enable of one-hot registers by the grant, downstream VC selected from
-       each input's offer
+     - pending-read flags, front flags and packet summaries of the read VC,
+       stage-2 and credit registers, held and remaining-flit counts
+     - 2:1 select or enable by the grant, downstream VC selected from each
+       input's offer
      - register
    * - 10
-     - list, free list and packet summary of the VC read (next cycle)
+     - list and free list of the VC read (next cycle)
      - link lookup and list shift from the pending-read flag, off stage 1
      - register
 
 The times were taken with one adaptive VC and before the release at the
 switch grant was added. Steps 7 and 9 end after step 8 and are the longest
-chains. Before step 10 was split off, the grant also drove every VC's count,
-list elements and packet summary and the free list of its input, and the
-router at the default of six VCs per input missed by up to 177 ps on those
-paths. Step 10 starts from registers in the next cycle, and in return step 1
-selects the front of the VC read in the previous cycle from its second
-element or the input register.
+chains. Before step 10 was split off, the grant also drove every VC's count
+and list elements and the free list of its input through adders and list
+selects, and the router at the default of six VCs per input missed by up to
+177 ps on those paths. Step 10 starts from registers in the next cycle. The
+remaining worst paths end in the output port's admit flags in step 7
+(Waratah-NoC Implementation, section 2).
 
 5. Routing and deadlock freedom
 ===============================
