@@ -85,6 +85,13 @@ the worst per-path slack before repair in parentheses.
      - 83,734
      - -38 ps (per path -406 ps)
      - met (target port per path +517 ps)
+   * - wn_tile_top, read applied to the input buffer lists on the next
+       edge
+     - 417,391
+     - 79,579
+     - 83,306
+     - -10 ps (per path -553 ps)
+     - met (estimate)
    * - wn_router
      - 77,497
      - 17,251
@@ -169,6 +176,33 @@ worst ends in an output port.
      - -38 ps
      - -177 ps
      - -56.3 ns
+   * - wn_router, read applied to the lists on the next edge
+     - 115,273
+     - 22,846
+     - +4 ps
+     - -40 ps
+     - -0.4 ns
+
+The input buffer then took a granted read into its lists, counts and free
+list one edge after the grant, from a registered pending-read flag, and the
+grant only loads the front flags and packet summary of the read VC besides
+the stage-2 and credit registers (Waratah-NoC Microarchitecture, section
+3.2). The last row gives the router alone on that RTL. Nine of its ten worst
+paths run from an output port's charge and credit registers through the
+admission outcome table and the VC grant to the same port's admit flags
+(``can_max``, ``can_one``). The tenth, 19 ps short, ends in an input
+buffer's packet summary, which the grant selects. An equivalent rewrite of the logic of those flags gave a worst path 223 ps
+short and 49.8 ns of total negative slack, so these figures move by that
+much with the mapping and are no margin.
+
+The tile synthesized on the same RTL (last row of the first table) misses
+the network clock by 10 ps on the estimate, with 635 ns of total negative
+slack over both clocks before repair. Its ten worst paths run from one
+input's header register through VC allocation to an output port's admit
+flags, busy bits and shared count and to the claim registers of VC
+allocation. None ends in an input buffer, where the worst paths ended before.
+The per-path report lists only the ten worst endpoints, so the tile clock
+has no per-path figure in this run.
 
 3. Layout
 =========

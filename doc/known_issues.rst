@@ -19,18 +19,19 @@ open; a release has all its features and no known data corruption or hang.
    * - 1
      - Router stage 1 misses the 450 MHz network clock at the slow corner. The
        router alone at the default (``make synth-unit UNIT=wn_router``) has
-       paths up to 177 ps short and 56.3 ns of total negative slack in the
-       per-path report before repair, and misses its layout estimate by 38 ps.
-       The tile (``make synth``) misses its layout estimate by 38 ps on
-       the network clock, with paths up to 406 ps short before repair.
-     - The worst paths run from one input's header register through VC and
-       switch allocation to another input's VC count and free list. Each
-       input's admission outcome and release VC are now decoded ahead of the
-       grants, which took the router with one adaptive VC from 289 ps to
-       122 ps. The default of six VCs and 90 words per input, needed for the
-       throughput target, added 55 ps. Closing the rest needs the switch
-       grant's fan-out into the input buffer cut, for example by registering
-       the read count updates one cycle later.
+       paths up to 40 ps short and 0.4 ns of total negative slack in the
+       per-path report before repair, and meets its layout estimate by 4 ps.
+       The tile (``make synth``) misses its layout estimate by 10 ps on the
+       network clock, with paths up to 553 ps short and 635 ns of total
+       negative slack before repair.
+     - A granted read now reaches the input buffer's lists, counts and free
+       list one edge after the grant, and none of the ten worst paths of the
+       tile ends in an input buffer. They run from one input's header
+       register through VC allocation to an output port's admit flags, busy
+       bits and shared count, and to the claim registers of VC allocation
+       (Waratah-NoC Microarchitecture, section 4.4, steps 1 to 7). Their
+       figures move by about 200 ps with the mapping. Closing them needs fewer
+       logic levels between the header summary and the admission outcome.
    * - 2
      - The multicast release rule is proved on the input buffer only to depth 8,
        and not at router level. The router proofs are bounded at depths 7 and 8,

@@ -79,7 +79,7 @@ are those of the requirements.
 | accepted throughput, transpose | 0.45 | 0.519 | `make perf` (`perf_transpose`) |
 | 256-byte broadcast from every tile, links crossed | 63 | 63 | `make perf` (`perf_broadcast`) |
 | 256-byte broadcast, last W handshake at the source to last W beat at the last tile | 48 cycles | 48 cycles (last AW valid 39) | `make perf` (`perf_broadcast`) |
-| tile synthesis, 450 MHz and 300 MHz, slow corner | met | 300 MHz met; 450 MHz missed by 38 ps on the layout estimate, per-path report before repair -406 ps | `make synth` |
+| tile synthesis, 450 MHz and 300 MHz, slow corner | met | 300 MHz met; 450 MHz missed by 10 ps on the layout estimate, per-path report before repair -553 ps | `make synth` |
 
 With the default asynchronous tile clock (300 MHz against 450 MHz), the same
 zero-load paths measure 12.5 network cycles at H = 0 and 3H + 14 beyond for
