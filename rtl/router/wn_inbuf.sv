@@ -750,6 +750,9 @@ module wn_inbuf #(
     a_view_head :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      view_valid_q[vc] |-> view_head_q[vc] == view[vc].head);
+    a_second_linked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     second_valid_q[vc] |-> link_q[FreeBits'(front_q[vc].slot)] == second_q[vc]);
     a_pend_listed :
     assert property (@(posedge clk_i) disable iff (!rst_ni) pend_q[vc] |-> front_valid_q[vc]);
   end
