@@ -182,8 +182,18 @@ Each unicast VC keeps its count, its tail slot and its first two list
 elements (front and second) in flops. An element records its slot, the head
 and tail flags and the header summary, and the link entry of a slot records
 the same for its successor. The second element is present whenever the count
-is two or more. When a read is applied, the second element moves up and the
-link entry of its slot becomes the new second element on the same edge.
+is two or more, and it always equals the link entry of the front slot. When a
+read is applied, the second element moves up, and the new second element is
+taken on the same edge as follows:
+
+* With a count of three or more, it is the link entry of the old second
+  slot, which was written when its successor arrived.
+* With a count of two, it is the flit in the input register when that flit
+  belongs to the same VC, because the flit is appended on this edge and the
+  link entry of the old second slot is written only on this edge. Otherwise
+  there is none.
+* With a count of one there is none, and the front is the flit in the input
+  register when it belongs to the same VC.
 
 The switch grant settles late in stage 1, so in the input buffer it loads
 only the stage-2 register, the credit register, the multicast cursors and a
@@ -194,10 +204,14 @@ that was read (count, front and second elements) and the free list take the
 read on the next edge, from the pending-read flag and registers alone. In the
 cycle between, the stage-1 outputs of that VC already show the list without
 the flit that was read: the second element stands in for the front, or the
-input register when the count is one. A VC read in one cycle can therefore be
-read again in the next, and ``vc_ready_o``, ``vc_head_o`` and ``vc_info_o``
-come from flops and the input register through at most a 2:1 multiplexer.
-The occupancy count follows the credit register instead of the grant.
+input register when the count is one. On every edge the front flags and
+packet summary are loaded with the front of the list after the pending read
+and the arriving flit, or, when the VC is granted in that cycle, with the
+element after it (the new second element of the rules above). A VC read in
+one cycle can therefore be read again in the next, and ``vc_ready_o``,
+``vc_head_o`` and ``vc_info_o`` come from flops and the input register
+through at most a 2:1 multiplexer. The occupancy count follows the credit
+register instead of the grant.
 
 The data array is read in every cycle in which ``offer_i`` is set, at the
 front slot of the offered VC as shown on the stage-1 outputs (for a multicast
@@ -737,8 +751,7 @@ the earliest to the latest.
    * - Signal
      - State it drives
    * - offered VC (``offer_i``), from the input's own registers and header
-     - array read address, free-list push data, downstream VC of each
-       output's stage-2 register
+     - array read address, downstream VC of each output's stage-2 register
    * - candidate request (target VC per output, length)
      - selects the input's admission outcome at each output port
    * - VC grant (``admit_i``, one-hot over the inputs)
@@ -853,9 +866,11 @@ With *V* VCs per input the router guarantees the following:
    asks at least every other cycle, so it meets the top rank within ten
    cycles, five being odd. A
    multicast branch at cursor *c*, with *B* live branches and the lowest
-   cursor at *m*, is read after at most *k* = *c* - *m* + *B* reads of its
-   VC, because every read serves at least one branch at the lowest cursor.
-   That takes at most 10 (*k* + ceil(*k* / ``max_pkt``) (*V* - 1)
+   cursor at *m*, is read after at most *k* = (*B* - 1)(*c* - *m*) + *B*
+   reads of its VC. Every read serves at least one branch at the lowest
+   cursor, so each of the other branches needs at most one read per cursor
+   from *m* up to *c*, and at cursor *c* the branch is served within *B*
+   reads. That takes at most 10 (*k* + ceil(*k* / ``max_pkt``) (*V* - 1)
    ``max_pkt``) cycles.
 2. A high header whose target VC can take it in every cycle, or whose claim
    finds the output free of claims, is granted within 5 *V* cycles. A
@@ -938,9 +953,10 @@ switch grant was added. Steps 7 and 9 end after step 8 and are the longest
 chains. Before step 10 was split off, the grant also drove every VC's count
 and list elements and the free list of its input through adders and list
 selects, and the router at the default of six VCs per input missed by up to
-177 ps on those paths. Step 10 starts from registers in the next cycle. The
-remaining worst paths end in the output port's admit flags in step 7
-(Waratah-NoC Implementation, section 2).
+177 ps on those paths. Step 10 starts from registers in the next cycle. At
+the default the router still misses the clock before repair, on paths
+through steps 1 to 7 that end in the output port's admit flags and the claim
+registers (Waratah-NoC Known Issues, item 1).
 
 5. Routing and deadlock freedom
 ===============================
@@ -1345,8 +1361,9 @@ The rules below are asserted in ``wn_router`` and ``wn_inbuf``.
    * - a header enters only an empty region, and a packet never passes the
        region
      - ``a_header_into_empty``, ``a_region_bound``
-   * - received flits not yet credited equal the listed flits, the region
-       flits from the lowest cursor up and the input register
+   * - received flits not yet credited equal the listed flits less the flit
+       of a pending read, the region flits from the lowest cursor up and the
+       input register
      - ``a_occupancy``
 
 8.4 Ejection and acks

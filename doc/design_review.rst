@@ -489,3 +489,78 @@ table below.
      - Section 8.3 follows section 3.9, the lowest local multicast VC whose
        region is free.
      - not applicable (text)
+
+7. Registered switch grant
+==========================
+
+The input buffer's lists, counts and free list were changed to take a read
+one edge after its switch grant (Waratah-NoC Microarchitecture, sections 3.2,
+4 and 4.4). That text was reviewed from the requirements alone, on
+back-to-back packets on one VC, the last credit of a link, a one-flit packet
+behind a nine-flit one, a multicast region released by its last branch, a
+claimed escape VC and the dateline pair. Those cases found nothing beyond the
+findings in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 27 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 47
+     - A VC holds two flits and has a read pending, and a flit of the same
+       VC arrives. Taking the new second element from the link entry of the
+       old second slot reads a stale entry, because that entry is written on
+       the same edge. A stale slot is then read as the next flit, and the
+       slot of the arriving flit is never freed.
+     - critical
+     - The text gives the source of the new second element for each count.
+       The RTL already takes the input register at a count of two. An
+       assertion checks that the second element equals the link entry of the
+       front slot.
+     - ``make test-inbuf``, ``make test-router`` (``a_second_linked``)
+   * - 48
+     - The signal table of section 4 still drove the free-list push data
+       from the offered VC. A VC offered in the cycle after another VC was
+       read would put a listed slot on the free list.
+     - minor
+     - The entry is removed. The free list is pushed from the pending-read
+       flag, as section 3.2 states.
+     - ``make test-inbuf`` (``a_slots``, ``a_no_overflow``)
+   * - 49
+     - The occupancy rule of section 8.3 fails in the cycle after every
+       unicast read, because the credit leaves on the grant edge and the list
+       drops the flit one edge later.
+     - minor
+     - The rule and ``a_occupancy`` take the flit of a pending read off the
+       listed flits.
+     - ``make test-inbuf``, ``make test-router`` (``a_occupancy``)
+   * - 50
+     - The multicast service bound of section 4.3 is too low for three or
+       more branches. With three branches, the lowest two at cursor 0 and
+       the third at cursor 2, the third branch can be served on the seventh
+       read, where the bound gave five.
+     - major
+     - The bound counts one read per cursor for each other branch, *k* =
+       (*B* - 1)(*c* - *m*) + *B*.
+     - none, no check uses the bound
+   * - 51
+     - The text did not say which front the front flags take when a VC is
+       granted again while a read is pending. Read literally, the flit being
+       read would be shown again in the next cycle.
+     - major
+     - The text states that the flags take the new second element when the
+       VC is granted, and the front otherwise. The RTL loads them so.
+     - ``make test-inbuf``, ``make test-router`` (``a_view_valid``,
+       ``a_view_head``), ``make formal-ci`` (``inbuf:prove_head``)
+   * - 52
+     - The stage-1 budget did not show that the router at the default meets
+       450 MHz after the change.
+     - major
+     - Not closed. The router alone misses by 40 ps and the tile by 553 ps
+       before repair, on allocation paths that end in the output ports and
+       the claim registers. Known issue 1 gives the figures.
+     - ``make synth-unit UNIT=wn_router``, ``make synth``
