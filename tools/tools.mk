@@ -10,9 +10,10 @@ TOOL_COMMANDS := poppy gatesyn
 # ----------------------------------------------------------------------------
 
 # The team simulator in its Verilator-compatible mode builds every testbench.
-# Its model optimisation is off: with assertions on it nearly doubles a small
-# build and gains nothing in the run. The top-level builds add -O2 after it,
-# and the last -O counts.
+# Its model optimisation is off: with assertions on, the run goes to an engine
+# that the optimisation does not speed up, and it takes most of the build. The
+# throughput and 16x16 top-level builds add -O2 after it, and the last -O
+# counts.
 SIM_VERILATE ?= poppy verilate -O0
 SIM_RUN      ?= poppy sim
 
