@@ -99,7 +99,7 @@ open; a release has all its features and no known data corruption or hang.
        minutes on two cores, which was not measured.
      - CI needs about 140 processor minutes. Most of it is top-level
        simulation, which the simulator spends in its own model of the design.
-       Runs with assertions use its assertion engine, four to eight times
+       Runs with assertions use its assertion engine, three to eight times
        slower than runs without. ``perf_uniform`` and ``perf_transpose`` each
        simulate about 23,000 cycles of the 8x8 network at 25 to 29 cycles per
        processor second, and the 16x16 testbench build takes more than 12

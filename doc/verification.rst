@@ -388,7 +388,8 @@ stall monitor off, gave the same log as the run before it, line for line.
      - 146
      - bound on its cost
    * - one DPI call per tile and edge, stall window as a testbench input
-     - profiling run with a 300-cycle window, side by side
+     - profiling run with a 300-cycle window, ``top-build-perf8x8``, side by
+       side
      - 47.6
      - 46.3
      - adopted
@@ -412,12 +413,28 @@ stall monitor off, gave the same log as the run before it, line for line.
      - 42
      - 7
      - adopted
+   * - no model optimisation without assertions
+     - profiling run with a 300-cycle window, ``top-build-perf8x8``, side by
+       side
+     - 47.1
+     - 51.2
+     - perf8x8 keeps ``-O2``
+   * - no model optimisation without assertions
+     - ``random_mixed`` and ``qos_rate`` on 2x2 without assertions
+     - 2.7, 8.1
+     - 2.7, 8.1
+     - no change
+   * - assertions left out (probe only)
+     - ``random_mixed`` and ``qos_rate`` on 2x2, side by side
+     - 8.8, 31.1
+     - 2.7, 8.1
+     - cost of the assertion engine
 
 The ``--threads 2`` option was tried but not timed to the end, because at a
 load of 28 its threads waited on each other. CI fills every core with jobs,
 so it would not lower the processor total. The perf8x8 build keeps ``-O2``,
-because a run without assertions takes about twice as long without it. The
-16x16 build keeps it too, because its build without it has not finished
+because its runs are the longest jobs of CI and took 9 % longer without it.
+The 16x16 build keeps it too, because its build without it has not finished
 (section 9).
 
 The builds and their CI tests are listed below. Every build except perf8x8
@@ -1538,6 +1555,6 @@ The longest pieces that remain are the 16x16 build and the two throughput
 runs, each at least 11 processor minutes on one core, the whole router suite
 under the waived mutant M028, and M038, under which the multicast tree test
 simulates about 58 times as long as without it before it fails. Every
-top-level run with assertions runs on the simulator's assertion engine, four
+top-level run with assertions runs on the simulator's assertion engine, three
 to eight times slower than a run without them, and the top-level tests are
 the largest share of the total.
