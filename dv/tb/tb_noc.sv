@@ -210,11 +210,11 @@ module tb_noc (
       int             pstrb;
       int             pprot;
 
-      tb_tile_step(i, rst_tile_n[i], ini_resp[i].aw_ready, ini_resp[i].w_ready, ini_resp[i].ar_ready,
-                   ini_resp[i].b_valid, 32'(ini_resp[i].b.id), 32'(ini_resp[i].b.resp),
-                   ini_resp[i].r_valid, 32'(ini_resp[i].r.id), 32'(ini_resp[i].r.resp),
-                   ini_resp[i].r.last, 512'(ini_resp[i].r.data), targ_req[i].aw_valid,
-                   32'(targ_req[i].aw.id), 64'(targ_req[i].aw.addr), ax_ctl(
+      tb_tile_step(i, rst_tile_n[i], ini_resp[i].aw_ready, ini_resp[i].w_ready,
+                   ini_resp[i].ar_ready, ini_resp[i].b_valid, 32'(ini_resp[i].b.id),
+                   32'(ini_resp[i].b.resp), ini_resp[i].r_valid, 32'(ini_resp[i].r.id),
+                   32'(ini_resp[i].r.resp), ini_resp[i].r.last, 512'(ini_resp[i].r.data),
+                   targ_req[i].aw_valid, 32'(targ_req[i].aw.id), 64'(targ_req[i].aw.addr), ax_ctl(
                    targ_req[i].aw.len,
                    targ_req[i].aw.size,
                    targ_req[i].aw.burst,
@@ -239,32 +239,32 @@ module tb_noc (
                    t_r_last, t_r_data, psel, penable, pwrite, paddr, pwdata, pstrb, pprot);
 
       // Initiator port
-      ini_q.aw_valid <= aw_valid;
-      ini_q.aw.id    <= aw_id[Cfg.axi_id_width-1:0];
-      ini_q.aw.addr  <= aw_addr[Cfg.axi_addr_width-1:0];
-      ini_q.aw.len   <= aw_ctl[7:0];
-      ini_q.aw.size  <= aw_ctl[10:8];
-      ini_q.aw.burst <= aw_ctl[13:12];
-      ini_q.aw.lock  <= aw_ctl[14];
-      ini_q.aw.cache <= aw_ctl[19:16];
-      ini_q.aw.prot  <= aw_ctl[22:20];
-      ini_q.aw.qos   <= aw_ctl[27:24];
-      ini_q.w_valid  <= w_valid;
-      ini_q.w.data   <= w_data[DataBits-1:0];
-      ini_q.w.strb   <= w_strb[StrbBits-1:0];
-      ini_q.w.last   <= w_last;
-      ini_q.b_ready  <= b_ready;
-      ini_q.ar_valid <= ar_valid;
-      ini_q.ar.id    <= ar_id[Cfg.axi_id_width-1:0];
-      ini_q.ar.addr  <= ar_addr[Cfg.axi_addr_width-1:0];
-      ini_q.ar.len   <= ar_ctl[7:0];
-      ini_q.ar.size  <= ar_ctl[10:8];
-      ini_q.ar.burst <= ar_ctl[13:12];
-      ini_q.ar.lock  <= ar_ctl[14];
-      ini_q.ar.cache <= ar_ctl[19:16];
-      ini_q.ar.prot  <= ar_ctl[22:20];
-      ini_q.ar.qos   <= ar_ctl[27:24];
-      ini_q.r_ready  <= r_ready;
+      ini_q.aw_valid  <= aw_valid;
+      ini_q.aw.id     <= aw_id[Cfg.axi_id_width-1:0];
+      ini_q.aw.addr   <= aw_addr[Cfg.axi_addr_width-1:0];
+      ini_q.aw.len    <= aw_ctl[7:0];
+      ini_q.aw.size   <= aw_ctl[10:8];
+      ini_q.aw.burst  <= aw_ctl[13:12];
+      ini_q.aw.lock   <= aw_ctl[14];
+      ini_q.aw.cache  <= aw_ctl[19:16];
+      ini_q.aw.prot   <= aw_ctl[22:20];
+      ini_q.aw.qos    <= aw_ctl[27:24];
+      ini_q.w_valid   <= w_valid;
+      ini_q.w.data    <= w_data[DataBits-1:0];
+      ini_q.w.strb    <= w_strb[StrbBits-1:0];
+      ini_q.w.last    <= w_last;
+      ini_q.b_ready   <= b_ready;
+      ini_q.ar_valid  <= ar_valid;
+      ini_q.ar.id     <= ar_id[Cfg.axi_id_width-1:0];
+      ini_q.ar.addr   <= ar_addr[Cfg.axi_addr_width-1:0];
+      ini_q.ar.len    <= ar_ctl[7:0];
+      ini_q.ar.size   <= ar_ctl[10:8];
+      ini_q.ar.burst  <= ar_ctl[13:12];
+      ini_q.ar.lock   <= ar_ctl[14];
+      ini_q.ar.cache  <= ar_ctl[19:16];
+      ini_q.ar.prot   <= ar_ctl[22:20];
+      ini_q.ar.qos    <= ar_ctl[27:24];
+      ini_q.r_ready   <= r_ready;
 
       // Target port
       targ_q.aw_ready <= t_aw_ready;
@@ -280,13 +280,13 @@ module tb_noc (
       targ_q.r.data   <= t_r_data[DataBits-1:0];
 
       // Register port
-      apb_q.psel    <= psel;
-      apb_q.penable <= penable;
-      apb_q.pwrite  <= pwrite;
-      apb_q.paddr   <= paddr[WnApbAddrBits-1:0];
-      apb_q.pwdata  <= pwdata;
-      apb_q.pstrb   <= pstrb[3:0];
-      apb_q.pprot   <= pprot[2:0];
+      apb_q.psel      <= psel;
+      apb_q.penable   <= penable;
+      apb_q.pwrite    <= pwrite;
+      apb_q.paddr     <= paddr[WnApbAddrBits-1:0];
+      apb_q.pwdata    <= pwdata;
+      apb_q.pstrb     <= pstrb[3:0];
+      apb_q.pprot     <= pprot[2:0];
     end
 
     // ------------------------------------------------------------------------

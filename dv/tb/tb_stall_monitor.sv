@@ -261,13 +261,26 @@ module tb_stall_monitor
   // The harness opens the window and checks that every port was counted in
   // every cycle of it, so nothing is worked out outside a window. One DPI
   // call carries all ports of a cycle.
-  always @(posedge clk_noc_i) begin
+  always @(posedge clk_noc_i) begin : p_ports
+    int east;
+    int west;
+    int north;
+    int south;
+
     if (rst_noc_ni && window_i) begin
-      tb_stall_ports(output_cause(int'(WnPortLocal)),
-                     (Cfg.num_x > 1) ? output_cause(int'(WnPortEast)) : NoPort,
-                     (Cfg.num_x > 1) ? output_cause(int'(WnPortWest)) : NoPort,
-                     (Cfg.num_y > 1) ? output_cause(int'(WnPortNorth)) : NoPort,
-                     (Cfg.num_y > 1) ? output_cause(int'(WnPortSouth)) : NoPort, inject_cause());
+      east  = NoPort;
+      west  = NoPort;
+      north = NoPort;
+      south = NoPort;
+      if (Cfg.num_x > 1) begin
+        east = output_cause(int'(WnPortEast));
+        west = output_cause(int'(WnPortWest));
+      end
+      if (Cfg.num_y > 1) begin
+        north = output_cause(int'(WnPortNorth));
+        south = output_cause(int'(WnPortSouth));
+      end
+      tb_stall_ports(output_cause(int'(WnPortLocal)), east, west, north, south, inject_cause());
     end
   end
 
