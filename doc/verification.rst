@@ -1517,6 +1517,10 @@ processor times are given beside them. The table below lists the pieces.
      - 196 processor s for 8x8 and about 60 for each other build
      - 107 processor s (222 s) with an empty ccache
      - 27
+   * - the 37 tests of the 2x2 build with its build, ``-j2``, clean clone
+     - 271 processor s for the 20 tests of the time
+     - 546 processor s (668 s), all passed
+     - 27
    * - ``perf_uniform``, ``perf_transpose``
      - 11 to 12 processor minutes each (section 3.5)
      - about 3 % less through fewer DPI calls, figures unchanged
