@@ -1518,7 +1518,7 @@ processor times are given beside them. The table below lists the pieces.
      - 107 processor s (222 s) with an empty ccache
      - 27
    * - the 37 tests of the 2x2 build with its build, ``-j2``, clean clone
-     - 271 processor s for the 20 tests of the time
+     - 271 processor s for the 20 tests it ran then
      - 546 processor s (668 s), all passed
      - 27
    * - ``perf_uniform``, ``perf_transpose``
