@@ -17,6 +17,7 @@ module tb_stall_monitor
     input logic clk_tile_i,
     input logic rst_noc_ni,
     input logic rst_tile_ni,
+    input logic window_i,
 
     // Router input buffers and packet state
     input logic         [Ports-1:0][NumVcs-1:0]                          vc_ready_i,
@@ -63,10 +64,6 @@ module tb_stall_monitor
   // Places and causes, numbered as stall_count.cpp lists them
   // --------------------------------------------------------------------------
 
-  localparam int WhereX = 0;
-  localparam int WhereY = 1;
-  localparam int WhereInject = 2;
-  localparam int WhereEject = 3;
   localparam int WhereSource = 4;
 
   localparam int CauseSent = 0;
@@ -83,6 +80,8 @@ module tb_stall_monitor
   localparam int CauseElsewhere = 11;
   localparam int CauseLostOutput = 12;
   localparam int CauseInjStage = 13;
+
+  localparam int NoPort = -1;
 
   localparam int SrcTaken = 0;
   localparam int SrcEmpty = 1;
@@ -260,24 +259,33 @@ module tb_stall_monitor
   // --------------------------------------------------------------------------
 
   // The harness opens the window and checks that every port was counted in
-  // every cycle of it, so nothing is worked out outside a window.
-  always @(posedge clk_noc_i) begin
-    if (rst_noc_ni && tb_stall_window() != 0) begin
-      tb_stall_note(WhereEject, output_cause(int'(WnPortLocal)));
+  // every cycle of it, so nothing is worked out outside a window. One DPI
+  // call carries all ports of a cycle.
+  always @(posedge clk_noc_i) begin : p_ports
+    int east;
+    int west;
+    int north;
+    int south;
+
+    if (rst_noc_ni && window_i) begin
+      east  = NoPort;
+      west  = NoPort;
+      north = NoPort;
+      south = NoPort;
       if (Cfg.num_x > 1) begin
-        tb_stall_note(WhereX, output_cause(int'(WnPortEast)));
-        tb_stall_note(WhereX, output_cause(int'(WnPortWest)));
+        east = output_cause(int'(WnPortEast));
+        west = output_cause(int'(WnPortWest));
       end
       if (Cfg.num_y > 1) begin
-        tb_stall_note(WhereY, output_cause(int'(WnPortNorth)));
-        tb_stall_note(WhereY, output_cause(int'(WnPortSouth)));
+        north = output_cause(int'(WnPortNorth));
+        south = output_cause(int'(WnPortSouth));
       end
-      tb_stall_note(WhereInject, inject_cause());
+      tb_stall_ports(output_cause(int'(WnPortLocal)), east, west, north, south, inject_cause());
     end
   end
 
   always @(posedge clk_tile_i) begin
-    if (rst_tile_ni && tb_stall_window() != 0) tb_stall_note(WhereSource, source_cause());
+    if (rst_tile_ni && window_i) tb_stall_note(WhereSource, source_cause());
   end
 
 endmodule
