@@ -169,6 +169,60 @@ LinkCount McastModel::tree_links(int src, const std::vector<int>& set) const {
   return links;
 }
 
+// Bands of each half by the rule of the split, and the datelines the tree crosses
+void McastModel::cover_tree(int src, const std::vector<int>& set, const LinkCount& tree) {
+  const Config&     cfg = env.cfg;
+  int               ys = cfg.tile_y(src), size_y = cfg.num_y;
+  int               half_a = (size_y + 1) / 2;
+  std::vector<bool> row_used(size_y, false);
+  for (int tile : set) row_used[((cfg.tile_y(tile) - ys) % size_y + size_y) % size_y] = true;
+
+  int halves = 0;
+  for (int half = 0; half < 2; ++half) {
+    std::vector<int> travel;
+    if (half == 0)
+      for (int row = size_y - 1; row >= half_a; --row) travel.push_back(row);
+    else
+      for (int row = 0; row < half_a; ++row) travel.push_back(row);
+
+    int bands = 0;
+    for (size_t next = 0; next < travel.size();) {
+      if (!row_used[travel[next]]) {
+        ++next;
+        continue;
+      }
+      int rows = 0;
+      for (size_t index = next; index < travel.size() && index < next + size_t(rows_per_copy());
+           ++index)
+        rows += row_used[travel[index]];
+      if (rows > 1) env.cover("mcast_band_several_rows");
+      ++bands;
+      next += size_t(rows_per_copy());
+    }
+    if (bands > 1) env.cover("mcast_half_several_bands");
+    halves += bands > 0;
+  }
+  if (halves == 2) env.cover("mcast_both_halves");
+  if (cfg.num_x == 1) env.cover("mcast_x_one_wide");
+  if (cfg.num_y == 1) env.cover("mcast_y_one_wide");
+
+  bool branch = false, trunk = false;
+  for (const auto& link : tree) {
+    int  tile = link.first.first, port = link.first.second;
+    bool wrap = port == kPortEast    ? cfg.tile_x(tile) == cfg.num_x - 1
+                : port == kPortWest  ? cfg.tile_x(tile) == 0
+                : port == kPortNorth ? cfg.tile_y(tile) == cfg.num_y - 1
+                                     : cfg.tile_y(tile) == 0;
+    if (!wrap) continue;
+    if (port == kPortEast || port == kPortWest)
+      branch = true;
+    else
+      trunk = true;
+  }
+  if (branch) env.cover("mcast_branch_dateline");
+  if (trunk) env.cover("mcast_trunk_dateline");
+}
+
 // ----------------------------------------------------------------------------
 // Link bookkeeping, one record per packet of the burst
 // ----------------------------------------------------------------------------
@@ -184,7 +238,13 @@ void McastModel::issue(const TxnPtr& txn) {
     records_[std::make_pair(txn->src, packet.addr)].push_back(record);
   }
   env.cover("mcast_write");
-  if (txn->dests.size() == size_t(env.cfg.tiles())) env.cover("mcast_broadcast");
+  cover_tree(txn->src, txn->dests, tree);
+  if (txn->dests.size() == size_t(env.cfg.tiles())) {
+    env.cover("mcast_broadcast");
+    if (broadcast_sources_.insert(txn->src).second &&
+        broadcast_sources_.size() == size_t(env.cfg.tiles()))
+      env.cover("mcast_broadcast_every_tile");
+  }
   if (txn->packets.size() > txn->dests.size()) env.cover("mcast_multi_packet");
   if (txn->bresp != kOkay) env.cover("mcast_error_ack");
 }

@@ -7,6 +7,7 @@
 #include <array>
 #include <list>
 #include <map>
+#include <set>
 #include <utility>
 #include <vector>
 
@@ -53,6 +54,7 @@ class McastModel {
   // Tree of one copy set, as the links it crosses
   LinkCount tree_links(int src, const std::vector<int>& set) const;
   int       rows_per_copy() const;
+  void      cover_tree(int src, const std::vector<int>& set, const LinkCount& tree);
 
   // Link monitor and delivery bookkeeping
   void issue(const TxnPtr& txn);
@@ -78,6 +80,7 @@ class McastModel {
 
   std::map<std::pair<int, uint64_t>, std::list<Record>> records_;
   std::map<uint64_t, int>                               links_of_;
+  std::set<int>                                         broadcast_sources_;
 };
 
 extern McastModel mcast;

@@ -172,6 +172,11 @@ void report_buckets() {
     }
     const char* result = "-";
     if (setting.enable) {
+      // A busy source that emptied its bucket had its next packet held
+      int limited = 0;
+      for (const Bucket& bucket : state.buckets[net])
+        limited += bucket.flits >= 4 * uint64_t(cfg.max_pkt()) && bucket.lowest < 0;
+      if (limited) env.cover(std::string("qos_limited_") + kNetName[net], uint64_t(limited));
       result = exceeded ? "OVER BOUND" : slow ? "BELOW RATE" : "within";
       if (slow)
         env.error("%s regulator: a saturated source injected %.3f flits per cycle, below half of "

@@ -259,6 +259,8 @@ TxnPtr TestCase::make_txn(int src, bool write, uint64_t addr, int len, int size,
   if (size < env.cfg.max_size()) env.cover("narrow");
   if (addr & ((1ull << size) - 1)) env.cover("unaligned");
   env.cover(std::string(write ? "write_" : "read_") + burst_name(burst));
+  if (env.cfg.num_x == 1) env.cover("x_one_wide");
+  if (env.cfg.num_y == 1) env.cover("y_one_wide");
   model.prepare(*txn);
   if (txn->packets.size() > 1) env.cover(std::string("multi_packet_") + burst_name(burst));
   return txn;
