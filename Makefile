@@ -2,9 +2,13 @@
 # Makefile : lint, test, elab and sign-off targets
 # ============================================================================
 
-ROOT  := $(abspath .)
-BUILD ?= $(ROOT)/build
-JOBS  ?= $(shell nproc)
+ROOT     := $(abspath .)
+JOBS     ?= $(shell nproc)
+
+# With make coverage, the tests it shares with make test are built with line
+# and branch counters, in a build tree of their own
+COVERAGE ?= $(if $(filter coverage%,$(MAKECMDGOALS)),1)
+BUILD    ?= $(ROOT)/build$(if $(COVERAGE),/cov)
 
 include tools/tools.mk
 include rtl/configs.mk
@@ -56,7 +60,7 @@ test: $(TEST_TARGETS)
 
 # Commands that CI runs, besides make, the compilers and Python. A missing one
 # fails CI before any check starts.
-CI_TOOLS := verilator slang yosys yosys-abc sby eqy yices-smt2 $(TOOL_COMMANDS)
+CI_TOOLS := verilator verilator_coverage slang yosys yosys-abc sby eqy yices-smt2 $(TOOL_COMMANDS)
 
 # The longest runs of make test, which CI starts ahead of the rest
 CI_FIRST := $(TOP_DIR)/perf8x8/perf_uniform.result \

@@ -35,14 +35,15 @@ define TOP_CONFIG_RULES
 $(TOP_DIR)/$(1)/Vtb_noc: $(TOP_DEPS) $(ROOT)/dv/configs/$(1).mk
 	@mkdir -p $$(@D)
 	@echo "build  top $(1)"
-	@cd $(ROOT) && $(SIM_VERILATE) $(TOP_VFLAGS) $(TOP_DEFINES_$(1)) --Mdir $$(@D) -o Vtb_noc \
+	@cd $(ROOT) && $$(call top_verilate,$(1)) $(TOP_VFLAGS) $(TOP_DEFINES_$(1)) --Mdir $$(@D) -o Vtb_noc \
 	  $(TOP_RTL) $(TOP_SV) $(TOP_CPP) > $$(@D)/build.txt 2>&1 || \
 	  { tail -n 40 $$(@D)/build.txt; exit 1; }
 
 $(TOP_DIR)/$(1)/%.result: $(TOP_DIR)/$(1)/Vtb_noc $(ROOT)/dv/tests/cases/%.test
 	@start=$$$$(date +%s); \
 	  $$(TOP_WRAP) $$< +test=$(ROOT)/dv/tests/cases/$$*.test +verilator+rand+reset+2 \
-	  +verilator+seed+$(TOP_SEED) $(TOP_RUNARGS_$(1)) > $$(@D)/$$*.txt 2>&1; \
+	  +verilator+seed+$(TOP_SEED) $(TOP_RUNARGS_$(1)) $$(call cov_top_data,$(1),$$(@:.result=.dat)) \
+	  > $$(@D)/$$*.txt 2>&1; \
 	  echo "$$$$? $(1) $$* $$$$(($$$$(date +%s) - start))" > $$@
 
 .PHONY: top-build-$(1)

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# coverage_report.py : line and branch coverage per RTL file
+# coverage_report.py : line, branch and cover point report
 # ============================================================================
 
 import argparse
@@ -29,6 +29,10 @@ GROUPS = [
 ]
 
 
+class Failure(Exception):
+    pass
+
+
 def read_points(path, root):
     """Coverage points of a Verilator data file, merged over instances."""
     points = {}
@@ -39,7 +43,7 @@ def read_points(path, root):
                 continue
             match = POINT.match(text)
             if not match:
-                sys.exit(f"{path}:{number}: unparsed line")
+                raise Failure(f"{path}:{number}: unparsed line")
             fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
             if fields.get("t") not in ("line", "branch"):
                 continue
@@ -62,7 +66,7 @@ def read_exclusions(path):
                 continue
             parts = text.split(None, 1)
             if len(parts) < 2:
-                sys.exit(f"{path}:{number}: exclusion without a reason")
+                raise Failure(f"{path}:{number}: exclusion without a reason")
             target = parts[0].split(":")
             span = None
             if len(target) == 2:
@@ -73,36 +77,44 @@ def read_exclusions(path):
 
 
 def read_plan(path):
-    """Cover points of the test plan, one name and its plan item a line."""
-    names = []
+    """Cover points of the test plan: name, builds that must hit it, plan item."""
+    plan = []
     with open(path, encoding="utf-8") as table:
         for number, text in enumerate(table, 1):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
-            parts = text.split(None, 1)
-            if len(parts) < 2:
-                sys.exit(f"{path}:{number}: cover point without its plan item")
-            names.append(parts[0])
-    return names
+            parts = text.split(None, 2)
+            if len(parts) < 3:
+                raise Failure(f"{path}:{number}: cover point without its builds and plan item")
+            plan.append((parts[0], parts[1].split(","), parts[2]))
+    return plan
 
 
-def read_covers(paths):
-    """Cover point tallies of the top-level runs, summed over runs."""
+def read_result(path):
+    """Exit code, build and test of one top-level run."""
+    with open(path, encoding="utf-8") as result:
+        words = result.read().split()
+    if len(words) < 3 or not re.fullmatch(r"-?\d+", words[0]):
+        raise Failure(f"{path}: unparsed result")
+    return int(words[0]), words[1], words[2]
+
+
+def read_covers(path):
+    """Cover point tallies of one top-level run log."""
+    with open(path, encoding="utf-8", errors="replace") as log:
+        lines = log.read().splitlines()
+    starts = [index for index, text in enumerate(lines) if text.startswith("COVER  ")]
+    if len(starts) != 1:
+        raise Failure(f"{path}: expected one COVER section, found {len(starts)}")
     counts = {}
-    for path in paths:
-        with open(path, encoding="utf-8", errors="replace") as log:
-            lines = log.read().splitlines()
-        starts = [index for index, text in enumerate(lines) if text.startswith("COVER  ")]
-        if len(starts) != 1:
-            sys.exit(f"{path}: expected one COVER section, found {len(starts)}")
-        for text in lines[starts[0] + 1:]:
-            if not text.startswith("  "):
-                break
-            match = COVER_ROW.match(text)
-            if not match:
-                sys.exit(f"{path}: unparsed cover line: {text}")
-            counts[match.group(1)] = counts.get(match.group(1), 0) + int(match.group(2))
+    for text in lines[starts[0] + 1:]:
+        if not text.startswith("  "):
+            break
+        match = COVER_ROW.match(text)
+        if not match:
+            raise Failure(f"{path}: unparsed cover line: {text}")
+        counts[match.group(1)] = counts.get(match.group(1), 0) + int(match.group(2))
     return counts
 
 
@@ -121,6 +133,17 @@ def expand(ranges):
     return lines
 
 
+def spans(numbers):
+    """Sorted line numbers as compact ranges."""
+    out, numbers = [], sorted(numbers)
+    for number in numbers:
+        if out and number == out[-1][1] + 1:
+            out[-1][1] = number
+        else:
+            out.append([number, number])
+    return ",".join(str(a) if a == b else f"{a}-{b}" for a, b in out)
+
+
 # ----------------------------------------------------------------------------
 # Report
 # ----------------------------------------------------------------------------
@@ -135,17 +158,8 @@ def cell(hit, total):
     return f"{hit:>5}/{total:<5} {shown}"
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("data")
-    parser.add_argument("--root", required=True)
-    parser.add_argument("--exclude", required=True)
-    parser.add_argument("--threshold", type=float, default=90.0)
-    parser.add_argument("--strict", action="store_true")
-    parser.add_argument("--plan", required=True)
-    parser.add_argument("--logs", nargs="*", default=[])
-    args = parser.parse_args()
-
+def code_report(args, errors):
+    """Per-file and per-group figures; returns the line and branch totals."""
     points = read_points(args.data, args.root)
     rules = read_exclusions(args.exclude)
 
@@ -166,7 +180,7 @@ def main():
                 if not excluded(name, number):
                     record[0][number] = record[0].get(number, False) or count > 0
         elif not excluded(name, int(line)):
-            record[1][(line, column, comment)] = count > 0
+            record[1][(int(line), column, comment)] = count > 0
 
     sources = sorted(
         os.path.relpath(path, args.root)
@@ -175,10 +189,12 @@ def main():
     whole = {name for name in sources if any(
         fnmatch.fnmatch(name, pattern) and span is None for pattern, span, _ in rules)}
     # A package has no coverage points of its own, so only modules must have data
-    missing = [name for name in sources if name not in files and name not in whole
-               and re.search(r"^\s*module\b", open(os.path.join(args.root, name)).read(), re.M)]
+    for name in sources:
+        with open(os.path.join(args.root, name), encoding="utf-8") as source:
+            is_module = re.search(r"^\s*module\b", source.read(), re.M)
+        if name not in files and name not in whole and is_module:
+            errors.append(f"no coverage data for {name}")
 
-    # Per file
     print(f"{'File':<40} {'Lines':>11} {'%':>6} {'Branches':>11} {'%':>6}")
     sums = {}
     for name in sorted(files):
@@ -190,58 +206,121 @@ def main():
             sums[key] = [a + b for a, b in zip(sums.get(key, [0, 0, 0, 0]), figures)]
         print(f"{name:<40} {cell(figures[0], figures[1])} {cell(figures[2], figures[3])}")
 
-    # Per unit group and in total
     print()
     print(f"{'Group':<40} {'Lines':>11} {'%':>6} {'Branches':>11} {'%':>6}")
     for key in [group for group, _ in GROUPS] + ["other", "Total"]:
         if key in sums:
             hit_l, all_l, hit_b, all_b = sums[key]
             print(f"{key:<40} {cell(hit_l, all_l)} {cell(hit_b, all_b)}")
-    hit_l, all_l, hit_b, all_b = sums.get("Total", [0, 0, 0, 0])
-    total_line = percent(hit_l, all_l)
-    total_branch = percent(hit_b, all_b)
 
-    # Cover points of the test plan over the top-level runs
-    plan = read_plan(args.plan)
-    covers = read_covers(args.logs)
-    unhit = [name for name in plan if not covers.get(name)]
     print()
-    print(f"Cover points of the test plan over {len(args.logs)} top-level runs")
-    for name in plan:
-        print(f"  {name:<38} {covers.get(name, 0):>8}")
+    print("Lines and branches not hit (file: lines; branches as line:column)")
+    for name in sorted(files):
+        if name in whole:
+            continue
+        lines, branches = files[name]
+        missed_lines = [number for number, hit in lines.items() if not hit]
+        missed_branches = sorted(f"{line}:{column}" for (line, column, _), hit in branches.items()
+                                 if not hit)
+        if missed_lines or missed_branches:
+            print(f"  {name}: lines {spans(missed_lines) or '-'}; "
+                  f"branches {' '.join(missed_branches) or '-'}")
 
     print()
     for pattern, span, reason in rules:
         where = pattern if span is None else f"{pattern}:{span[0]}-{span[1]}"
         print(f"Excluded: {where} ({reason})")
+    print(f"Exclusions: {len(rules)}")
     print()
+    return sums.get("Total", [0, 0, 0, 0])
 
-    # Missing data and unparsed input fail whatever the threshold
-    failed = False
-    for name in missing:
-        print(f"ERROR: no coverage data for {name}")
-        failed = True
+
+def cover_report(args, errors):
+    """Cover points of the test plan, per top-level build; returns those missed."""
+    plan = read_plan(args.plan)
+    known = set(args.known)
+    counts = {}
+    builds = []
+    for path in args.results:
+        code, build, test = read_result(path)
+        if build not in builds:
+            builds.append(build)
+        if code != 0 and f"{build}/{test}" not in known:
+            errors.append(f"top-level run {build}/{test} failed (exit {code})")
+        for name, count in read_covers(path[:-len(".result")] + ".txt").items():
+            counts.setdefault((name, build), []).append((count, test))
+
+    print(f"Cover points of the test plan over {len(args.results)} top-level runs "
+          "(hits per build; * marks a build that must hit the point)")
+    print(f"  {'Point':<34}" + "".join(f"{build:>10}" for build in builds) + "  Hit by")
+    missed = []
+    for name, wanted, _ in plan:
+        need = builds if wanted == ["any"] else wanted
+        row, hit_by = "", []
+        for build in builds:
+            runs = counts.get((name, build), [])
+            total = sum(count for count, _ in runs)
+            row += f"{total:>9}{'*' if build in need and wanted != ['any'] else ' '}"
+            if total:
+                hit_by.append(f"{build}/{max(runs)[1]}")
+        if wanted == ["any"]:
+            bad = not hit_by
+        else:
+            bad = any(build not in builds or not sum(c for c, _ in counts.get((name, build), []))
+                      for build in need)
+        if bad:
+            missed.append(name)
+        print(f"  {name:<34}{row}  {' '.join(hit_by) or 'NOT HIT'}")
+    print()
+    return missed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("data")
+    parser.add_argument("--root", required=True)
+    parser.add_argument("--exclude", required=True)
+    parser.add_argument("--threshold", type=float, default=90.0)
+    parser.add_argument("--plan", required=True)
+    parser.add_argument("--expect", nargs="*", default=[])
+    parser.add_argument("--results", nargs="*", default=[])
+    parser.add_argument("--known", nargs="*", default=[])
+    args = parser.parse_args()
+
+    # Missing data, failed runs and unparsed input fail whatever the figures
+    errors = [f"no data from {path}" for path in args.expect
+              if not os.path.isfile(path) or os.path.getsize(path) == 0]
+    try:
+        if not os.path.isfile(args.data):
+            raise Failure(f"no merged data file {args.data}")
+        hit_l, all_l, hit_b, all_b = code_report(args, errors)
+        missed = cover_report(args, errors)
+    except (Failure, OSError, ValueError) as problem:
+        print(f"ERROR: {problem}")
+        return 2
     if all_l == 0 or all_b == 0:
-        print("ERROR: no RTL line or branch coverage points found")
-        failed = True
-    if not args.logs:
-        print("ERROR: no top-level run logs for the cover points")
-        failed = True
-    if failed:
+        errors.append("no RTL line or branch coverage points found")
+    if not args.results:
+        errors.append("no top-level runs for the cover points")
+    for error in errors:
+        print(f"ERROR: {error}")
+    if errors:
         return 2
 
+    total_line = percent(hit_l, all_l)
+    total_branch = percent(hit_b, all_b)
     below = []
     if total_line < args.threshold:
         below.append(f"lines {total_line:.1f}%")
     if total_branch < args.threshold:
         below.append(f"branches {total_branch:.1f}%")
-    if unhit:
-        below.append(f"{len(unhit)} cover points not hit ({' '.join(unhit)})")
+    if missed:
+        below.append(f"{len(missed)} cover points not hit in their builds ({' '.join(missed)})")
     if below:
         print(f"Result: BELOW TARGET of {args.threshold:.0f}%: {', '.join(below)}")
-        return 1 if args.strict else 0
+        return 1
     print(f"Result: lines {total_line:.1f}% and branches {total_branch:.1f}% at or above "
-          f"{args.threshold:.0f}%, every cover point hit")
+          f"{args.threshold:.0f}%, every cover point hit in its builds")
     return 0
 
 

@@ -25,9 +25,9 @@ CDC_SOURCES := $(ROOT)/rtl/common/wn_pkg.sv \
 
 .PHONY: test-cdc
 test-cdc:
-	$(SIM_VERILATE) --binary $(VFLAGS) --top-module tb_cdc --Mdir $(CDC_BUILD) \
+	$(call unit_verilate,cdc) --binary $(VFLAGS) --top-module tb_cdc --Mdir $(CDC_BUILD) \
 	  -o Vtb_cdc -f $(ROOT)/rtl/sim_models.f $(CDC_SOURCES)
-	$(CDC_BUILD)/Vtb_cdc +verilator+rand+reset+2 +verilator+seed+7
+	$(CDC_BUILD)/Vtb_cdc +verilator+rand+reset+2 +verilator+seed+7 $(call cov_data,cdc)
 
 TEST_TARGETS += test-cdc
 
@@ -35,10 +35,11 @@ CDC_RESET_BUILD := $(BUILD)/unit/cdc_reset
 
 .PHONY: test-cdc-reset
 test-cdc-reset:
-	$(SIM_VERILATE) --binary $(VFLAGS) --top-module tb_cdc_reset --Mdir $(CDC_RESET_BUILD) \
+	$(call unit_verilate,cdc_reset) --binary $(VFLAGS) --top-module tb_cdc_reset --Mdir $(CDC_RESET_BUILD) \
 	  -o Vtb_cdc_reset -f $(ROOT)/rtl/sim_models.f $(filter-out %/tb_cdc.sv,$(CDC_SOURCES)) \
 	  $(ROOT)/dv/unit/cdc/tb_cdc_reset.sv
-	$(CDC_RESET_BUILD)/Vtb_cdc_reset +verilator+rand+reset+2 +verilator+seed+11
+	$(CDC_RESET_BUILD)/Vtb_cdc_reset +verilator+rand+reset+2 +verilator+seed+11 \
+	  $(call cov_data,cdc_reset)
 
 TEST_TARGETS += test-cdc-reset
 
@@ -55,9 +56,9 @@ TARG_SOURCES := $(ROOT)/rtl/common/wn_pkg.sv \
 
 .PHONY: test-targ
 test-targ:
-	$(SIM_VERILATE) --binary $(VFLAGS) --top-module tb_ni_targ --Mdir $(TARG_BUILD) \
+	$(call unit_verilate,targ) --binary $(VFLAGS) --top-module tb_ni_targ --Mdir $(TARG_BUILD) \
 	  -o Vtb_ni_targ -f $(ROOT)/rtl/sim_models.f $(TARG_SOURCES)
-	$(TARG_BUILD)/Vtb_ni_targ +verilator+rand+reset+2 +verilator+seed+3
+	$(TARG_BUILD)/Vtb_ni_targ +verilator+rand+reset+2 +verilator+seed+3 $(call cov_data,targ)
 
 TEST_TARGETS += test-targ
 
@@ -67,11 +68,11 @@ TARG_NETRST_BUILD := $(BUILD)/unit/targ_netrst
 .PHONY: test-targ-netrst
 test-targ-netrst:
 	for sync in 0 1; do \
-	  $(SIM_VERILATE) --binary $(VFLAGS) --top-module tb_ni_targ_netrst -GTileSync=$$sync \
+	  $(call unit_verilate,targ_netrst) --binary $(VFLAGS) --top-module tb_ni_targ_netrst -GTileSync=$$sync \
 	    --Mdir $(TARG_NETRST_BUILD)/sync$$sync -o Vtb_ni_targ_netrst -f $(ROOT)/rtl/sim_models.f \
 	    $(filter-out %/tb_ni_targ.sv,$(TARG_SOURCES)) $(ROOT)/dv/unit/cdc/tb_ni_targ_netrst.sv && \
 	  $(TARG_NETRST_BUILD)/sync$$sync/Vtb_ni_targ_netrst +verilator+rand+reset+2 \
-	    +verilator+seed+5 || exit 1; \
+	    +verilator+seed+5 $(call cov_data,targ_netrst,targ_netrst_sync$$sync) || exit 1; \
 	done
 
 TEST_TARGETS += test-targ-netrst

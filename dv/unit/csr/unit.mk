@@ -14,8 +14,8 @@ test-csr:
 	mkdir -p $(CSR_DIR)
 	printf '#include "wn_regs.h"\nint wn_regs_unit;\n' | \
 	  gcc -fsyntax-only -std=c99 -Wall -Wextra -pedantic -Werror -I$(ROOT)/sw -x c -
-	$(SIM_VERILATE) $(VFLAGS) --binary --top-module tb_csr --Mdir $(CSR_DIR) \
+	$(call unit_verilate,csr) $(VFLAGS) --binary --top-module tb_csr --Mdir $(CSR_DIR) \
 	  -CFLAGS -I$(ROOT)/sw -o tb_csr $(CSR_SRCS)
-	$(CSR_DIR)/tb_csr +verilator+rand+reset+2 +verilator+seed+1
+	$(CSR_DIR)/tb_csr +verilator+rand+reset+2 +verilator+seed+1 $(call cov_data,csr)
 
 TEST_TARGETS += test-csr

@@ -11,8 +11,8 @@ INBUF_SOURCES := $(ROOT)/rtl/common/wn_pkg.sv \
 
 .PHONY: test-inbuf
 test-inbuf:
-	$(SIM_VERILATE) --binary $(VFLAGS) --top-module tb_inbuf --Mdir $(INBUF_BUILD) \
+	$(call unit_verilate,inbuf) --binary $(VFLAGS) --top-module tb_inbuf --Mdir $(INBUF_BUILD) \
 	  -o Vtb_inbuf -f $(ROOT)/rtl/sim_models.f $(INBUF_SOURCES)
-	$(INBUF_BUILD)/Vtb_inbuf +verilator+rand+reset+2 +verilator+seed+1
+	$(INBUF_BUILD)/Vtb_inbuf +verilator+rand+reset+2 +verilator+seed+1 $(call cov_data,inbuf)
 
 TEST_TARGETS += test-inbuf

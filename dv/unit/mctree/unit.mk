@@ -26,8 +26,8 @@ lint-mctree:
 
 test-mctree: lint-mctree
 	mkdir -p $(MCTREE_DIR)
-	$(SIM_VERILATE) $(VFLAGS) --binary --top-module tb_mctree --Mdir $(MCTREE_DIR) \
+	$(call unit_verilate,mctree) $(VFLAGS) --binary --top-module tb_mctree --Mdir $(MCTREE_DIR) \
 	  -o tb_mctree $(MCTREE_SRCS)
-	$(MCTREE_DIR)/tb_mctree +verilator+rand+reset+2 +verilator+seed+1
+	$(MCTREE_DIR)/tb_mctree +verilator+rand+reset+2 +verilator+seed+1 $(call cov_data,mctree)
 
 TEST_TARGETS += test-mctree

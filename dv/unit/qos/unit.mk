@@ -10,8 +10,8 @@ QOS_SRCS := $(ROOT)/rtl/common/wn_pkg.sv \
 .PHONY: test-qos
 test-qos:
 	mkdir -p $(QOS_DIR)
-	$(SIM_VERILATE) $(VFLAGS) --binary --top-module tb_qos --Mdir $(QOS_DIR) \
+	$(call unit_verilate,qos) $(VFLAGS) --binary --top-module tb_qos --Mdir $(QOS_DIR) \
 	  -o tb_qos $(QOS_SRCS)
-	$(QOS_DIR)/tb_qos +verilator+rand+reset+2 +verilator+seed+1
+	$(QOS_DIR)/tb_qos +verilator+rand+reset+2 +verilator+seed+1 $(call cov_data,qos)
 
 TEST_TARGETS += test-qos

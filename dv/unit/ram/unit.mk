@@ -9,8 +9,8 @@ RAM_SOURCES := $(ROOT)/rtl/common/wn_ram_1r1w.sv \
 
 .PHONY: test-ram
 test-ram:
-	$(SIM_VERILATE) --binary $(VFLAGS) --top-module tb_ram --Mdir $(RAM_BUILD) -o Vtb_ram \
+	$(call unit_verilate,ram) --binary $(VFLAGS) --top-module tb_ram --Mdir $(RAM_BUILD) -o Vtb_ram \
 	  -f $(ROOT)/rtl/sim_models.f $(RAM_SOURCES)
-	$(RAM_BUILD)/Vtb_ram +verilator+rand+reset+2 +verilator+seed+1
+	$(RAM_BUILD)/Vtb_ram +verilator+rand+reset+2 +verilator+seed+1 $(call cov_data,ram)
 
 TEST_TARGETS += test-ram

@@ -43,18 +43,20 @@ test-rob: $(addprefix test-rob-,$(ROB_CONFIGS)) test-rob-acks
 # Write slots expecting several acks per packet, on the ROB alone
 test-rob-acks:
 	@mkdir -p $(ROB_BUILD)/acks
-	$(SIM_VERILATE) --binary $(VFLAGS) --top-module tb_rob_acks --Mdir $(ROB_BUILD)/acks \
+	$(call unit_verilate,rob_acks) --binary $(VFLAGS) --top-module tb_rob_acks --Mdir $(ROB_BUILD)/acks \
 	  -o Vtb_rob_acks -f $(ROOT)/rtl/sim_models.f $(ROB_RTL) $(ROOT)/dv/unit/rob/tb_rob_acks.sv \
 	  > $(ROB_BUILD)/acks.build.txt 2>&1 || { cat $(ROB_BUILD)/acks.build.txt; exit 1; }
-	$(ROB_BUILD)/acks/Vtb_rob_acks +seed=8 +verilator+rand+reset+2 +verilator+seed+8
+	$(ROB_BUILD)/acks/Vtb_rob_acks +seed=8 +verilator+rand+reset+2 +verilator+seed+8 \
+	  $(call cov_data,rob_acks)
 
 test-rob-%:
 	@mkdir -p $(ROB_BUILD)/$*
-	$(SIM_VERILATE) --binary $(VFLAGS) $(CFG_$*) $(CFG_ROB_$*) --top-module tb_rob \
+	$(call unit_verilate,rob_$*) --binary $(VFLAGS) $(CFG_$*) $(CFG_ROB_$*) --top-module tb_rob \
 	  --Mdir $(ROB_BUILD)/$* -o Vtb_rob -f $(ROOT)/rtl/sim_models.f $(ROB_RTL) \
 	  $(ROOT)/dv/unit/rob/tb_rob.sv \
 	  > $(ROB_BUILD)/$*.build.txt 2>&1 || { cat $(ROB_BUILD)/$*.build.txt; exit 1; }
-	$(ROB_BUILD)/$*/Vtb_rob +seed=$(ROB_SEED_$*) +verilator+rand+reset+2 +verilator+seed+$(ROB_SEED_$*)
-	$(ROB_BUILD)/$*/Vtb_rob +perf=1 +bursts=400 +seed=$(ROB_SEED_$*)
+	$(ROB_BUILD)/$*/Vtb_rob +seed=$(ROB_SEED_$*) +verilator+rand+reset+2 +verilator+seed+$(ROB_SEED_$*) \
+	  $(call cov_data,rob_$*)
+	$(ROB_BUILD)/$*/Vtb_rob +perf=1 +bursts=400 +seed=$(ROB_SEED_$*) $(call cov_data,rob_$*,rob_$*_perf)
 
 TEST_TARGETS += test-rob

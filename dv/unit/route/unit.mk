@@ -11,8 +11,8 @@ ROUTE_SRCS := $(ROOT)/rtl/common/wn_pkg.sv \
 .PHONY: test-route
 test-route:
 	mkdir -p $(ROUTE_DIR)
-	$(SIM_VERILATE) $(VFLAGS) --binary --top-module tb_route --Mdir $(ROUTE_DIR) \
+	$(call unit_verilate,route) $(VFLAGS) --binary --top-module tb_route --Mdir $(ROUTE_DIR) \
 	  -o tb_route $(ROUTE_SRCS)
-	$(ROUTE_DIR)/tb_route +verilator+rand+reset+2 +verilator+seed+1
+	$(ROUTE_DIR)/tb_route +verilator+rand+reset+2 +verilator+seed+1 $(call cov_data,route)
 
 TEST_TARGETS += test-route

@@ -122,7 +122,7 @@ $(ROUTER_BUILD)/$(1)/built: $(ROUTER_TB) $(ROUTER_RTL) dv/unit/router/unit.mk
 	@mkdir -p $(ROUTER_BUILD)/$(1)
 	@rm -f $(ROUTER_BUILD)/$(1)/Vtb_router
 	@echo "build router testbench $(1)"
-	@$(SIM_VERILATE) --binary $(VFLAGS) --top-module tb_router -Idv/router \
+	@$$(call unit_verilate,router_$(1)) --binary $(VFLAGS) --top-module tb_router -Idv/router \
 	  -Mdir $(ROUTER_BUILD)/$(1)/obj -o ../Vtb_router \
 	  -f rtl/wn_router.f -f rtl/sim_models.f $(ROUTER_TB) $(ROUTER_CFG_$(1)) \
 	  > $(ROUTER_BUILD)/$(1)/build.log 2>&1 \
@@ -142,6 +142,7 @@ $(call router_result,$(1)): $(ROUTER_BUILD)/$(call router_field,$(1),1)/built ro
 	  if [ -x Vtb_router ] && timeout 600 ./Vtb_router +test=$(call router_field,$(1),2) \
 	       +seed=$(call router_field,$(1),3) +packets=$(call router_field,$(1),4) \
 	       $(if $(call router_field,$(1),5),+verilator+rand+reset+2 +verilator+seed+$(call router_field,$(1),3)) \
+	       $$(call cov_data,router_$(call router_field,$(1),1),router_$(subst :,_,$(1))) \
 	       > $(call router_field,$(1),2)-$(call router_field,$(1),3).log 2>&1; \
 	  then echo "PASS $(1)" > $$@; \
 	  else echo "FAIL $(1)" > $$@; fi

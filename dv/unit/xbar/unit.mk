@@ -15,8 +15,8 @@ XBAR_SRCS := $(ROOT)/rtl/common/wn_pkg.sv \
 .PHONY: test-xbar
 test-xbar:
 	mkdir -p $(XBAR_DIR)
-	$(SIM_VERILATE) $(VFLAGS) --binary --top-module tb_xbar --Mdir $(XBAR_DIR) \
+	$(call unit_verilate,xbar) $(VFLAGS) --binary --top-module tb_xbar --Mdir $(XBAR_DIR) \
 	  -o tb_xbar $(XBAR_SRCS)
-	$(XBAR_DIR)/tb_xbar +verilator+rand+reset+2 +verilator+seed+1
+	$(XBAR_DIR)/tb_xbar +verilator+rand+reset+2 +verilator+seed+1 $(call cov_data,xbar)
 
 TEST_TARGETS += test-xbar
