@@ -10,21 +10,20 @@ COV_REPORT    := $(COV_DIR)/report.txt
 COV_PLAN      := $(ROOT)/dv/coverage/cover_points.txt
 
 # Builds of make test that carry counters. Their runs serve both targets, and
-# every other build keeps the simulator. A top-level or router build with
-# counters costs many times the processor time of the simulator's build, so
-# only the configurations below carry them.
-COV_TOP_CONFIGS    ?= 2x2
+# every other build keeps the simulator. A top-level build with counters costs
+# several times the processor time of the simulator's build, so only the
+# smallest one carries them.
+COV_TOP_CONFIGS    ?= 1x1
 COV_ROUTER_CONFIGS ?= single single2 t3x3 big rsp4x4 ring8x1
 COV_ROB_CONFIGS    ?= default 1x7 2x2 bands
 
 # Top-level builds whose run logs give the cover points of the test plan
 COV_PLAN_CONFIGS ?= 1x7 2x2 2x1 4x3 4x4 7x1
 
-# The tile model is a few hundred megabytes of C++, and its optimized compile
-# costs more processor time than the short runs win back. The unit builds take
-# -O1, because -Os spent minutes on the task bodies of the multicast tree test.
-COV_TOP_OPT  := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
-COV_UNIT_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+# Unoptimized, the 2x2 model ran the smoke test four times slower than the
+# simulator, and -Os spent minutes on the task bodies of the multicast tree
+# test, so the C++ of these builds is compiled at -O1
+COV_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
 COV_UNIT_BUILDS := ram inbuf link qos route xbar csr mctree cdc cdc_reset targ targ_netrst \
                    rob_acks $(addprefix rob_,$(COV_ROB_CONFIGS)) \
@@ -37,11 +36,11 @@ COV_UNIT_BUILDS := ram inbuf link qos route xbar csr mctree cdc cdc_reset targ t
 # $(1) build name, $(2) run name where the build has several runs. The
 # simulator counts no lines or branches, so these builds use Verilator.
 cov_unit      = $(and $(COVERAGE),$(filter $(1),$(COV_UNIT_BUILDS)))
-unit_verilate = $(if $(call cov_unit,$(1)),verilator $(COV_FLAGS) $(COV_UNIT_OPT),$(SIM_VERILATE))
+unit_verilate = $(if $(call cov_unit,$(1)),verilator $(COV_FLAGS) $(COV_OPT),$(SIM_VERILATE))
 cov_data      = $(if $(call cov_unit,$(1)),+verilator+coverage+file+$(COV_DATA)/$(or $(2),$(1)).dat)
 
 cov_top      = $(and $(COVERAGE),$(filter $(1),$(COV_TOP_CONFIGS)))
-top_verilate = $(if $(call cov_top,$(1)),verilator $(COV_FLAGS) $(COV_TOP_OPT),$(SIM_VERILATE))
+top_verilate = $(if $(call cov_top,$(1)),verilator $(COV_FLAGS) $(COV_OPT),$(SIM_VERILATE))
 cov_top_data = $(if $(call cov_top,$(1)),+verilator+coverage+file+$(2))
 
 # The runs write their data into a folder that must exist, and some unit
