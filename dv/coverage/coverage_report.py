@@ -69,11 +69,31 @@ def read_exclusions(path):
                 raise Failure(f"{path}:{number}: exclusion without a reason")
             target = parts[0].split(":")
             span = None
-            if len(target) == 2:
+            if len(target) == 2 and target[1] == "assertions":
+                span = "assertions"
+            elif len(target) == 2:
                 first, _, last = target[1].partition("-")
                 span = (int(first), int(last or first))
             rules.append((target[0], span, parts[1]))
     return rules
+
+
+def assertion_lines(path):
+    """Lines of the blocks that synthesis leaves out, which hold the assertions."""
+    lines, depth = set(), 0
+    with open(path, encoding="utf-8") as source:
+        for number, text in enumerate(source, 1):
+            word = text.strip()
+            if depth:
+                lines.add(number)
+                if word.startswith("`ifdef") or word.startswith("`ifndef"):
+                    depth += 1
+                elif word.startswith("`endif"):
+                    depth -= 1
+            elif word.startswith("`ifndef SYNTHESIS"):
+                lines.add(number)
+                depth = 1
+    return lines
 
 
 def read_plan(path):
@@ -163,9 +183,18 @@ def code_report(args, errors):
     points = read_points(args.data, args.root)
     rules = read_exclusions(args.exclude)
 
+    guarded = {}
+
     def excluded(name, line):
         for pattern, span, _ in rules:
-            if fnmatch.fnmatch(name, pattern) and (span is None or span[0] <= line <= span[1]):
+            if not fnmatch.fnmatch(name, pattern):
+                continue
+            if span == "assertions":
+                if name not in guarded:
+                    guarded[name] = assertion_lines(os.path.join(args.root, name))
+                if line in guarded[name]:
+                    return True
+            elif span is None or span[0] <= line <= span[1]:
                 return True
         return False
 
@@ -228,7 +257,8 @@ def code_report(args, errors):
 
     print()
     for pattern, span, reason in rules:
-        where = pattern if span is None else f"{pattern}:{span[0]}-{span[1]}"
+        where = (pattern if span is None else f"{pattern}:{span}" if span == "assertions"
+                 else f"{pattern}:{span[0]}-{span[1]}")
         print(f"Excluded: {where} ({reason})")
     print(f"Exclusions: {len(rules)}")
     print()
