@@ -25,7 +25,10 @@ COV_PLAN_CONFIGS ?= 1x7 2x2 2x1 4x3 4x4 7x1
 # test, so the C++ of these builds is compiled at -O1
 COV_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
-COV_UNIT_BUILDS := ram inbuf link qos route xbar csr mctree cdc cdc_reset targ targ_netrst \
+# test-cdc-reset and test-targ keep the simulator. Built by Verilator, one
+# case of the reset test hangs and the target test sees W gaps that it does
+# not allow, which the simulator's runs never show (Known Issues).
+COV_UNIT_BUILDS := ram inbuf link qos route xbar csr mctree cdc targ_netrst \
                    rob_acks $(addprefix rob_,$(COV_ROB_CONFIGS)) \
                    $(addprefix router_,$(COV_ROUTER_CONFIGS))
 
@@ -46,7 +49,7 @@ cov_top_data = $(if $(call cov_top,$(1)),+verilator+coverage+file+$(2))
 # The runs write their data into a folder that must exist, and some unit
 # builds rely on their parent folder too
 ifeq ($(COVERAGE),1)
-$(shell mkdir -p $(COV_DATA) $(BUILD)/unit)
+$(shell mkdir -p $(COV_DATA) $(BUILD)/unit $(TARG_NETRST_BUILD))
 endif
 
 # ----------------------------------------------------------------------------
@@ -54,10 +57,9 @@ endif
 # ----------------------------------------------------------------------------
 
 COV_UNIT_TESTS := test-ram test-inbuf test-link test-qos test-route test-xbar test-csr \
-                  test-mctree test-cdc test-cdc-reset test-targ test-targ-netrst test-rob \
-                  test-router
+                  test-mctree test-cdc test-targ-netrst test-rob test-router
 
-COV_UNIT_DATA := ram inbuf link qos route xbar csr mctree cdc cdc_reset targ \
+COV_UNIT_DATA := ram inbuf link qos route xbar csr mctree cdc \
                  targ_netrst_sync0 targ_netrst_sync1 rob_acks \
                  $(foreach config,$(COV_ROB_CONFIGS),rob_$(config) rob_$(config)_perf) \
                  $(foreach run,$(ROUTER_RUNS),$(if $(filter $(word 1,$(subst :, ,$(run))), \
