@@ -464,6 +464,7 @@ module tb_mctree;
       int        count_sum = 0;
       int        set_size = 0;
       string     where;
+      string     l;
 
       where = $sformatf("%s source (%0d,%0d)", name, xs, ys);
       split_set(tiles, xs, ys, ready_pct, copies, total_seen);
@@ -472,7 +473,7 @@ module tb_mctree;
 
       check(copies.size() == want.size(), $sformatf(
             "%s: %0d copies, expected %0d", where, copies.size(), want.size()));
-      foreach (copies[i]) begin
+      for (int i = 0; i < copies.size(); i++) begin
         if (i < want.size()) begin
           check(
               copies[i].mc.kind == (want[i].north ? WnMcTrunkPlus : WnMcTrunkMinus) &&
@@ -513,7 +514,7 @@ module tb_mctree;
             "%s: copy counts sum to %0d, set holds %0d", where, count_sum, set_size));
 
       foreach (reached[t]) reached[t] = 0;
-      foreach (copies[i]) begin
+      for (int i = 0; i < copies.size(); i++) begin
         int ejected;
         walk_copy(copies[i], xs, ys, reached, links, ejected);
         check(ejected == copies[i].count, $sformatf(
@@ -530,12 +531,15 @@ module tb_mctree;
               ));
       end
 
+      // Walk the keys with first and next, because Verilator refuses foreach
+      // over these arrays in a build with line coverage
       links_total = 0;
-      foreach (links[l]) links_total += links[l];
       check(links.size() == want_links.size(), $sformatf(
             "%s: %0d links used, tree has %0d", where, links.size(), want_links.size()));
-      foreach (links[l]) begin
-        check(want_links.exists(l) && want_links[l] == links[l], $sformatf(
+      if (links.first(l)) begin
+        do begin
+          links_total += links[l];
+          check(want_links.exists(l) && want_links[l] == links[l], $sformatf(
               "%s: link %s crossed %0d times, tree %0d",
               where,
               l,
@@ -544,6 +548,7 @@ module tb_mctree;
                   l
               ) ? want_links[l] : 0
               ));
+        end while (links.next(l));
       end
     endtask
 
