@@ -10,12 +10,13 @@ COV_REPORT    := $(COV_DIR)/report.txt
 COV_PLAN      := $(ROOT)/dv/coverage/cover_points.txt
 
 # Builds of make test that carry counters. Their runs serve both targets, and
-# every other build keeps the simulator. A top-level build with counters costs
-# several times the processor time of the simulator's build, so only the
-# smallest one carries them.
+# every other build keeps the simulator. A build with counters costs many
+# times the processor time of the simulator's build, so only those below
+# carry them. The route, crossbar and other reorder buffer builds reached no
+# point that these miss.
 COV_TOP_CONFIGS    ?= 1x1
-COV_ROUTER_CONFIGS ?= single single2 t3x3 big rsp4x4 ring8x1
-COV_ROB_CONFIGS    ?= default 1x7 2x2 bands
+COV_ROUTER_CONFIGS ?= single
+COV_ROB_CONFIGS    ?= 2x2
 
 # Top-level builds whose run logs give the cover points of the test plan
 COV_PLAN_CONFIGS ?= 1x7 2x2 2x1 4x3 4x4 7x1
@@ -28,9 +29,8 @@ COV_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 # test-cdc-reset and test-targ keep the simulator. Built by Verilator, one
 # case of the reset test hangs and the target test sees W gaps that it does
 # not allow, which the simulator's runs never show (Known Issues).
-COV_UNIT_BUILDS := ram inbuf link qos route xbar csr mctree cdc targ_netrst \
-                   rob_acks $(addprefix rob_,$(COV_ROB_CONFIGS)) \
-                   $(addprefix router_,$(COV_ROUTER_CONFIGS))
+COV_UNIT_BUILDS := ram inbuf link qos csr mctree cdc targ_netrst \
+                   $(addprefix rob_,$(COV_ROB_CONFIGS)) $(addprefix router_,$(COV_ROUTER_CONFIGS))
 
 # ----------------------------------------------------------------------------
 # Hooks of the unit and top-level rules
@@ -56,11 +56,10 @@ endif
 # Runs that leave data
 # ----------------------------------------------------------------------------
 
-COV_UNIT_TESTS := test-ram test-inbuf test-link test-qos test-route test-xbar test-csr \
-                  test-mctree test-cdc test-targ-netrst test-rob test-router
+COV_UNIT_TESTS := test-ram test-inbuf test-link test-qos test-csr test-mctree test-cdc \
+                  test-targ-netrst test-rob test-router
 
-COV_UNIT_DATA := ram inbuf link qos route xbar csr mctree cdc \
-                 targ_netrst_sync0 targ_netrst_sync1 rob_acks \
+COV_UNIT_DATA := ram inbuf link qos csr mctree cdc targ_netrst_sync0 targ_netrst_sync1 \
                  $(foreach config,$(COV_ROB_CONFIGS),rob_$(config) rob_$(config)_perf) \
                  $(foreach run,$(ROUTER_RUNS),$(if $(filter $(word 1,$(subst :, ,$(run))), \
                    $(COV_ROUTER_CONFIGS)),router_$(subst :,_,$(run))))
