@@ -243,14 +243,14 @@ def code_report(args, errors):
             print(f"{key:<40} {cell(hit_l, all_l)} {cell(hit_b, all_b)}")
 
     print()
-    print("Lines and branches not hit (file: lines; branches as line:column)")
+    print("Lines and branches not hit (file: lines; branches as line:column:arm)")
     for name in sorted(files):
         if name in whole:
             continue
         lines, branches = files[name]
         missed_lines = [number for number, hit in lines.items() if not hit]
-        missed_branches = sorted(f"{line}:{column}" for (line, column, _), hit in branches.items()
-                                 if not hit)
+        missed_branches = [f"{line}:{column}:{arm}" for (line, column, arm), hit
+                           in sorted(branches.items(), key=lambda item: item[0][:2]) if not hit]
         if missed_lines or missed_branches:
             print(f"  {name}: lines {spans(missed_lines) or '-'}; "
                   f"branches {' '.join(missed_branches) or '-'}")
@@ -277,6 +277,9 @@ def cover_report(args, errors):
             builds.append(build)
         if code != 0 and f"{build}/{test}" not in known:
             errors.append(f"top-level run {build}/{test} failed (exit {code})")
+        # A failed run, even a listed one, counts no cover point
+        if code != 0:
+            continue
         for name, count in read_covers(path[:-len(".result")] + ".txt").items():
             counts.setdefault((name, build), []).append((count, test))
 
