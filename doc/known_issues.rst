@@ -78,22 +78,12 @@ open; a release has all its features and no known data corruption or hang.
      - The test's reset times are set for the 8x8 build. The failure is in the
        test's cover check, not in a data check.
    * - 8
-     - Line and branch coverage and the Murphi models are make targets, but not
-       part of CI.
-     - ``make coverage`` now also builds the top-level harness (the 2x2 build
-       with 23 tests) with coverage counters, but its builds without
-       optimisation take more than half an hour on 8 cores, which CI cannot
-       afford. A partial run gave 99.4 % of lines and 97.8 % of branches with
-       every cover point of the test plan hit (Verification, section 8). The
-       multicast tree unit testbench does not build for coverage and is left
-       out.
-   * - 9
      - The whole tile is synthesized but not laid out or proved equivalent, and
        the gate-level test from an unknown start state was not run.
      - The tile is about 423,000 cells. Units were laid out and proved one by
        one (``make pnr``, ``make eq``) before the multicast and reset changes,
        and not since.
-   * - 10
+   * - 9
      - CI takes longer than the aim of ten minutes.
      - ``.ci/run`` took 41 minutes on a clean clone on the 8-core machine.
        ``perf_uniform`` and ``perf_transpose`` each simulate 23,000 cycles of
@@ -101,7 +91,7 @@ open; a release has all its features and no known data corruption or hang.
        16x16 testbench build more than 12 processor minutes. CI starts them
        first and runs every other check beside them (Verification, section
        9).
-   * - 11
+   * - 10
      - ``test-cdc-reset-cut`` fails on an assertion (``a_hdr_stable`` in
        ``wn_cdc_inj_queue``) in the build with one clock. With the response
        credits used up, complete responses wait in the target's injection
@@ -111,3 +101,15 @@ open; a release has all its features and no known data corruption or hang.
      - The flush gates the valid of whichever header is at the front, also
        when that header belongs to a complete packet. The case runs in
        ``make test`` without failing it, until the queue is fixed.
+   * - 11
+     - ``test-cdc-reset`` and ``test-targ`` fail when they are built by
+       Verilator, as a coverage build would make them, and pass on the
+       simulator. The reset test stops after 24 passed checks and ends at its
+       200 us limit with none of its three configurations finished. The target
+       test reports eight W gaps that it does not allow, in its configurations
+       5 and 6.
+     - Not yet analysed. The two builds can start from different random
+       states for the same seed and schedule events differently, so either a
+       testbench assumption or a design fault can be behind it. Both tests
+       stay on the simulator, and the lines that only they reach are listed
+       in Verification, section 8.3.

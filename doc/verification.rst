@@ -1314,63 +1314,59 @@ with multicast VCs.
 ===========
 
 Line and branch coverage of ``rtl/`` is measured with Verilator, because the
-simulator counts none. ``make coverage`` rebuilds the unit, router and
-top-level testbenches with line and branch counters, runs them, merges the
-data with ``verilator_coverage`` and writes ``build/coverage/report.txt``. The
-report gives lines and branches per file, per unit group and in total, the
-exclusions, and the count of each cover point of the test plan
-(``dv/coverage/cover_points.txt``) over the top-level runs. Testbench files
-carry no counters, and a point shared by several instances or parameter sets
-counts once.
+simulator counts none. When ``coverage`` is one of the goals of make, as in
+CI, the builds of ``make test`` listed below are made by Verilator with line
+and branch counters instead of by the simulator, in ``build/cov/``. Each of
+their runs passes or fails ``make test`` as before and also writes its data
+file, so no test runs a second time for coverage. Every other build keeps the
+simulator. ``make coverage`` merges the data with ``verilator_coverage`` and
+writes ``build/cov/coverage/report.txt``, and ``make coverage-report`` writes
+the report again from the data that is there. Testbench files carry no
+counters, and a point shared by several instances or parameter sets counts
+once.
 
-The top-level harness writes its data at the end of a run only when it is
-built for coverage. Its C++ is compiled without optimization, because the
-model of one tile is some 200 MB of C++ and an optimized compile took most of
-the time. The 2x2 build runs the tests below, chosen for two adaptive VCs,
-multicast, both single-domain resets, the registers and QoS. ``mcast_hold``,
-which CI runs on 4x4, also passes on 2x2 and is run there for the hold cover
-point.
+The builds with counters and their runs are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 86
+   :widths: 22 78
 
    * - Build
-     - Tests
-   * - 2x2
-     - power_on, decerr, slverr, reorder, same_id, narrow, multi_packet,
-       backpressure, random_mixed, regs, qos_rate, the multicast tests
-       (mcast_directed, mcast_random, mcast_dateline, mcast_storm, mcast_hold)
-       and the reset tests (reset, reset_tile_init, reset_tile_targ, reset_net,
-       reset_mid_packet, reset_response_crossing, reset_slow_target)
+     - Runs
+   * - unit testbenches
+     - ``test-ram``, ``test-inbuf``, ``test-link``, ``test-qos``,
+       ``test-csr``, ``test-mctree``, ``test-cdc``, ``test-targ-netrst`` in
+       both clock modes, and ``test-rob`` on the 2x2 configuration with its
+       throughput run
+   * - router suite
+     - the 15 runs of the single configuration
+   * - top level
+     - the 14 tests of the 1x1 build
 
-The target fails when a build or run fails, a run leaves no data, a module of
-``rtl/`` that is not excluded has no data, or a data file, a cover section of
-a run log or an exclusion cannot be parsed. The coverage target is 90 % of
-lines and of branches in total, with every cover point of the test plan hit
-at least once. A miss is printed as ``BELOW TARGET`` with the figures, and
-fails the target only with ``COVERAGE_STRICT=1``. Each exclusion in
-``dv/coverage/exclusions.txt`` carries its reason. They are the register file
-models, the two synthesis tops and the tile, which hold instances and
-continuous assignments only, and the functions of ``wn_noc``,
-``wn_ram_1r1w`` and ``wn_csr`` that are evaluated only at elaboration.
+A build with counters costs many times the processor time of the simulator's
+build (section 8.5), so only the builds above carry them. The route and
+crossbar unit builds, the other configurations of ``test-rob`` and its
+multi-ack test reached no point that these miss. ``test-cdc-reset`` and
+``test-targ`` keep the simulator (Known Issues, item 11). The builds with
+counters compile their C++ at ``-O1``. Without optimization the 2x2 model ran
+the smoke test four times slower than the simulator, and ``-Os`` spent minutes
+on the task bodies of the multicast tree test.
 
-The unit runs are those of section 5 except ``test-mctree``, whose testbench
-Verilator refuses in a coverage build (duplicate declarations in two
-``foreach`` loops). The top-level multicast tests measure the split and the
-route instead. A 2x3 list (two link stages, two multicast VCs, 512-bit AXI on
-128-bit flits) is kept in ``dv/coverage/coverage.mk`` and runs with
-``COV_TOP_CONFIGS="2x2 2x3"``. It was not run, so the link stages and the width
-converters are measured by their unit tests alone.
+The report gives lines and branches per file, per unit group and in total,
+every line and branch that was not hit, the exclusions, and the cover points of
+the test plan per top-level build (section 8.4). The target fails when a run
+fails or leaves no data (a top-level test listed in ``TOP_KNOWN_FAIL``
+excepted), a module of ``rtl/`` that is not excluded has no data, a data
+file, log, result, exclusion or plan line cannot be parsed, lines or branches
+are below 90 % in total, or a cover point is not hit in a build that must hit
+it.
 
-The whole flow is ``make -j6 JOBS=2 coverage``. The figures below are
-from the 24 top-level runs, all passing with every cover point of the test
-plan hit, merged with the unit runs of ``test-ram``, ``test-inbuf`` and
-``test-link``. The other unit and router runs had not finished when they were
-taken, so ``wn_cdc_pack`` and ``wn_cdc_unpack``, which only the crossing unit
-test instantiates, have no figure yet and the target still fails on them.
+8.1 Results
+-----------
 
-The table below gives the figures per unit group.
+The figures below were measured by ``make coverage-report`` on the data of
+the runs in the table above, all passing. Both totals are above the 90 %
+target. The table below gives them per unit group.
 
 .. list-table::
    :header-rows: 1
@@ -1380,32 +1376,391 @@ The table below gives the figures per unit group.
      - Lines
      - Branches
    * - common
-     - 47 of 51 (92.2 %)
+     - 47 of 47 (100.0 %)
      - 42 of 42 (100.0 %)
    * - router
-     - 552 of 553 (99.8 %)
-     - 319 of 322 (99.1 %)
+     - 560 of 561 (99.8 %)
+     - 315 of 316 (99.7 %)
    * - initiator port
-     - 403 of 403 (100.0 %)
-     - 265 of 276 (96.0 %)
+     - 395 of 395 (100.0 %)
+     - 271 of 272 (99.6 %)
    * - target port
-     - 142 of 145 (97.9 %)
-     - 128 of 130 (98.5 %)
+     - 159 of 159 (100.0 %)
+     - 144 of 146 (98.6 %)
    * - crossings
-     - 182 of 182 (100.0 %)
-     - 172 of 178 (96.6 %)
+     - 178 of 200 (89.0 %)
+     - 181 of 194 (93.3 %)
    * - registers and QoS
      - 119 of 119 (100.0 %)
      - 40 of 40 (100.0 %)
    * - Total
-     - 1445 of 1453 (99.4 %)
-     - 966 of 988 (97.8 %)
+     - 1458 of 1481 (98.4 %)
+     - 993 of 1010 (98.3 %)
 
-Both totals are above the 90 % target. The lines not reached are the flush
-branch of ``wn_fifo``, the extra word that ``wn_ni_targ_wdata`` writes after a
-rotated last beat, and the empty default arm of a case in ``wn_mc_next``. The
-branches not taken are spread over the crossing queues, the multicast split
-and the initiator write and read paths.
+The files below 90 % are all crossing files whose missing points are the reset
+paths of section 8.3. The table below lists them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines
+     - Branches
+   * - ``wn_cdc_ini_guard.sv``
+     - 22 of 25 (88.0 %)
+     - 25 of 28 (89.3 %)
+   * - ``wn_cdc_inj_queue.sv``
+     - 2 of 4 (50.0 %)
+     - 24 of 26 (92.3 %)
+   * - ``wn_cdc_ramfifo.sv``
+     - 10 of 19 (52.6 %)
+     - 16 of 18 (88.9 %)
+   * - ``wn_cdc_targ_guard.sv``
+     - 57 of 65 (87.7 %)
+     - 30 of 34 (88.2 %)
+   * - ``wn_cdc_tile_inj.sv``
+     - 12 of 12 (100.0 %)
+     - 5 of 6 (83.3 %)
+
+8.2 Exclusions
+--------------
+
+Each exclusion in ``dv/coverage/exclusions.txt`` carries its reason, and the
+report repeats them. The table below lists them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Pattern
+     - Reason
+   * - ``rtl/macro_models/*.sv``
+     - simulation models of the PDK register files, replaced by the macros in
+       layout
+   * - ``rtl/top/wn_tile.sv``
+     - instances and continuous assignments only, which carry no line or
+       branch points
+   * - ``rtl/top/wn_tile_top.sv``, ``rtl/top/wn_noc_top.sv``
+     - synthesis and lint tops holding one instance, not used by the
+       testbenches
+   * - ``rtl/top/wn_noc.sv`` lines 51 to 78
+     - neighbour and port functions, evaluated only at elaboration for the
+       link wiring
+   * - ``rtl/common/wn_ram_1r1w.sv`` lines 43 to 57
+     - macro choice functions, evaluated only at elaboration
+   * - ``rtl/ni/wn_csr.sv`` lines 84 to 90
+     - flit width code function, evaluated only at elaboration for ``CONFIG``
+   * - ``rtl/common/wn_fifo.sv`` lines 52 to 55
+     - flush branch, unreachable because every instance ties ``flush_i`` low
+   * - every file, the blocks under ``ifndef SYNTHESIS``
+     - assertions and their helper logic, which synthesis leaves out. Their
+       failure arms are never taken in a passing run. The guard removed 51
+       lines and 30 branches from the count, two of those branches not hit.
+
+8.3 Lines and branches not hit
+------------------------------
+
+Every line and branch that the runs with counters did not reach was read. The
+table below gives each with its reason. The crossing paths of a reset in
+mid-packet are the scope of ``test-cdc-reset`` (section 5), which runs on the
+simulator because its Verilator build fails (Known Issues, item 11), so they
+are not measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File, lines or branches
+     - Reason
+   * - ``wn_cdc.sv`` branch 314 (if)
+     - count of old multicast packets decremented after a link reset with
+       multicast packets held, in the scope of ``test-cdc-reset``
+   * - ``wn_cdc_ini_guard.sv`` lines 135, 136 and 217, branches 137, 179 and
+       222 (if)
+     - padding of a request cut by a tile reset in mid-packet, the pass flag
+       of a response when the tile goes down, and the stale epoch of a
+       network reset, in the scope of ``test-cdc-reset``
+   * - ``wn_cdc_inj_queue.sv`` lines 103 and 104
+     - header slot given back when a packet is dropped in mid-packet, in the
+       scope of ``test-cdc-reset``
+   * - ``wn_cdc_ramfifo.sv`` lines 29 to 34 and 83 to 88
+     - drop of a whole queue and rewind of the write pointer by a dropped
+       packet, in the scope of ``test-cdc-reset``
+   * - ``wn_cdc_targ_guard.sv`` lines 276, 277, 288 to 290 and 320 to 322,
+       branches 291, 297, 323 and 326 (if)
+     - flush of a response cut by a tile reset, and the error responses that
+       the guard makes for requests owed across a reset, in the scope of
+       ``test-cdc-reset``
+   * - ``wn_cdc_tile_inj.sv`` branch 129 (if)
+     - tile port closing inside a packet, in the scope of ``test-cdc-reset``
+   * - ``wn_ni_init_wr.sv`` branch 572 (then)
+     - a write already refused by decode, and so carrying its own response,
+       that is still buffered when a network reset alone starts. No run with
+       counters makes the two meet.
+   * - ``wn_ni_targ.sv`` branch 430 (else)
+     - response header waiting in ``EmitHdr`` because the response crossing
+       refuses it. The runs with counters never fill that crossing.
+   * - ``wn_ni_targ_wdata.sv`` branch 384 (if)
+     - write drain that starts without issuing its first beat in the same
+       cycle. Every start in the runs with counters issued at once.
+   * - ``wn_mc_next.sv`` line 97
+     - empty default arm of the case on the ``Port`` parameter. Only the
+       local output's instance takes it, and the empty arm's counter stays at
+       zero there.
+   * - ``wn_vcalloc.sv`` branch 68 (if)
+     - compare of a second adaptive VC's free count on a network output,
+       which exists only with two adaptive VCs. The single router
+       configuration has one, the 1x1 build sends nothing on network outputs,
+       and the router configurations with two carry no counters.
+
+8.4 Cover points
+----------------
+
+The cover points of the test plan are the harness's own counters, which every
+top-level run prints in the COVER section at the end of its log. They are
+listed in ``dv/coverage/cover_points.txt``, each with the builds that must hit
+it, and counted per build over the CI tests of the builds 1x7, 2x2, 2x1, 4x3,
+4x4 and 7x1, which ``make test`` runs in any case. The burst types must be hit
+in 1x7, 2x2, 2x1 and 4x4, whose AXI widths are 64, 128, 256 and 512 bits, the
+one-wide points in 1x7, 2x1 and 7x1, and the two halves of a multicast in
+4x3, whose halves hold two rows and one. Every other point must be hit in at
+least one of the six builds. The table below gives, for each point, the test
+that hits it most often in each build that must hit it, or in the first build
+that hits it where any build may.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Point
+     - Builds
+     - Build and test that hit it most
+   * - ``write_INCR``
+     - 1x7, 2x2, 2x1, 4x4
+     - 1x7/write_stream, 2x2/write_stream, 2x1/widths, 4x4/qos_priority_load
+   * - ``write_FIXED``
+     - 1x7, 2x2, 2x1, 4x4
+     - 1x7/reset, 2x2/reset_long_hold, 2x1/widths, 4x4/reset
+   * - ``write_WRAP``
+     - 1x7, 2x2, 2x1, 4x4
+     - 1x7/random_uniform, 2x2/reset_long_hold, 2x1/widths, 4x4/reset
+   * - ``read_INCR``
+     - 1x7, 2x2, 2x1, 4x4
+     - 1x7/read_stream, 2x2/read_stream, 2x1/widths, 4x4/qos_priority_load
+   * - ``read_FIXED``
+     - 1x7, 2x2, 2x1, 4x4
+     - 1x7/reset, 2x2/reset_long_hold, 2x1/widths, 4x4/reset
+   * - ``read_WRAP``
+     - 1x7, 2x2, 2x1, 4x4
+     - 1x7/mcast_random, 2x2/reset_long_hold, 2x1/widths, 4x4/reset
+   * - ``narrow``
+     - any
+     - 1x7/reset
+   * - ``unaligned``
+     - any
+     - 1x7/reset
+   * - ``multi_packet_write_one_b``
+     - any
+     - 1x7/mcast_random
+   * - ``multi_packet_read_one_rlast``
+     - any
+     - 1x7/mcast_dateline
+   * - ``decerr_write``
+     - any
+     - 1x7/saturate_mixed
+   * - ``decerr_read``
+     - any
+     - 1x7/decerr
+   * - ``b_DECERR``
+     - any
+     - 1x7/saturate_mixed
+   * - ``b_SLVERR``
+     - any
+     - 1x7/reset_net
+   * - ``error_beat_zero_data``
+     - any
+     - 1x7/reset_net
+   * - ``same_id_read_returns_reversed``
+     - any
+     - 1x7/random_mixed
+   * - ``err_capture_decode``
+     - any
+     - 2x2/regs
+   * - ``err_capture_resp``
+     - any
+     - 2x2/regs
+   * - ``x_one_wide``
+     - 1x7
+     - 1x7/write_stream
+   * - ``y_one_wide``
+     - 2x1
+     - 2x1/widths
+   * - ``mcast_x_one_wide``
+     - 1x7
+     - 1x7/mcast_random
+   * - ``mcast_y_one_wide``
+     - 7x1
+     - 7x1/mcast_random
+   * - ``reset_in_traffic``
+     - any
+     - 1x7/reset
+   * - ``tile_reset``
+     - any
+     - 1x7/reset_tile_targ
+   * - ``tile_reset_initiator_in_traffic``
+     - any
+     - 1x7/reset_tile_targ
+   * - ``tile_reset_target_in_traffic``
+     - any
+     - 1x7/reset_tile_targ
+   * - ``tile_reset_mid_write``
+     - any
+     - 1x7/reset_tile_init
+   * - ``tile_reset_reads_outstanding``
+     - any
+     - 1x7/reset_tile_init
+   * - ``tile_reset_sram_busy``
+     - any
+     - 1x7/reset_tile_targ
+   * - ``request_to_tile_in_reset``
+     - any
+     - 1x7/reset_tile_targ
+   * - ``net_reset``
+     - any
+     - 1x7/reset_net
+   * - ``net_reset_target_busy``
+     - any
+     - 1x7/reset_net
+   * - ``net_reset_target_mid_write``
+     - any
+     - 1x7/reset_net
+   * - ``net_reset_burst_finished``
+     - any
+     - 1x7/reset_net
+   * - ``net_reset_ended_transactions``
+     - any
+     - 1x7/reset_net
+   * - ``orphan_performed``
+     - any
+     - 1x7/reset_tile_targ
+   * - ``reset_read_slverr``
+     - any
+     - 1x7/reset_net
+   * - ``qos_limited_request``
+     - any
+     - 2x2/qos_rate
+   * - ``qos_limited_response``
+     - any
+     - 2x2/qos_rate
+   * - ``mcast_write``
+     - any
+     - 1x7/mcast_random
+   * - ``mcast_broadcast``
+     - any
+     - 1x7/mcast_random
+   * - ``mcast_broadcast_every_tile``
+     - any
+     - 1x7/saturate_mixed
+   * - ``mcast_both_halves``
+     - 4x3
+     - 4x3/mcast_random
+   * - ``mcast_band_several_rows``
+     - any
+     - 1x7/mcast_random
+   * - ``mcast_branch_dateline``
+     - any
+     - 2x2/mcast_random
+   * - ``mcast_trunk_dateline``
+     - any
+     - 1x7/mcast_random
+   * - ``mcast_multi_packet``
+     - any
+     - 1x7/mcast_storm
+   * - ``mcast_rect_wrap``
+     - any
+     - 1x7/mcast_random
+   * - ``mcast_error_ack``
+     - any
+     - 1x7/mcast_random
+   * - ``mcast_read_slverr``
+     - any
+     - 1x7/mcast_random
+   * - ``mcast_empty_set_slverr``
+     - any
+     - 1x7/mcast_random
+   * - ``hold_others_complete``
+     - any
+     - 4x4/mcast_hold
+
+A half sent as several bands needs 128-bit flits and a half longer than the
+band limit, which no CI build has. The harness counts it
+(``mcast_half_several_bands``), but the plan does not require it at the top
+level, and the split of such halves is checked by ``test-mctree`` and by the
+bands configuration of ``test-rob``.
+
+8.5 Processor time
+------------------
+
+The builds with counters replace builds of the simulator, and their runs
+replace the simulator's runs of the same tests. The cover points come from
+logs that ``make test`` writes in any case. The cost that coverage adds to CI
+is therefore the difference between the two kinds of build and run. Each
+piece was timed with ``/usr/bin/time`` in the working tree's ``build/`` on the
+shared 8-core machine, each build and its runs together, and the processor
+times (user and system) are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Build and its runs
+     - Simulator (s)
+     - Counters (s)
+   * - ``test-ram``
+     - 0.4
+     - 23
+   * - ``test-inbuf``
+     - 3.3
+     - 92
+   * - ``test-link``
+     - 0.4
+     - 20
+   * - ``test-qos``
+     - 0.6
+     - 21
+   * - ``test-csr``
+     - 1.0
+     - 217
+   * - ``test-mctree``
+     - 16.1
+     - 1,016
+   * - ``test-cdc``
+     - 8.4
+     - 292
+   * - ``test-targ-netrst``
+     - 0.6
+     - 83
+   * - ``test-rob-2x2``
+     - 1.8
+     - 65
+   * - router suite, single configuration (15 runs)
+     - 14.2
+     - 217
+   * - 1x1 top-level build
+     - 42.1
+     - 384
+   * - 1x1 top-level tests (14)
+     - 16.4
+     - 11.3
+   * - Total
+     - 105
+     - 2,441
+
+Merging the data and writing the report took 1.5 processor seconds. Coverage
+adds about 2,340 processor seconds to CI, most of it in the C++ compiles of the
+Verilator builds, or about 20 minutes on a two-core machine. The multicast
+tree test alone takes 1,016 s, because of the size of its task bodies.
 
 9. Continuous integration
 =========================
@@ -1417,7 +1772,7 @@ run when another command that CI needs is not on the path (slang, Yosys with
 ``read_slang``, yosys-abc, SymbiYosys, eqy, the Yices solver and the tools
 named in ``tools/``). Every check then runs in one make with a job per core::
 
-   make -k -j N ci-first lint elab test formal-ci mutants-equiv mutants MUTANT_JOBS=N
+   make -k -j N ci-first lint elab test coverage formal-ci mutants-equiv mutants MUTANT_JOBS=N
 
 ``ci-first`` names the two throughput runs and the 16x16 build, so they start
 ahead of the many short jobs instead of last. The make of each mutant copy

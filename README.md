@@ -51,15 +51,15 @@ registers) at the default configuration.
 | `make model` | Murphi models of the ordering and admission rules (not part of CI) |
 | `make mutants` | deliberate one-line faults, each run against its catching test |
 | `make formal` | SymbiYosys proofs of the input buffer and router; `make formal-ci` runs the short ones |
-| `make coverage` | line and branch coverage of the unit and router tests (not part of CI) |
+| `make coverage` | line and branch coverage of the unit, router and 1x1 top-level tests, and the test plan's cover points per build |
 | `make synth` | synthesis of one tile at 450 MHz and 300 MHz |
 | `make pnr`, `make eq` | layout and equivalence, unit by unit (release only) |
 
 The test command is `make test`. CI runs `.ci/run`, which checks its tools
 with `make tools-check` and then runs `make lint`, `make elab`, `make test`,
-`make formal-ci`, `make mutants-equiv` and `make mutants` in one parallel make,
-the longest runs first (Verification, section 9). The team's tool commands are
-kept in `tools/` (see `tools/README.rst`).
+`make coverage`, `make formal-ci`, `make mutants-equiv` and `make mutants` in
+one parallel make, the longest runs first (Verification, section 9). The
+team's tool commands are kept in `tools/` (see `tools/README.rst`).
 
 The specification is in `doc/interface.rst`, the microarchitecture in
 `doc/architecture.rst`, and the register header in `sw/wn_regs.h`.
