@@ -1365,8 +1365,11 @@ it.
 -----------
 
 The figures below were measured by ``make coverage-report`` on the data of
-the runs in the table above, all passing. Both totals are above the 90 %
-target. The table below gives them per unit group.
+the runs in the table above, all passing. The ``test-inbuf``, router and 1x1
+builds were made and run again after the input buffer's registered read
+update was merged, and the other builds with counters hold no file that it
+changed. Both totals are above the 90 % target. The table below gives them per
+unit group.
 
 .. list-table::
    :header-rows: 1
@@ -1379,8 +1382,8 @@ target. The table below gives them per unit group.
      - 47 of 47 (100.0 %)
      - 42 of 42 (100.0 %)
    * - router
-     - 560 of 561 (99.8 %)
-     - 315 of 316 (99.7 %)
+     - 530 of 531 (99.8 %)
+     - 311 of 312 (99.7 %)
    * - initiator port
      - 395 of 395 (100.0 %)
      - 271 of 272 (99.6 %)
@@ -1394,8 +1397,8 @@ target. The table below gives them per unit group.
      - 119 of 119 (100.0 %)
      - 40 of 40 (100.0 %)
    * - Total
-     - 1458 of 1481 (98.4 %)
-     - 993 of 1010 (98.3 %)
+     - 1428 of 1451 (98.4 %)
+     - 989 of 1006 (98.3 %)
 
 The files below 90 % are all crossing files whose missing points are the reset
 paths of section 8.3. The table below lists them.
@@ -1525,7 +1528,9 @@ it, and counted per build over the CI tests of the builds 1x7, 2x2, 2x1, 4x3,
 in 1x7, 2x2, 2x1 and 4x4, whose AXI widths are 64, 128, 256 and 512 bits, the
 one-wide points in 1x7, 2x1 and 7x1, and the two halves of a multicast in
 4x3, whose halves hold two rows and one. Every other point must be hit in at
-least one of the six builds. The table below gives, for each point, the test
+least one of the six builds. A failed run counts no point. The 2x1, 4x3 and
+7x1 runs were made after the input buffer change was merged, and the 1x7, 2x2
+and 4x4 runs before it. The table below gives, for each point, the test
 that hits it most often in each build that must hit it, or in the first build
 that hits it where any build may.
 
@@ -1538,7 +1543,7 @@ that hits it where any build may.
      - Build and test that hit it most
    * - ``write_INCR``
      - 1x7, 2x2, 2x1, 4x4
-     - 1x7/write_stream, 2x2/write_stream, 2x1/widths, 4x4/qos_priority_load
+     - 1x7/write_stream, 2x2/write_stream, 2x1/widths, 4x4/write_stream
    * - ``write_FIXED``
      - 1x7, 2x2, 2x1, 4x4
      - 1x7/reset, 2x2/reset_long_hold, 2x1/widths, 4x4/reset
@@ -1547,7 +1552,7 @@ that hits it where any build may.
      - 1x7/random_uniform, 2x2/reset_long_hold, 2x1/widths, 4x4/reset
    * - ``read_INCR``
      - 1x7, 2x2, 2x1, 4x4
-     - 1x7/read_stream, 2x2/read_stream, 2x1/widths, 4x4/qos_priority_load
+     - 1x7/read_stream, 2x2/read_stream, 2x1/widths, 4x4/write_stream
    * - ``read_FIXED``
      - 1x7, 2x2, 2x1, 4x4
      - 1x7/reset, 2x2/reset_long_hold, 2x1/widths, 4x4/reset
@@ -1757,7 +1762,10 @@ times (user and system) are given in the table below.
      - 105
      - 2,441
 
-Merging the data and writing the report took 1.5 processor seconds. Coverage
+The table gives the runs before the input buffer change was merged. After it,
+under a heavier load, the ``test-inbuf``, router and 1x1 builds with their runs
+took 103, 285 and 399 processor seconds. Merging the data and writing the
+report took 1.5 processor seconds. Coverage
 adds about 2,340 processor seconds to CI, most of it in the C++ compiles of the
 Verilator builds, or about 20 minutes on a two-core machine. The multicast
 tree test alone takes 1,016 s, because of the size of its task bodies.
