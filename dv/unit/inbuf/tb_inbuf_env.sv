@@ -483,6 +483,13 @@ module tb_inbuf_env #(
         end
         continue;
       end
+
+      // Multicast-only ports stay zero on unicast VCs
+      if (vc_branch[vc] === '0 && vc_pick[vc] === '0 && vc_tail[vc] === 1'b0) passed++;
+      else
+        report($sformatf("multicast ports vc %0d", vc), "branch 0 pick 0 tail 0", $sformatf(
+               "branch %b pick %b tail %b", vc_branch[vc], vc_pick[vc], vc_tail[vc]));
+
       check_bit($sformatf("ready vc %0d", vc), buffered[vc].size() != 0, vc_ready[vc]);
       if (buffered[vc].size() != 0) begin
         check_bit($sformatf("head vc %0d", vc), buffered[vc][0].head, vc_head[vc]);
