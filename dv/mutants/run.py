@@ -16,6 +16,7 @@ import sys
 import time
 
 HERE = pathlib.Path(__file__).resolve().parent
+WAIVERS = HERE / "waivers.tsv"
 sys.path.insert(0, str(HERE))
 import draw  # noqa: E402
 
@@ -147,6 +148,21 @@ def processor_seconds(usage):
         return None
 
 
+def read_waivers(path):
+    """Waived row ids and their reasons."""
+    if not path.exists():
+        return {}
+    waivers = {}
+    for text in path.read_text().splitlines():
+        if text.startswith("#") or text.startswith("id\t") or not text.strip():
+            continue
+        mutant, _, reason = text.partition("\t")
+        if not reason.strip():
+            sys.exit(f"run.py: waiver of {mutant} gives no reason")
+        waivers[mutant] = reason.strip()
+    return waivers
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", default=".", help="repository root")
@@ -157,6 +173,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--first", default="", help="tests whose rows start first")
     parser.add_argument("--ids", default="", help="run only these rows, e.g. M039 M040")
+    parser.add_argument("--waivers", default=str(WAIVERS))
+    parser.add_argument("--waived", choices=("skip", "run", "only"), default="skip",
+                        help="skip the waived rows, run them too, or run only them")
     args = parser.parse_args()
 
     root = pathlib.Path(args.root).resolve()
@@ -174,6 +193,19 @@ def main():
     # make target of the proof, which is not a test of the mutant
     # The longest tests start first, so that none of them is left alone at the end
     pending = [r for r in rows if r["status"] != "equivalent"]
+
+    # A waived survivor keeps its status and counts against the survivors
+    # allowed, so skipping its run cannot turn a failing run into a passing
+    # one. A waived row that has not survived a run is run as usual.
+    waivers = read_waivers(pathlib.Path(args.waivers))
+    unknown = set(waivers) - {r["id"] for r in rows}
+    if unknown:
+        sys.exit(f"run.py: waivers name no rows {' '.join(sorted(unknown))}")
+    skipped = {r["id"] for r in pending if r["id"] in waivers and r["status"] == "survived"}
+    if args.waived == "skip":
+        pending = [r for r in pending if r["id"] not in skipped]
+    elif args.waived == "only":
+        pending = [r for r in pending if r["id"] in waivers]
     if args.ids:
         chosen = set(args.ids.replace(",", " ").split())
         unknown = chosen - {r["id"] for r in rows}
@@ -194,6 +226,8 @@ def main():
         elapsed, cpu = seconds.get(row["id"], ("-", "-"))
         cpu = "?" if cpu is None else cpu
         print(f"{row['id']}\t{row['status']}\t{elapsed}\t{cpu}\t{row['file']}:{row['line']}\t{row['operator']}")
+    for mutant in sorted(skipped - set(seconds)):
+        print(f"{mutant}: waived, not run: {waivers[mutant]}")
     draw.write_rows(table, rows)
 
     survivors = [r for r in rows if r["status"] in ("survived", "timeout")]
