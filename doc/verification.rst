@@ -875,16 +875,27 @@ add rows, and a row leaves only when its mutant does not build or its line is
 gone. The first draw gave M001 to M038 across the units. The second gave
 M039 to M050 in the multicast split, route and header rewrite, in the ack
 counting of the reorder buffer (``--units wn_rob_wr:81-176``, a line range
-of the draw) and in the two port guards.
+of the draw) and in the two port guards. The third gave M051 to M060 in the
+router's allocation and multicast logic, in four draws so that each part got
+rows: the input buffer's pending read, list update, free list and multicast
+regions (``wn_inbuf:130-518``, four rows), per-branch admission in the VC
+allocator and the output port's request outcomes
+(``wn_vcalloc:161-189+279-287+442-471`` with ``wn_outport:211-272``, two
+rows), the switch allocator's grants and per-input VC order
+(``wn_swalloc:90-186``, two rows), and the output port's release decode and
+next state (``wn_outport:274-317``, two rows).
 
 Each row names the shortest test found to catch it. A row of the router suite
 names the one run that kills it, as a ``ROUTER_RUNS`` setting beside
-``test-router`` (M029 ``single:starve``, M031 and M032 ``single:random``).
-The multicast route and rewrite rows M039, M040, M042 and M044 run against
-``test-xbar``, which drives headers that no split produces and catches each
-in seconds. ``test-mctree`` also caught M039, M042 and M044, M039 after
-215 processor seconds. M043 runs against ``test-rob-3x5`` because the 3x5
-torus has halves of unequal height.
+``test-router`` (M029 ``single:starve``, M031 and M032 ``single:random``). The
+multicast route and rewrite rows M039, M040, M042 and M044 run against
+``test-xbar``, which drives headers that no split produces and catches each in
+seconds. ``test-mctree`` also caught M039, M042 and M044, M039 after 215
+processor seconds. M043 runs against ``test-rob-3x5`` because the 3x5 torus
+has halves of unequal height. M038 runs against ``test-xbar``, which catches
+it in 2 s, because under this mutant ``test-mctree`` runs about 58 times as
+long as without it before it fails. Of the third draw, M056 and M057 run
+against ``single:random:1:150`` and M060 against ``single:race:1:0``.
 
 The outcome of the last run is given in the table below.
 
@@ -895,14 +906,15 @@ The outcome of the last run is given in the table below.
    * - Outcome
      - Rows
    * - killed by the catching test
-     - 33
+     - 38
    * - proved equivalent (``make mutants-equiv``)
-     - M030, M041 and M048 (eqy), and M009, M021, M022, M036 and M050
-       (SymbiYosys miter, abc pdr)
+     - M030, M041, M048, M055 and M059 (eqy), and M009, M021, M022, M036,
+       M050, M054 and M058 (SymbiYosys miter, abc pdr)
    * - killed by a new check
      - M018, by the check of unused request header fields in ``test-rob``,
-       M035, by ``test-xbar``, and M045, by the error response case of
-       ``test-cdc-reset``
+       M035, by ``test-xbar``, M045, by the error response case of
+       ``test-cdc-reset``, and M053, by the check of the multicast-only ports
+       of unicast VCs in ``test-inbuf``
    * - removed, line gone
      - M002, whose line left the input buffer when its occupancy began to
        count credits, and M024, whose line in the target port changed when
@@ -922,9 +934,9 @@ The rows per unit are listed below, with removed rows left out.
      - Equivalent
      - Waived
    * - ``wn_inbuf``
-     - 3
-     - 2
-     - 0
+     - 7
+     - 5
+     - 1
      - 1
    * - ``wn_route``
      - 2
@@ -942,10 +954,20 @@ The rows per unit are listed below, with removed rows left out.
      - 1
      - 0
    * - ``wn_vcalloc``
-     - 5
+     - 6
      - 3
+     - 2
+     - 1
+   * - ``wn_swalloc``
+     - 2
      - 1
      - 1
+     - 0
+   * - ``wn_outport``
+     - 3
+     - 2
+     - 1
+     - 0
    * - ``wn_mc_route``
      - 2
      - 2
@@ -1027,9 +1049,9 @@ The rows per unit are listed below, with removed rows left out.
      - 0
      - 0
    * - total
-     - 46
-     - 36
-     - 8
+     - 56
+     - 42
+     - 12
      - 2
 
 Two survivors are waived. M004 sets the input register's tail flag to one in
@@ -1039,6 +1061,12 @@ assumption did not finish within eight minutes. M028 turns a header high one
 cycle after its age reaches ``age_threshold`` instead of at that cycle. No test
 observes the cycle at which a header turns high, and the service bound of the
 microarchitecture, section 4.3, holds either way.
+
+The waived rows and their reasons are listed in ``dv/mutants/waivers.tsv``.
+``make mutants`` does not run a waived survivor, because its run cannot
+change the outcome. It prints the row as waived and not run, with its reason,
+and counts it against the two survivors allowed. ``make mutants-waived`` runs
+the waived rows alone.
 
 The rows of the second draw proved equivalent are explained below.
 
@@ -1149,6 +1177,107 @@ time only.
      - equivalent
      - 144
      - \-
+
+In the third draw, M054 survived ``test-inbuf`` and M055, M058 and M059
+survived ``single:random:1:150`` before they were proved equivalent. The
+reasons are given below.
+
+- M054 resets the tail slot of every unicast list to all ones. The tail slot
+  is read only as the link address of a flit that joins a list whose front is
+  valid, and a list takes its front and its tail slot from the same arriving
+  flit. The proof keeps the tail slots and front valid flags of both copies
+  as registers from reset and cuts every other register into a shared input
+  and a compared output. The registers are named before the cut, because
+  the muxes that model the asynchronous reset leave them unnamed.
+- M055 runs the claim release scan of the VC allocator one output past its
+  end. The extra step sets a release flag of a claim that does not exist.
+- M058 counts a switch read toward the per-input VC order also when no VC
+  that holds its downstream VC requests. The input arbiter then grants no VC,
+  so the count is not changed either way. The proof cuts every register as
+  for M050, so that it sees the arbiter's grant.
+- M059 runs the next-state loop of the output port one VC past its end,
+  which writes only state that does not exist.
+
+M053 drives every branch bit high on the unicast VCs of the input buffer.
+The router reads these bits only for multicast VCs, but the microarchitecture
+(section 3.2) gives the multicast ports as zero on unicast VCs. ``test-inbuf``
+now checks every cycle that the branch, pick and tail ports of each unicast
+VC are zero.
+
+The table below gives the run of each row of the third draw, measured as for
+the second draw. Rows proved equivalent give the wall and processor time that
+the proof tool reports, and eqy ran with two jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 34 26 10 10 10
+
+   * - Row
+     - Line
+     - Test
+     - Outcome
+     - Wall (s)
+     - CPU (s)
+   * - M051
+     - ``wn_inbuf.sv:467``
+     - ``test-inbuf``
+     - killed
+     - 2
+     - 1
+   * - M052
+     - ``wn_inbuf.sv:476``
+     - ``test-inbuf``
+     - killed
+     - 2
+     - 1
+   * - M053
+     - ``wn_inbuf.sv:192``
+     - ``test-inbuf``
+     - killed
+     - 7
+     - 4
+   * - M054
+     - ``wn_inbuf.sv:330``
+     - ``mutants-equiv-M054``
+     - equivalent
+     - 236
+     - 182
+   * - M055
+     - ``wn_vcalloc.sv:459``
+     - ``mutants-equiv-M055``
+     - equivalent
+     - 389
+     - 219
+   * - M056
+     - ``wn_outport.sv:263``
+     - ``single:random:1:150``
+     - killed
+     - 2
+     - 1
+   * - M057
+     - ``wn_swalloc.sv:128``
+     - ``single:random:1:150``
+     - killed
+     - 2
+     - 1
+   * - M058
+     - ``wn_swalloc.sv:162``
+     - ``mutants-equiv-M058``
+     - equivalent
+     - 21
+     - 7
+   * - M059
+     - ``wn_outport.sv:299``
+     - ``mutants-equiv-M059``
+     - equivalent
+     - 271
+     - 179
+   * - M060
+     - ``wn_outport.sv:309``
+     - ``single:race:1:0``
+     - killed
+     - 2
+     - 1
 
 7. Formal proofs
 ================
