@@ -1068,6 +1068,27 @@ change the outcome. It prints the row as waived and not run, with its reason,
 and counts it against the two survivors allowed. ``make mutants-waived`` runs
 the waived rows alone.
 
+The run of the whole table (``make mutants MUTANT_JOBS=1``, one row at a time
+on the shared machine) is given below, before and after the waived rows were
+left out and M038 moved to ``test-xbar``. Both runs hold the same 56 rows
+with the same outcomes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Run
+     - Processor (s)
+     - Wall (s)
+   * - every row but the proved ones
+     - 1,121
+     - 1,443
+   * - waived rows left out, M038 on ``test-xbar``
+     - 213
+     - 236
+
+In the first run, M028 took 499 processor seconds and M038 391.
+
 The rows of the second draw proved equivalent are explained below.
 
 - M041 runs the reach scan of the multicast split one slot past its end. The
