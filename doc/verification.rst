@@ -876,14 +876,30 @@ gone. The first draw gave M001 to M038 across the units. The second gave
 M039 to M050 in the multicast split, route and header rewrite, in the ack
 counting of the reorder buffer (``--units wn_rob_wr:81-176``, a line range
 of the draw) and in the two port guards. The third gave M051 to M060 in the
-router's allocation and multicast logic, in four draws so that each part got
-rows: the input buffer's pending read, list update, free list and multicast
-regions (``wn_inbuf:130-518``, four rows), per-branch admission in the VC
-allocator and the output port's request outcomes
-(``wn_vcalloc:161-189+279-287+442-471`` with ``wn_outport:211-272``, two
-rows), the switch allocator's grants and per-input VC order
-(``wn_swalloc:90-186``, two rows), and the output port's release decode and
-next state (``wn_outport:274-317``, two rows).
+router's allocation and multicast logic. It was made as four draws, one per
+part, so that every part got rows, and its draws are listed in the table
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 48 12
+
+   * - Part
+     - Units and line ranges
+     - Rows
+   * - pending read, list update, free list and multicast regions of the
+       input buffer
+     - ``wn_inbuf:130-518``
+     - 4
+   * - per-branch admission and the output port's request outcomes
+     - ``wn_vcalloc:161-189+279-287+442-471``, ``wn_outport:211-272``
+     - 2
+   * - switch grants and per-input VC order
+     - ``wn_swalloc:90-186``
+     - 2
+   * - release decode and next state of the output port
+     - ``wn_outport:274-317``
+     - 2
 
 Each row names the shortest test found to catch it. A row of the router suite
 names the one run that kills it, as a ``ROUTER_RUNS`` setting beside
@@ -893,8 +909,8 @@ multicast route and rewrite rows M039, M040, M042 and M044 run against
 seconds. ``test-mctree`` also caught M039, M042 and M044, M039 after 215
 processor seconds. M043 runs against ``test-rob-3x5`` because the 3x5 torus
 has halves of unequal height. M038 runs against ``test-xbar``, which catches
-it in 2 s, because under this mutant ``test-mctree`` runs about 58 times as
-long as without it before it fails. Of the third draw, M056 and M057 run
+it in 2 s. Under this mutant ``test-mctree`` runs about 58 times as long as
+without it before it fails. Of the third draw, M056 and M057 run
 against ``single:random:1:150`` and M060 against ``single:race:1:0``.
 
 The outcome of the last run is given in the table below.
@@ -1087,7 +1103,7 @@ with the same outcomes.
      - 213
      - 236
 
-In the first run, M028 took 499 processor seconds and M038 391.
+In the first run, M028 took 499 processor seconds and M038 took 391.
 
 The rows of the second draw proved equivalent are explained below.
 
@@ -1214,8 +1230,9 @@ reasons are given below.
   end. The extra step sets a release flag of a claim that does not exist.
 - M058 counts a switch read toward the per-input VC order also when no VC
   that holds its downstream VC requests. The input arbiter then grants no VC,
-  so the count is not changed either way. The proof cuts every register as
-  for M050, so that it sees the arbiter's grant.
+  so the count is not changed either way. eqy takes the arbiter's grant as a
+  free input of the count's partition and cannot prove this, so the proof is
+  a SymbiYosys miter that cuts every register as for M050.
 - M059 runs the next-state loop of the output port one VC past its end,
   which writes only state that does not exist.
 
