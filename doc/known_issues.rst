@@ -71,12 +71,6 @@ open; a release has all its features and no known data corruption or hang.
        queues and at the target ports, which serve in arrival order. The test is
        listed in ``TOP_KNOWN_FAIL`` and kept out of the CI pass criterion.
    * - 7
-     - ``random_full`` fails its own coverage check when it is run on the 4x4
-       build, because a reset meets traffic fewer than the two times it asks
-       for. It is in the CI list of the 8x8 build only, where it passes.
-     - The test's reset times are set for the 8x8 build. The failure is in the
-       test's cover check, not in a data check.
-   * - 8
      - Line and branch coverage and the Murphi models are make targets, but not
        part of CI.
      - ``make coverage`` now also builds the top-level harness (the 2x2 build
@@ -86,13 +80,13 @@ open; a release has all its features and no known data corruption or hang.
        every cover point of the test plan hit (Verification, section 8). The
        multicast tree unit testbench does not build for coverage and is left
        out.
-   * - 9
+   * - 8
      - The whole tile is synthesized but not laid out or proved equivalent, and
        the gate-level test from an unknown start state was not run.
      - The tile is about 423,000 cells. Units were laid out and proved one by
        one (``make pnr``, ``make eq``) before the multicast and reset changes,
        and not since.
-   * - 10
+   * - 9
      - CI takes longer than the aim of ten minutes.
      - ``.ci/run`` took 41 minutes on a clean clone on the 8-core machine.
        ``perf_uniform`` and ``perf_transpose`` each simulate 23,000 cycles of

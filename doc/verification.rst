@@ -88,7 +88,9 @@ Every test is a text file in ``dv/tests/cases`` with a fixed seed. The CI set
    * - random_full
      - every size and burst type, backpressure on every AXI channel, SLVERR
        and DECERR ranges, decode errors, three IDs per source and two resets
-       of both domains in traffic
+       of both domains in traffic, each asserted once half of its phase's
+       transactions have completed, so the schedule follows the run length
+       of every build
    * - widths
      - every burst type, size and length from aligned and unaligned starts,
        sparse and random strobes, narrow reads of each lane
@@ -331,10 +333,11 @@ The four performance tests run in ``make test-top`` and alone in
 as a figure only. A met target is a check that fails the test: latency of
 reads, one-word and full 256-byte writes above 3H + 6, transpose throughput
 below 0.45, a broadcast crossing other than its tree's links, and a broadcast
-reaching its last tile after more than 48 cycles. The target listed in the
-known issues (uniform throughput 0.6) is named by ``known_miss`` in its test
-file, prints its figure marked as a known miss and fails the test only
-through other errors.
+reaching its last tile after more than 48 cycles. Uniform throughput below
+0.6 fails ``perf_uniform`` in the same way. A test file can name a missed
+target with ``known_miss`` (``throughput``, ``full_write`` or ``broadcast``),
+which prints its figure as a known miss instead of failing. No test names one
+at present, because every target is met.
 
 3.5 Run time
 ------------
@@ -359,16 +362,16 @@ processor second and perf8x8, without them, about 57 at zero load.
      - 426
      - random_full, 219
    * - 4x4
-     - 14
-     - 452
+     - 15
+     - 468
      - qos_rate, 132
    * - 1x7
      - 16
      - 358
      - bursts, 91
    * - 3x5
-     - 11
-     - 432
+     - 12
+     - 453
      - regs_short, 71
    * - 16x16
      - 1
@@ -419,7 +422,8 @@ processor second and perf8x8, without them, about 57 at zero load.
      - 1,588
      - perf_transpose, 725
 
-The tests take about 4,300 processor seconds together, about nine minutes on
+``random_full`` took 16 processor seconds on 4x4 and 21 on 3x5 when it was
+added to those builds. The tests take about 4,300 processor seconds together, about nine minutes on
 eight cores. Builds of the small arrays take under a minute of processor time
 each, and the 16x16 build more than 12 minutes. The throughput runs simulate
 23,000 cycles of saturated 8x8 traffic each and take 11 to 12 processor

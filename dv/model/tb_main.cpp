@@ -437,6 +437,7 @@ int main(int argc, char** argv) {
   enum Stage { kStartup, kRun, kInReset, kFinal, kDrain, kDone } stage = kStartup;
   size_t   phase = 0, group = 0;
   uint64_t phase_start = 0, reset_end = 0, drain_end = 0, first_error_cycle = 0;
+  uint64_t phase_txns = 0, phase_done = 0;
   uint64_t next_noc = noc_half, next_tile = tile_half;
 
   auto start_phase = [&]() {
@@ -444,7 +445,21 @@ int main(int argc, char** argv) {
     group       = 0;
     for (int tile = 0; tile < cfg.tiles(); ++tile) queue_register_checks(tile);
     test.run_group(test.phases[phase].groups[0]);
+    phase_txns = 0;
+    phase_done = 0;
+    for (const auto& manager : bench.managers) {
+      phase_done += manager->completed;
+      for (const auto& item : manager->pending) phase_txns += item.kind == AxiManager::Item::kTxn;
+    }
     env.progress();
+  };
+
+  auto reset_due = [&](const Phase& current) {
+    if (!current.reset_share) return env.noc_cycle - phase_start >= current.reset_after;
+    uint64_t done = 0;
+    for (const auto& manager : bench.managers) done += manager->completed;
+    uint64_t goal = std::max<uint64_t>(1, phase_txns * uint64_t(current.reset_share) / 100);
+    return done - phase_done >= goal;
   };
 
   while (stage != kDone) {
@@ -503,7 +518,7 @@ int main(int argc, char** argv) {
           stall_window(false);
         }
       }
-      if (current.reset && env.noc_cycle - phase_start >= current.reset_after) {
+      if (current.reset && reset_due(current)) {
         if (!bench.traffic_idle()) env.cover("reset_in_traffic");
         top->rst_noc_ni  = 0;
         top->rst_tile_ni = 0;

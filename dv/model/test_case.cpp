@@ -105,8 +105,11 @@ bool TestCase::parse_line(const std::vector<std::string>& words, int line) {
   } else if (verb == "sync") {
     phases.back().groups.emplace_back();
   } else if (verb == "reset" && words.size() == 3) {
+    // A share such as 50% resets once that part of the phase's transactions has completed
+    bool share                = words[1].back() == '%';
     phases.back().reset       = true;
-    phases.back().reset_after = number(words[1]);
+    phases.back().reset_after = share ? 0 : number(words[1]);
+    phases.back().reset_share = share ? int(number(words[1].substr(0, words[1].size() - 1))) : 0;
     phases.back().reset_len   = number(words[2]);
     phases.emplace_back();
     phases.back().groups.assign(1, {});

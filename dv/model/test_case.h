@@ -42,6 +42,7 @@ struct Phase {
   bool                              reset       = false;
   uint64_t                          reset_after = 0;
   uint64_t                          reset_len   = 0;
+  int                               reset_share = 0;
 };
 
 struct Throughput {
