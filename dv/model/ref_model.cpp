@@ -19,11 +19,28 @@ static const uint32_t kErrDecode = 1u << 0;
 static const uint32_t kErrResp   = 1u << 2;
 static const uint32_t kErrNetReset = 1u << 3;
 
+static uint32_t error_info(const Txn& txn, int resp) {
+  return (txn.id & 0xffffu) | (txn.write ? 1u << 16 : 0) | uint32_t(resp) << 18;
+}
+
 void RefModel::init() {
   error_ranges.assign(env.cfg.tiles(), {});
   err_status.assign(env.cfg.tiles(), 0);
+  err_capture.assign(env.cfg.tiles(), ErrCapture{});
   expected_.assign(env.cfg.tiles(), {});
   reset_model.init();
+}
+
+// Only the first error while ERR_STATUS is zero is captured
+void RefModel::error_event(int tile, uint32_t kind, uint64_t addr, uint32_t info,
+                           bool addr_known) {
+  if (!err_status[tile]) err_capture[tile] = ErrCapture{addr, info, addr_known};
+  err_status[tile] |= kind;
+}
+
+void RefModel::clear_errors(int tile) {
+  err_status[tile]  = 0;
+  err_capture[tile] = ErrCapture{};
 }
 
 int RefModel::beat_status(int tile, uint64_t addr) const {
@@ -159,7 +176,7 @@ void RefModel::issue(const TxnPtr& txn) {
   in_flight_.push_back(txn);
 
   if (txn->no_packet()) {
-    if (txn->decerr) err_status[txn->src] |= kErrDecode;
+    if (txn->decerr) error_event(txn->src, kErrDecode, txn->addr, error_info(*txn, kDecerr), true);
     if (txn->decerr) env.cover(txn->write ? "decerr_write" : "decerr_read");
     if (txn->mcast) mcast.refuse(*txn);
     txn->check.assign(txn->len + 1, Bytes(data_bytes, 1));
@@ -273,7 +290,26 @@ void RefModel::complete(const TxnPtr& txn) {
     }
     bool failed = txn->write ? txn->bresp != kOkay : false;
     for (int resp : txn->beat_resp) failed |= !txn->write && resp != kOkay;
-    if (failed) err_status[txn->src] |= reset_model.net_failed(txn) ? kErrNetReset : kErrResp;
+    if (failed && reset_model.net_failed(txn)) {
+      error_event(txn->src, kErrNetReset, 0, uint32_t(kSlverr) << 18, true);
+    } else if (failed) {
+      // The first failing packet in burst order names the address and status
+      const Config& cfg    = env.cfg;
+      int           status = txn->write ? txn->bresp : kOkay;
+      bool          known  = false;
+      uint64_t      addr   = 0;
+      for (const Packet& packet : txn->packets) {
+        int resp = txn->write ? packet.status : txn->beat_resp[packet.first_beat];
+        if (resp == kOkay) continue;
+        status = resp;
+        known  = !txn->mcast;
+        addr   = cfg.net_addr(cfg.tile_x(packet.tile), cfg.tile_y(packet.tile), packet.addr);
+        break;
+      }
+      if (!txn->write && !known)
+        for (int resp : txn->beat_resp) status = resp_worst(status, resp);
+      error_event(txn->src, kErrResp, addr, error_info(*txn, status), known);
+    }
   }
 
   auto& queue = by_id_[std::make_tuple(txn->src, txn->write, txn->id)];
@@ -455,7 +491,7 @@ void RefModel::reset() {
   locks_.clear();
   by_id_.clear();
   for (auto& list : expected_) list.clear();
-  std::fill(err_status.begin(), err_status.end(), 0);
+  for (int tile = 0; tile < env.cfg.tiles(); ++tile) clear_errors(tile);
   reset_model.clear();
 }
 

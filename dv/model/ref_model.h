@@ -113,6 +113,13 @@ class RefModel {
     int      resp;
   };
 
+  // ERR_ADDR and ERR_INFO as the tile's registers should hold them
+  struct ErrCapture {
+    uint64_t addr       = 0;
+    uint32_t info       = 0;
+    bool     addr_known = true;
+  };
+
   void   init();
   void   prepare(Txn& txn);
   bool   can_issue(const Txn& txn) const;
@@ -129,8 +136,12 @@ class RefModel {
   bool   waits_on(const TxnPtr& txn, int tile, bool itself) const;
   void   dump_expected(int limit) const;
 
+  void   error_event(int tile, uint32_t kind, uint64_t addr, uint32_t info, bool addr_known);
+  void   clear_errors(int tile);
+
   std::vector<std::vector<ErrorRange>> error_ranges;
   std::vector<uint32_t>                err_status;
+  std::vector<ErrCapture>              err_capture;
 
  private:
   friend class ResetModel;

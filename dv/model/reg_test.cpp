@@ -181,9 +181,6 @@ int tile_of(const std::string& token) {
   return int(std::stoull(token, nullptr, 0)) % env.cfg.tiles();
 }
 
-// Errors issued since the last clear, oldest first
-std::vector<std::vector<TxnPtr>> errors;
-
 void error_issue(TestCase& test, const Command& command) {
   const auto& words = command.words;
   if (words.size() != 6) {
@@ -195,45 +192,33 @@ void error_issue(TestCase& test, const Command& command) {
   bool          write = words[2] == "write";
   uint64_t      addr  = test.dest_addr(words[3], src, std::stoull(words[4], nullptr, 0));
   uint32_t      id    = uint32_t(std::stoull(words[5], nullptr, 0)) & ((1u << cfg.axi_id_width) - 1);
-  TxnPtr txn = test.make_txn(src, write, addr, 0, cfg.max_size(), kIncr, id, "full", 0, 0, 0, 0);
-  test.push(src, txn);
-  errors.resize(cfg.tiles());
-  errors[src].push_back(txn);
+  test.push(src, test.make_txn(src, write, addr, 0, cfg.max_size(), kIncr, id, "full", 0, 0, 0, 0));
 }
 
-int txn_resp(const Txn& txn) {
-  if (txn.decerr) return kDecerr;
-  if (txn.write) return txn.bresp;
-  int worst = kOkay;
-  for (int resp : txn.beat_resp) worst = resp_worst(worst, resp);
-  return worst;
+// Status, address and information as the model holds them now
+void capture_reads(int tile) {
+  const RefModel::ErrCapture& capture = model.err_capture[tile];
+  read(tile, REG_ERR_STATUS, model.err_status[tile], "ERR_STATUS");
+  ApbOp& lo = queue(tile, ApbOp::kRead, REG_ERR_ADDR_LO, "ERR_ADDR_LO");
+  lo.data   = uint32_t(capture.addr);
+  lo.mask   = capture.addr_known ? 0xffffffffu : 0;
+  ApbOp& hi = queue(tile, ApbOp::kRead, REG_ERR_ADDR_HI, "ERR_ADDR_HI");
+  hi.data   = uint32_t(capture.addr >> 32);
+  hi.mask   = capture.addr_known ? 0xffffffffu : 0;
+  read(tile, REG_ERR_INFO, capture.info, "ERR_INFO");
 }
 
 void error_check(const Command& command, int tile) {
-  errors.resize(env.cfg.tiles());
-
-  // The first error since the last clear is the one captured
-  TxnPtr first;
-  for (const TxnPtr& txn : errors[tile]) {
-    if (txn_resp(*txn) != kOkay) {
-      first = txn;
-      break;
-    }
-  }
   uint32_t status = model.err_status[tile];
-  if (!first || !status) {
+  if (!status) {
     env.error("line %d: errcheck for tile %d with no error issued", command.line, tile);
     return;
   }
-  uint32_t info = (first->id & REG_ERR_INFO_ID) | (first->write ? REG_ERR_INFO_WRITE : 0) |
-                  uint32_t(txn_resp(*first)) << 18;
-  uint32_t addr_lo = uint32_t(first->addr);
-  uint32_t addr_hi = uint32_t(first->addr >> 32);
+  const RefModel::ErrCapture capture = model.err_capture[tile];
+  uint32_t addr_lo = uint32_t(capture.addr);
+  uint32_t addr_hi = uint32_t(capture.addr >> 32);
 
-  read(tile, REG_ERR_STATUS, status, "ERR_STATUS");
-  read(tile, REG_ERR_ADDR_LO, addr_lo, "ERR_ADDR_LO");
-  read(tile, REG_ERR_ADDR_HI, addr_hi, "ERR_ADDR_HI");
-  read(tile, REG_ERR_INFO, info, "ERR_INFO");
+  capture_reads(tile);
   irq(tile, true);
 
   // Interrupt enables, each followed by a read because irq_o is registered
@@ -250,10 +235,8 @@ void error_check(const Command& command, int tile) {
   // Capture registers are read-only
   write(tile, REG_ERR_ADDR_LO, ~addr_lo, "ERR_ADDR_LO");
   write(tile, REG_ERR_ADDR_HI, ~addr_hi, "ERR_ADDR_HI");
-  write(tile, REG_ERR_INFO, ~info, "ERR_INFO");
-  read(tile, REG_ERR_ADDR_LO, addr_lo, "ERR_ADDR_LO");
-  read(tile, REG_ERR_ADDR_HI, addr_hi, "ERR_ADDR_HI");
-  read(tile, REG_ERR_INFO, info, "ERR_INFO");
+  write(tile, REG_ERR_INFO, ~capture.info, "ERR_INFO");
+  capture_reads(tile);
 
   // Write one to clear, honouring the strobes
   write(tile, REG_ERR_STATUS, REG_IRQ_EN_ALL, "ERR_STATUS", 0x0);
@@ -270,8 +253,23 @@ void error_check(const Command& command, int tile) {
 
   env.cover(status & REG_ERR_DECODE ? "err_capture_decode" : "err_capture_resp");
   if ((status & REG_ERR_DECODE) && (status & REG_ERR_RESP)) env.cover("err_capture_both_kinds");
+  if (status & REG_ERR_MCAST_READ) env.cover("err_capture_mcast_read");
+  if (status & REG_ERR_NET_RESET) env.cover("err_capture_net_reset");
   model.err_status[tile] = 0;
-  errors[tile].clear();
+}
+
+std::vector<int> tile_list(const Command& command) {
+  std::vector<int> tiles;
+  const auto&      words = command.words;
+  for (size_t index = 1; index < words.size(); ++index) {
+    if (words[index] == "all") {
+      for (int tile = 0; tile < env.cfg.tiles(); ++tile) tiles.push_back(tile);
+      continue;
+    }
+    int tile = tile_of(words[index]);
+    if (std::find(tiles.begin(), tiles.end(), tile) == tiles.end()) tiles.push_back(tile);
+  }
+  return tiles;
 }
 
 }  // namespace
@@ -281,7 +279,8 @@ void error_check(const Command& command, int tile) {
 // ----------------------------------------------------------------------------
 
 bool reg_verb(const std::string& verb) {
-  return verb == "regs" || verb == "errcap" || verb == "errcheck";
+  return verb == "regs" || verb == "errcap" || verb == "errcheck" || verb == "errregs" ||
+         verb == "errclear";
 }
 
 void reg_run(TestCase& test, const Command& command) {
@@ -291,19 +290,24 @@ void reg_run(TestCase& test, const Command& command) {
     error_issue(test, command);
   } else if (verb == "errcheck" && words.size() >= 2) {
     // A tile named twice, as 0 and last on one tile, is checked once
-    std::vector<int> tiles;
-    for (size_t index = 1; index < words.size(); ++index) {
-      int tile = tile_of(words[index]);
-      if (std::find(tiles.begin(), tiles.end(), tile) == tiles.end()) tiles.push_back(tile);
+    for (int tile : tile_list(command)) error_check(command, tile);
+  } else if (verb == "errregs" && words.size() >= 2) {
+    for (int tile : tile_list(command)) capture_reads(tile);
+  } else if (verb == "errclear" && words.size() >= 2) {
+    // The capture registers keep their values when ERR_STATUS is cleared
+    for (int tile : tile_list(command)) {
+      write(tile, REG_ERR_STATUS, REG_IRQ_EN_ALL, "ERR_STATUS");
+      read(tile, REG_ERR_STATUS, 0, "ERR_STATUS");
+      model.err_status[tile] = 0;
     }
-    for (int tile : tiles) error_check(command, tile);
   } else if (words.size() >= 2) {
     int entries = words.size() > 2 ? int(std::stoull(words[2], nullptr, 0)) : int(REG_MC_ENTRIES);
     for (int tile = 0; tile < env.cfg.tiles(); ++tile)
       if (words[1] == "all" || tile_of(words[1]) == tile)
         map_test(tile, entries);
   } else {
-    env.error("line %d: regs takes TILE|all [ENTRIES], errcheck takes TILE...", command.line);
+    env.error("line %d: regs takes TILE|all [ENTRIES]; errcheck, errregs and errclear take TILE...",
+              command.line);
   }
 }
 

@@ -144,7 +144,7 @@ void ResetModel::lose_older(int src, int epoch) {
 void ResetModel::tile_reset_begin(int tile) {
   tile_in_reset_[tile] = true;
   tile_resets_[tile]++;
-  model.err_status[tile] = 0;
+  model.clear_errors(tile);
   env.cover("tile_reset");
 
   std::vector<TxnPtr> cut;
