@@ -94,15 +94,19 @@ Every test is a text file in ``dv/tests/cases`` with a fixed seed. The CI set
    * - widths
      - every burst type, size and length from aligned and unaligned starts,
        sparse and random strobes, narrow reads of each lane
+   * - err_capture
+     - ``ERR_STATUS``, ``ERR_ADDR`` and ``ERR_INFO`` after single- and
+       multi-packet errors and around each reset (section 3.3)
    * - regs, regs_short
      - every register (two multicast entries in regs_short): reset values,
        each writable bit, reserved bits, byte strobes, writes to read-only
        registers, unmapped and misaligned addresses; error capture, ``ERR_INFO``, ``irq_o`` under ``IRQ_EN`` and
        write-one-to-clear after a DECERR and an SLVERR
-   * - qos_rate, qos_off, qos_priority, qos_priority_load
+   * - qos_rate, qos_off, qos_priority, qos_priority_load, qos_starve
      - each regulator enabled under saturating neighbour writes or reads, both
        disabled with a low rate programmed; high- and low-priority sources at
-       two and at eight requests outstanding per direction
+       two and at eight requests outstanding per direction; a few low-priority
+       requests beside a saturating high class
    * - perf_latency, perf_uniform, perf_transpose
      - the targets of the interface specification, section 13
 
@@ -309,7 +313,15 @@ that starves its port. A disabled regulator with a low rate programmed must let
 every busy source past that bound. In ``qos_priority`` the sources whose
 x + y is even issue AxQOS 15 and the others 0, and the mean request latency
 (handshake at the source to AR or AW valid at the target) of the high class
-must be below that of the low class.
+must be below that of the low class. At saturation (``qos_priority_load``) it
+must be below the low class's mean by 10 %, the margin the reference model
+states (``kSaturationMarginPct``). In ``qos_starve`` the high sources send
+40 writes and reads each and the low sources 6 each, all to the middle tile,
+and every low request must reach its target within 2,000 network cycles of
+its handshake (``qos_low_bound``). The class means are not compared there,
+because the classes carry unequal loads. Both numbers are parameters of the
+tests, because the specification gives neither a margin nor a bound for a
+low-priority request yet.
 
 3.3 Registers
 -------------
@@ -318,12 +330,30 @@ must be below that of the low class.
 values, typed into ``dv/model/reg_map.h``, with random PPROT. The test of
 ``sw/wn_regs.h`` (``dv/sw/wn_regs_check.c``, part of ``make test-top``)
 compiles the header as C99 with warnings as errors and compares each offset
-and field with the same file. The errors captured are single-beat bursts, so
-the expected ``ERR_ADDR`` is both the burst and the packet address. The reset
-values of ``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and ``ERR_INFO`` are not given by
-the specification and are not checked. Capture when both error sources report
-in one cycle, the ``NET_RESET`` and ``MCAST_READ`` kinds and ``MC_MAP`` words
-of more than 15 tiles are not exercised at the top level.
+and field with the same file.
+
+The reference model keeps ``ERR_STATUS``, ``ERR_ADDR`` and ``ERR_INFO`` of
+every tile. An error is captured only while the model's ``ERR_STATUS`` is
+zero. A decode error and a multicast read give the AXI address of the burst.
+An error response gives the network address of the first failing packet of
+the burst in burst order, with that packet's status, and a transaction ended
+by a network reset gives address 0, ID 0 and SLVERR. A tile reset and a reset
+of both domains clear all three registers of the tile. A network reset alone
+leaves them unless it ends a transaction. The model sets a kind when the
+response reaches the initiator's bus functional model, so the tests separate
+errors whose order matters with ``sync``. The address of an error from a
+multicast ack is not checked, because the answering tile is not fixed.
+
+``err_capture`` raises DECERR and SLVERR at the target in reads and writes of
+one to three packets, unaligned starts included, and decode errors of
+multi-packet bursts in both directions. It reads the registers after each
+error, after a second error that must leave the first capture in place, in
+the first cycle after a tile reset and after a network reset, and after a
+reset of both domains. It also issues failing accesses in the first cycle
+after a tile and a network reset, and ends transactions with a network reset
+to capture ``NET_RESET``. Capture when both error sources report in one cycle
+and ``MC_MAP`` words of more than 15 tiles are not exercised at the top
+level.
 
 3.4 Performance checks
 ----------------------

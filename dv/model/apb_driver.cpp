@@ -11,8 +11,15 @@ void ApbDriver::step(bool rst_n, bool pready, uint32_t prdata, bool pslverr, boo
     ops.clear();
     psel    = false;
     penable = false;
+    open    = false;
     return;
   }
+
+  // PREADY may be low until the tile's logic leaves reset, and never after
+  if (psel && penable && !pready && open)
+    env.error("tile %d APB %s 0x%03x: wait state on an open port", tile,
+              pwrite ? "write" : "read", paddr);
+  open |= pready;
 
   // Access phase ends
   if (psel && penable && pready) {

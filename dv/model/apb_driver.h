@@ -38,6 +38,7 @@ class ApbDriver {
   uint32_t          pwdata  = 0;
   uint32_t          pstrb   = 0xfu;
   uint32_t          pprot   = 0;
+  bool              open    = false;
 };
 
 }  // namespace tb

@@ -15,6 +15,11 @@ namespace {
 
 const char* const kNetName[2] = {"request", "response"};
 
+// Margin by which the high class's mean request latency must undercut the low
+// class's at saturation, in percent of the low mean. Runs at moderate load ask
+// only for a lower mean.
+const int kSaturationMarginPct = 10;
+
 // ----------------------------------------------------------------------------
 // Programmed settings and one bucket per tile and network
 // ----------------------------------------------------------------------------
@@ -40,6 +45,8 @@ struct State {
   int                 thresh      = 8;
   bool                armed       = false;
   bool                priority    = false;
+  int                 margin_pct  = 0;
+  uint64_t            low_bound   = 0;
   uint64_t            start       = 0;
   std::vector<Bucket> buckets[2];
   bool                count_error = false;
@@ -105,22 +112,25 @@ void arm() {
   }
 }
 
-// Sources of even x + y send high priority, the others low, to the pattern's tiles
+// Sources of even x + y send high priority, the others low, to the pattern's
+// tiles. A low count, if given, replaces the count of the low sources.
 void priority_traffic(TestCase& test, const Command& command) {
   const auto& words = command.words;
-  if (words.size() != 3) {
-    env.error("line %d: qos_priority takes COUNT uniform|hotspot", command.line);
+  if (words.size() != 3 && words.size() != 4) {
+    env.error("line %d: qos_priority takes COUNT uniform|hotspot [LOW_COUNT]", command.line);
     return;
   }
   const Config& cfg   = env.cfg;
-  uint64_t      count = std::stoull(words[1], nullptr, 0);
+  uint64_t      high_count = std::stoull(words[1], nullptr, 0);
+  uint64_t      low_count  = words.size() == 4 ? std::stoull(words[3], nullptr, 0) : high_count;
   int           hot   = cfg.tile_at(cfg.num_x / 2, cfg.num_y / 2);
   int           len   = 256 / cfg.data_bytes() - 1;
   uint64_t      local = (1ull << cfg.local_addr_width) - 1;
   state.priority      = true;
 
   for (int src = 0; src < cfg.tiles(); ++src) {
-    bool high = (cfg.tile_x(src) + cfg.tile_y(src)) % 2 == 0;
+    bool     high  = (cfg.tile_x(src) + cfg.tile_y(src)) % 2 == 0;
+    uint64_t count = high ? high_count : low_count;
     for (uint64_t index = 0; index < count; ++index) {
       int dst = words[2] == "hotspot" ? hot : int(env.rand_below(uint64_t(cfg.tiles())));
       if (dst == src && words[2] == "hotspot") continue;
@@ -192,44 +202,75 @@ void report_buckets() {
   }
 }
 
+// The high class's mean request latency must be below the low class's mean by
+// the stated margin, and with a bound given every low request must reach its
+// target within that many network cycles of its handshake.
 void report_priority() {
   double   sum[2]   = {0, 0};
+  double   worst[2] = {0, 0};
   uint64_t count[2] = {0, 0};
+  uint64_t late     = 0;
   for (const auto& manager : bench.managers) {
     for (const TxnPtr& txn : manager->measured) {
-      if (!txn->target_seen) continue;
-      int    high   = txn->qos >= state.thresh ? 1 : 0;
+      int high = txn->qos >= state.thresh ? 1 : 0;
+      if (!txn->target_seen) {
+        late += !high && state.low_bound;
+        continue;
+      }
       double cycles = double(txn->target_ps - txn->accept_ps) / double(env.noc_period_ps);
       sum[high] += cycles;
+      worst[high] = std::max(worst[high], cycles);
       count[high]++;
+      if (!high && state.low_bound && cycles > double(state.low_bound)) late++;
     }
   }
   if (!count[0] && !count[1]) return;
   env.note("");
   env.note("QoS    request latency under load, handshake to target valid (network cycles)");
-  env.note("  %-6s %-8s %s", "class", "packets", "mean");
+  env.note("  %-6s %-8s %-8s %s", "class", "packets", "mean", "max");
   double mean[2];
   for (int high = 1; high >= 0; --high) {
     mean[high] = count[high] ? sum[high] / double(count[high]) : 0;
-    env.note("  %-6s %-8llu %.1f", high ? "high" : "low", (unsigned long long)count[high],
-             mean[high]);
+    env.note("  %-6s %-8llu %-8.1f %.1f", high ? "high" : "low", (unsigned long long)count[high],
+             mean[high], worst[high]);
   }
+  double limit = mean[0] * (1.0 - state.margin_pct / 100.0);
+  if (state.margin_pct >= 0)
+    env.note("  relation: high mean at most %.1f (low mean less %d %%)", limit, state.margin_pct);
+  if (state.low_bound)
+    env.note("  bound: every low request at its target within %llu cycles",
+             (unsigned long long)state.low_bound);
   if (!count[0] || !count[1])
     env.error("priority run measured %llu high and %llu low transactions, needs both",
               (unsigned long long)count[1], (unsigned long long)count[0]);
-  else if (mean[1] >= mean[0])
-    env.error("high-priority mean latency %.1f is not below the low-priority mean %.1f", mean[1],
-              mean[0]);
+  else if (state.margin_pct >= 0 && (mean[1] >= mean[0] || mean[1] > limit))
+    env.error("high-priority mean latency %.1f is not below the low-priority mean %.1f by %d %%",
+              mean[1], mean[0], state.margin_pct);
+  if (late)
+    env.error("%llu low-priority requests reached their target later than %llu cycles after the "
+              "handshake, or never (longest seen %.1f)",
+              (unsigned long long)late, (unsigned long long)state.low_bound, worst[0]);
 }
 
 }  // namespace
 
 bool qos_verb(const std::string& verb) {
-  return verb == "qos_program" || verb == "qos_watch" || verb == "qos_priority";
+  return verb == "qos_program" || verb == "qos_watch" || verb == "qos_priority" ||
+         verb == "qos_margin" || verb == "qos_low_bound";
 }
 
 void qos_run(TestCase& test, const Command& command) {
   const auto& verb = command.words[0];
+  if ((verb == "qos_margin" || verb == "qos_low_bound") && command.words.size() != 2) {
+    env.error("line %d: %s takes one number", command.line, verb.c_str());
+    return;
+  }
+  // 'none' leaves the mean relation out, for runs that load the classes unequally
+  if (verb == "qos_margin")
+    state.margin_pct = command.words[1] == "none"         ? -1
+                       : command.words[1] == "saturation" ? kSaturationMarginPct
+                                                          : int(std::stoul(command.words[1], nullptr, 0));
+  if (verb == "qos_low_bound") state.low_bound = std::stoull(command.words[1], nullptr, 0);
   if (verb == "qos_program") program(command);
   if (verb == "qos_watch") arm();
   if (verb == "qos_priority") priority_traffic(test, command);
