@@ -345,8 +345,8 @@ the writing tile itself.
 The port is an AXI4 subordinate. It accepts INCR, WRAP and FIXED bursts of any
 legal length and size up to the data width, narrow and unaligned transfers and
 any write strobes. Exclusive accesses are performed as normal accesses and
-answered with OKAY, never EXOKAY. AxCACHE and AxREGION have no effect. AxPROT
-is carried to the target. AxQOS at or above ``QOS_THRESH`` marks the
+answered with OKAY, never EXOKAY. AxCACHE has no effect, and the port has no
+AxREGION, user or AWATOP signals. AxPROT is carried to the target. AxQOS at or above ``QOS_THRESH`` marks the
 transaction's packets as high priority (section 10).
 
 W beats are accepted only for a write whose AW has been accepted, in AW order.

@@ -331,6 +331,21 @@ void report_throughput() {
     }
     uint64_t packets = run.count_at_end - run.count_at_start;
     uint64_t window  = run.window_end - run.warm_end;
+    if (run.pattern == "broadcast") {
+      // Every broadcast leaves one packet at each tile, the source included
+      double broadcasts = double(packets) / double(cfg.tiles());
+      env.note("");
+      env.note("make perf : sustained 256-byte broadcasts, %dx%d, %d sources (figure only)",
+               cfg.num_x, cfg.num_y, run.senders);
+      env.note("  %-8s %-8s %-11s %-18s %-16s %s", "sources", "window", "broadcasts",
+               "per source per kc", "flits/source/c", "delivered flits/tile/c");
+      env.note("  %-8d %-8llu %-11.1f %-18.2f %-16.3f %.3f", run.senders,
+               (unsigned long long)window, broadcasts,
+               1000.0 * broadcasts / run.senders / double(window),
+               broadcasts * cfg.max_pkt() / run.senders / double(window),
+               double(packets) * cfg.max_pkt() / double(cfg.tiles()) / double(window));
+      continue;
+    }
     double   rate    = double(packets) * cfg.max_pkt() / double(cfg.tiles()) / double(window);
     double   target  = run.pattern == "transpose" ? 0.45 : 0.6;
     env.note("");

@@ -4,6 +4,7 @@
 
 #include "test_case.h"
 
+#include "mcast_model.h"
 #include "reset_plan.h"
 #include "tb_checks.h"
 
@@ -490,6 +491,26 @@ void TestCase::run_group(const std::vector<Command>& group) {
       run.warm_end   = env.noc_cycle + number(words[2]);
       run.window_end = run.warm_end + number(words[3]);
       uint64_t stop  = run.window_end;
+      if (run.pattern == "broadcast") {
+        // throughput broadcast WARM WINDOW SRCS: 256-byte writes through entry 0
+        for (int src : source_list(words.size() > 4 ? words[4] : "all")) {
+          run.senders++;
+          bench.managers[src]->stream = [this, src, stop]() -> TxnPtr {
+            static std::vector<uint64_t> next_block(env.cfg.tiles(), 0);
+            const Config&  cfg    = env.cfg;
+            const McEntry& window = mcast.tables[src][0];
+            if (env.noc_cycle >= stop) return nullptr;
+            uint64_t local = ((uint64_t(src) << 16) + (next_block[src]++ % 256) * 256) &
+                             ((1ull << cfg.local_addr_width) - 1);
+            uint64_t addr  = (window.base & window.mask) | (local & ~window.mask);
+            uint32_t id    = uint32_t(env.rand_below(uint64_t(ids)));
+            return make_txn(src, true, addr, 256 / cfg.data_bytes() - 1, cfg.max_size(), kIncr, id,
+                            "full", 0, 0, 0, 0);
+          };
+        }
+        throughput.push_back(run);
+        continue;
+      }
       for (int src = 0; src < cfg.tiles(); ++src) {
         int dst = pattern_dest(run.pattern, src);
         if (run.pattern == "transpose" && dst == src) continue;
