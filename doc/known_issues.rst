@@ -94,11 +94,3 @@ open; a release has all its features and no known data corruption or hang.
        16x16 testbench build more than 12 processor minutes. CI starts them
        first and runs every other check beside them (Verification, section
        9).
-   * - 10
-     - ``err_capture`` fails on the 2x2 and 1x7 builds. A read of three
-       packets whose second packet returns SLVERR and whose third returns
-       DECERR leaves ``ERR_ADDR`` at the third packet and ``ERR_INFO`` at
-       DECERR, where the first failing packet of the burst (the second) is
-       expected. On 4x4 and 3x5 the same test passes.
-     - The capture follows the arrival of the error responses, which may
-       return out of burst order. The test is listed in ``TOP_KNOWN_FAIL``.

@@ -334,15 +334,17 @@ and field with the same file.
 
 The reference model keeps ``ERR_STATUS``, ``ERR_ADDR`` and ``ERR_INFO`` of
 every tile. An error is captured only while the model's ``ERR_STATUS`` is
-zero. A decode error and a multicast read give the AXI address of the burst.
-An error response gives the network address of the first failing packet of
-the burst in burst order, with that packet's status, and a transaction ended
-by a network reset gives address 0, ID 0 and SLVERR. A tile reset and a reset
-of both domains clear all three registers of the tile. A network reset alone
-leaves them unless it ends a transaction. The model sets a kind when the
-response reaches the initiator's bus functional model, so the tests separate
-errors whose order matters with ``sync``. The address of an error from a
-multicast ack is not checked, because the answering tile is not fixed.
+zero. A decode error and a multicast read give AxADDR of the burst. An error
+response gives the network address of a failing packet's first beat, with
+that packet's status. Packets of one burst may return in any order, so when
+several of them fail, each of their addresses and statuses is accepted. A
+transaction ended by a network reset gives address 0, ID 0 and SLVERR. A tile
+reset and a reset of both domains clear all three registers of the tile, a
+network reset alone leaves them, and clearing ``ERR_STATUS`` leaves
+``ERR_ADDR`` and ``ERR_INFO``. The model sets a kind when the response
+reaches the initiator's bus functional model, so the tests separate errors
+whose order matters with ``sync``. The address of an error from a multicast
+ack is not checked, because the answering tile is not fixed.
 
 ``err_capture`` raises DECERR and SLVERR at the target in reads and writes of
 one to three packets, unaligned starts included, and decode errors of
@@ -351,9 +353,10 @@ error, after a second error that must leave the first capture in place, in
 the first cycle after a tile reset and after a network reset, and after a
 reset of both domains. It also issues failing accesses in the first cycle
 after a tile and a network reset, and ends transactions with a network reset
-to capture ``NET_RESET``. Capture when both error sources report in one cycle
-and ``MC_MAP`` words of more than 15 tiles are not exercised at the top
-level.
+to capture ``NET_RESET``, and captures a multicast read and a write to an
+empty set. Every case but one has exactly one failing packet, so its expected
+value is unique. Capture when several errors report in one cycle and
+``MC_MAP`` words of more than 15 tiles are not exercised at the top level.
 
 3.4 Performance checks
 ----------------------

@@ -28,9 +28,12 @@ void ApbDriver::step(bool rst_n, bool pready, uint32_t prdata, bool pslverr, boo
       env.error("tile %d APB %s 0x%03x (%s): PSLVERR %d, expected %d", tile,
                 op.kind == ApbOp::kWrite ? "write" : "read", op.addr, op.name.c_str(),
                 int(pslverr), int(op.expect_err));
-    if (op.kind == ApbOp::kRead && !op.expect_err && ((prdata ^ op.data) & op.mask))
-      env.error("tile %d APB read 0x%03x (%s): 0x%08x, expected 0x%08x under mask 0x%08x", tile,
-                op.addr, op.name.c_str(), prdata, op.data, op.mask);
+    bool other = false;
+    for (uint32_t value : op.others) other |= ((prdata ^ value) & op.mask) == 0;
+    if (op.kind == ApbOp::kRead && !op.expect_err && ((prdata ^ op.data) & op.mask) && !other)
+      env.error("tile %d APB read 0x%03x (%s): 0x%08x, expected 0x%08x%s under mask 0x%08x", tile,
+                op.addr, op.name.c_str(), prdata, op.data,
+                op.others.empty() ? "" : " or another failing packet's", op.mask);
     ops.pop_front();
     psel    = false;
     penable = false;

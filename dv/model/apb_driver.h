@@ -6,6 +6,7 @@
 
 #include <deque>
 #include <string>
+#include <vector>
 
 #include "tb_env.h"
 
@@ -20,6 +21,8 @@ struct ApbOp {
   uint32_t    prot       = 0;
   bool        expect_err = false;
   std::string name;
+  // Further values that a read may return instead of data
+  std::vector<uint32_t> others;
 };
 
 class ApbDriver {

@@ -95,7 +95,7 @@ void McastModel::decode(Txn& txn) const {
 
 void McastModel::refuse(const Txn& txn) {
   uint32_t info = (txn.id & 0xffffu) | (txn.write ? 1u << 16 : 0) | uint32_t(kSlverr) << 18;
-  model.error_event(txn.src, kErrMcastRead, txn.addr, info, true);
+  model.error_event(txn.src, kErrMcastRead, RefModel::ErrCapture{{txn.addr}, {info}, true});
   env.cover(txn.write ? "mcast_empty_set_slverr" : "mcast_read_slverr");
 }
 

@@ -32,9 +32,8 @@ void RefModel::init() {
 }
 
 // Only the first error while ERR_STATUS is zero is captured
-void RefModel::error_event(int tile, uint32_t kind, uint64_t addr, uint32_t info,
-                           bool addr_known) {
-  if (!err_status[tile]) err_capture[tile] = ErrCapture{addr, info, addr_known};
+void RefModel::error_event(int tile, uint32_t kind, const ErrCapture& capture) {
+  if (!err_status[tile]) err_capture[tile] = capture;
   err_status[tile] |= kind;
 }
 
@@ -176,7 +175,8 @@ void RefModel::issue(const TxnPtr& txn) {
   in_flight_.push_back(txn);
 
   if (txn->no_packet()) {
-    if (txn->decerr) error_event(txn->src, kErrDecode, txn->addr, error_info(*txn, kDecerr), true);
+    if (txn->decerr)
+      error_event(txn->src, kErrDecode, ErrCapture{{txn->addr}, {error_info(*txn, kDecerr)}, true});
     if (txn->decerr) env.cover(txn->write ? "decerr_write" : "decerr_read");
     if (txn->mcast) mcast.refuse(*txn);
     txn->check.assign(txn->len + 1, Bytes(data_bytes, 1));
@@ -291,24 +291,29 @@ void RefModel::complete(const TxnPtr& txn) {
     bool failed = txn->write ? txn->bresp != kOkay : false;
     for (int resp : txn->beat_resp) failed |= !txn->write && resp != kOkay;
     if (failed && reset_model.net_failed(txn)) {
-      error_event(txn->src, kErrNetReset, 0, uint32_t(kSlverr) << 18, true);
+      error_event(txn->src, kErrNetReset, ErrCapture{{0}, {uint32_t(kSlverr) << 18}, true});
     } else if (failed) {
-      // The first failing packet in burst order names the address and status
-      const Config& cfg    = env.cfg;
-      int           status = txn->write ? txn->bresp : kOkay;
-      bool          known  = false;
-      uint64_t      addr   = 0;
+      // Each failing packet, at its first beat address, is a candidate
+      const Config& cfg = env.cfg;
+      ErrCapture    capture{{}, {}, !txn->mcast};
       for (const Packet& packet : txn->packets) {
         int resp = txn->write ? packet.status : txn->beat_resp[packet.first_beat];
         if (resp == kOkay) continue;
-        status = resp;
-        known  = !txn->mcast;
-        addr   = cfg.net_addr(cfg.tile_x(packet.tile), cfg.tile_y(packet.tile), packet.addr);
-        break;
+        capture.addrs.push_back(
+            cfg.net_addr(cfg.tile_x(packet.tile), cfg.tile_y(packet.tile), packet.addr));
+        capture.infos.push_back(error_info(*txn, resp));
       }
-      if (!txn->write && !known)
-        for (int resp : txn->beat_resp) status = resp_worst(status, resp);
-      error_event(txn->src, kErrResp, addr, error_info(*txn, status), known);
+      // The answering tile of a multicast ack is free, so its status is too.
+      // A failure that a reset caused has no error range behind it.
+      if (txn->mcast) {
+        capture.addrs = {0};
+        capture.infos = {error_info(*txn, kSlverr), error_info(*txn, kDecerr)};
+      } else if (capture.infos.empty()) {
+        capture.addr_known = false;
+        capture.addrs.push_back(0);
+        capture.infos.push_back(error_info(*txn, kSlverr));
+      }
+      error_event(txn->src, kErrResp, capture);
     }
   }
 

@@ -113,11 +113,12 @@ class RefModel {
     int      resp;
   };
 
-  // ERR_ADDR and ERR_INFO as the tile's registers should hold them
+  // ERR_ADDR and ERR_INFO as the tile's registers may hold them. When several
+  // packets of one burst fail, any of them may be the one captured.
   struct ErrCapture {
-    uint64_t addr       = 0;
-    uint32_t info       = 0;
-    bool     addr_known = true;
+    std::vector<uint64_t> addrs{0};
+    std::vector<uint32_t> infos{0};
+    bool                  addr_known = true;
   };
 
   void   init();
@@ -136,7 +137,7 @@ class RefModel {
   bool   waits_on(const TxnPtr& txn, int tile, bool itself) const;
   void   dump_expected(int limit) const;
 
-  void   error_event(int tile, uint32_t kind, uint64_t addr, uint32_t info, bool addr_known);
+  void   error_event(int tile, uint32_t kind, const ErrCapture& capture);
   void   clear_errors(int tile);
 
   std::vector<std::vector<ErrorRange>> error_ranges;

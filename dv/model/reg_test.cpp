@@ -200,12 +200,18 @@ void capture_reads(int tile) {
   const RefModel::ErrCapture& capture = model.err_capture[tile];
   read(tile, REG_ERR_STATUS, model.err_status[tile], "ERR_STATUS");
   ApbOp& lo = queue(tile, ApbOp::kRead, REG_ERR_ADDR_LO, "ERR_ADDR_LO");
-  lo.data   = uint32_t(capture.addr);
-  lo.mask   = capture.addr_known ? 0xffffffffu : 0;
   ApbOp& hi = queue(tile, ApbOp::kRead, REG_ERR_ADDR_HI, "ERR_ADDR_HI");
-  hi.data   = uint32_t(capture.addr >> 32);
-  hi.mask   = capture.addr_known ? 0xffffffffu : 0;
-  read(tile, REG_ERR_INFO, capture.info, "ERR_INFO");
+  lo.data   = uint32_t(capture.addrs[0]);
+  hi.data   = uint32_t(capture.addrs[0] >> 32);
+  lo.mask   = capture.addr_known ? 0xffffffffu : 0;
+  hi.mask   = lo.mask;
+  for (size_t index = 1; index < capture.addrs.size(); ++index) {
+    lo.others.push_back(uint32_t(capture.addrs[index]));
+    hi.others.push_back(uint32_t(capture.addrs[index] >> 32));
+  }
+  ApbOp& info = queue(tile, ApbOp::kRead, REG_ERR_INFO, "ERR_INFO");
+  info.data   = capture.infos[0];
+  info.others.assign(capture.infos.begin() + 1, capture.infos.end());
 }
 
 void error_check(const Command& command, int tile) {
@@ -215,8 +221,8 @@ void error_check(const Command& command, int tile) {
     return;
   }
   const RefModel::ErrCapture capture = model.err_capture[tile];
-  uint32_t addr_lo = uint32_t(capture.addr);
-  uint32_t addr_hi = uint32_t(capture.addr >> 32);
+  uint32_t addr_lo = uint32_t(capture.addrs[0]);
+  uint32_t addr_hi = uint32_t(capture.addrs[0] >> 32);
 
   capture_reads(tile);
   irq(tile, true);
@@ -235,7 +241,7 @@ void error_check(const Command& command, int tile) {
   // Capture registers are read-only
   write(tile, REG_ERR_ADDR_LO, ~addr_lo, "ERR_ADDR_LO");
   write(tile, REG_ERR_ADDR_HI, ~addr_hi, "ERR_ADDR_HI");
-  write(tile, REG_ERR_INFO, ~capture.info, "ERR_INFO");
+  write(tile, REG_ERR_INFO, ~capture.infos[0], "ERR_INFO");
   capture_reads(tile);
 
   // Write one to clear, honouring the strobes
