@@ -94,6 +94,10 @@ Every test is a text file in ``dv/tests/cases`` with a fixed seed. The CI set
    * - widths
      - every burst type, size and length from aligned and unaligned starts,
        sparse and random strobes, narrow reads of each lane
+   * - reset_mcast_target
+     - a tile reset while broadcasts from two sources and unicast writes reach
+       it; one B per broadcast, the tile's window table cleared, and accesses
+       in the first cycle after the reset
    * - err_capture
      - ``ERR_STATUS``, ``ERR_ADDR`` and ``ERR_INFO`` after single- and
        multi-packet errors and around each reset (section 3.3)

@@ -7,6 +7,7 @@
 #include <algorithm>
 #include <set>
 
+#include "mcast_model.h"
 #include "test_case.h"
 
 namespace tb {
@@ -146,6 +147,9 @@ void ResetModel::tile_reset_begin(int tile) {
   tile_resets_[tile]++;
   model.clear_errors(tile);
   env.cover("tile_reset");
+
+  // The tile's registers return to their reset values, multicast table included
+  for (McEntry& entry : mcast.tables[tile]) entry = McEntry{};
 
   std::vector<TxnPtr> cut;
   bool                target_busy = false;
