@@ -376,6 +376,14 @@ target with ``known_miss`` (``throughput``, ``full_write`` or ``broadcast``),
 which prints its figure as a known miss instead of failing. No test names one
 at present, because every target is met.
 
+``perf_mcast_stream`` runs in ``make perf`` only, on perf8x8. Tile 0 streams
+256-byte broadcasts through a window that holds every tile, with 32 writes
+outstanding and 16 IDs, and then every tile does the same. Each run warms up
+for 1,000 cycles and counts the packets that reach the target ports over the
+next 4,000. A broadcast leaves one packet at every tile, so the packets over
+the number of tiles give the broadcasts accepted. The specification sets no
+target for this rate, so the test prints a figure and judges nothing.
+
 3.5 Run time
 ------------
 
@@ -598,6 +606,18 @@ from a target tile in reset sets. The model takes RESP, the bit of an error
 response from a target. Where the table of outcomes in its section 4 and the
 rules of its section 6.5 differ on a network reset, the model follows section
 6.5.
+
+Every test times the opening of the ports after each reset. After the release
+of a tile reset, a network reset or both, the first AR or AW handshake of a
+request that waited from the first cycle must be seen within 4 network cycles
+of the later reset input with ``tile_sync`` set, and within 8 network and 7
+tile cycles without it. A register access started in the first cycle after a
+tile reset must complete within 4 tile cycles. These bounds are those of the
+interface specification, section 4 (a reset ends at the second edge of its
+clock, and the port opens in the first cycle after, or within 6 network and 3
+tile cycles), plus the edge at which the bus functional models sample. Once
+PREADY has been seen high, any later wait state fails the test, because the
+register port inserts none. The log gives the longest opening of the run.
 
 3.7 Multicast
 -------------

@@ -23,6 +23,42 @@ namespace {
 TestCase test;
 
 // ----------------------------------------------------------------------------
+// Port opening after a reset
+// ----------------------------------------------------------------------------
+
+// A reset ends at the second rising edge of its own clock after its input
+// rises, and PREADY rises at the next tile edge, so the driver, which samples
+// before each edge, sees it at the fourth. The initiator port opens in the
+// first cycle after the later reset ends (tile_sync) or within 6 network and
+// 3 tile cycles, and is allowed the same two edges more.
+struct Opening {
+  uint64_t release_ps = 0;
+  bool     ports      = false;
+  bool     registers  = false;
+  int      port_steps = 0;
+  int      reg_steps  = 0;
+};
+
+std::vector<Opening> openings;
+uint64_t             tile_period_ps = 2222;
+uint64_t             longest_port_ps = 0;
+uint64_t             longest_pready_ps = 0;
+
+void note_release(int tile) {
+  Opening& open  = openings[tile];
+  open.release_ps = env.time_ps;
+  open.ports      = true;
+  open.registers  = true;
+  open.port_steps = 0;
+  open.reg_steps  = 0;
+}
+
+uint64_t port_bound_ps() {
+  const uint64_t noc = env.noc_period_ps;
+  return env.cfg.tile_sync ? 4 * noc : 8 * noc + 7 * tile_period_ps;
+}
+
+// ----------------------------------------------------------------------------
 // Packing of wide DPI vectors
 // ----------------------------------------------------------------------------
 
@@ -104,6 +140,22 @@ void tb_ini_step(int tile, svBit rst_n, svBit aw_ready, svBit w_ready, svBit ar_
   if (r_valid) in.r_data = bytes_of(r_data, env.cfg.data_bytes());
 
   AxiManager& manager = *bench.managers[tile];
+  Opening&    open    = openings[tile];
+  if (open.ports && rst_n && !reset_plan.noc_low()) {
+    bool waiting = manager.out.aw.valid || manager.out.ar.valid;
+    if (++open.port_steps >= 2 && waiting && (aw_ready || ar_ready)) {
+      uint64_t delay = env.time_ps - open.release_ps;
+      longest_port_ps = std::max(longest_port_ps, delay);
+      env.cover("port_opening_measured");
+      if (delay > port_bound_ps())
+        env.error("tile %d initiator port opened %llu ps after the later reset input rose, "
+                  "above the bound of %llu ps",
+                  tile, (unsigned long long)delay, (unsigned long long)port_bound_ps());
+      open.ports = false;
+    } else if (open.port_steps >= 2 && !waiting) {
+      open.ports = false;
+    }
+  }
   manager.step(rst_n, in);
   const IniOut& out = manager.out;
 
@@ -167,7 +219,24 @@ void tb_targ_step(int tile, svBit rst_n, svBit aw_valid, int aw_id, long long aw
 void tb_apb_step(int tile, svBit rst_n, svBit pready, int prdata, svBit pslverr, svBit irq,
                  svBit* psel, svBit* penable, svBit* pwrite, int* paddr, int* pwdata, int* pstrb,
                  int* pprot) {
-  ApbDriver& apb = *bench.apbs[tile];
+  ApbDriver& apb  = *bench.apbs[tile];
+  Opening&   open = openings[tile];
+  if (open.registers && rst_n) {
+    ++open.reg_steps;
+    if (open.reg_steps == 2 && !apb.psel) {
+      open.registers = false;
+    } else if (apb.psel && apb.penable && pready) {
+      uint64_t delay = env.time_ps - open.release_ps;
+      uint64_t bound = 4 * tile_period_ps;
+      longest_pready_ps = std::max(longest_pready_ps, delay);
+      env.cover("pready_opening_measured");
+      if (delay > bound)
+        env.error("tile %d PREADY rose %llu ps after the tile reset input rose, above the bound "
+                  "of %llu ps",
+                  tile, (unsigned long long)delay, (unsigned long long)bound);
+      open.registers = false;
+    }
+  }
   apb.step(rst_n, pready, uint32_t(prdata), pslverr, irq);
   *psel    = apb.psel;
   *penable = apb.penable;
@@ -433,6 +502,8 @@ int main(int argc, char** argv) {
   const uint64_t noc_half  = env.noc_period_ps / 2;
   const uint64_t tile_half = cfg.tile_sync ? noc_half : std::max<uint64_t>(tile_period / 2, 100);
   reset_plan.tile_half_ps   = tile_half;
+  tile_period_ps            = 2 * tile_half;
+  openings.assign(cfg.tiles(), Opening{});
   reset_plan.run            = [](const std::vector<Command>& group) { test.run_group(group); };
   reset_plan.on_tile_release = [](int tile) { queue_register_checks(tile); };
   env.note("TEST   %s on %dx%d flit %d axi %d vc %d/%d/%d buf %d links %d tile_sync %d "
@@ -485,7 +556,17 @@ int main(int argc, char** argv) {
     // Single-domain resets change between clock edges
     if (reset_plan.next_event_ps() < now) {
       env.time_ps = reset_plan.next_event_ps();
+      bool              net_was = reset_plan.noc_low();
+      std::vector<bool> tile_was(cfg.tiles());
+      for (int tile = 0; tile < cfg.tiles(); ++tile) tile_was[tile] = reset_plan.tile_low(tile);
       reset_plan.fire();
+      for (int tile = 0; tile < cfg.tiles(); ++tile) {
+        bool net_end  = net_was && !reset_plan.noc_low() && !reset_plan.tile_low(tile);
+        bool tile_end = tile_was[tile] && !reset_plan.tile_low(tile) && !reset_plan.noc_low();
+        if (net_end || tile_end) note_release(tile);
+        if (tile_end && !net_end) openings[tile].registers = true;
+        if (net_end && !tile_end) openings[tile].registers = false;
+      }
       top->rst_noc_ni = !reset_plan.noc_low();
       drive_tile_resets(top->rst_tiles_ni, reset_plan, cfg.tiles());
       top->eval();
@@ -517,6 +598,7 @@ int main(int argc, char** argv) {
       top->rst_noc_ni  = 1;
       top->rst_tile_ni = 1;
       top->eval();
+      for (int tile = 0; tile < cfg.tiles(); ++tile) note_release(tile);
       stage = kRun;
       start_phase();
     } else if (stage == kRun) {
@@ -557,6 +639,7 @@ int main(int argc, char** argv) {
         top->rst_noc_ni  = 1;
         top->rst_tile_ni = 1;
         top->eval();
+        for (int tile = 0; tile < cfg.tiles(); ++tile) note_release(tile);
         phase++;
         stage = kRun;
         start_phase();
@@ -607,6 +690,10 @@ int main(int argc, char** argv) {
   uint64_t completed = 0;
   for (const auto& manager : bench.managers) completed += manager->completed;
 
+  env.note("NOTE   longest opening after a reset: initiator port %llu ps (bound %llu), PREADY "
+           "%llu ps (bound %llu)",
+           (unsigned long long)longest_port_ps, (unsigned long long)port_bound_ps(),
+           (unsigned long long)longest_pready_ps, (unsigned long long)(4 * tile_period_ps));
   env.note("COVER  %s", test.name.c_str());
   for (const auto& entry : env.covers)
     env.note("  %-32s %llu", entry.first.c_str(), (unsigned long long)entry.second);
