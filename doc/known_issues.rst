@@ -46,10 +46,19 @@ open; a release has all its features and no known data corruption or hang.
      - A held multicast branch keeps its packet in one region, so later copies
        that need the same multicast VC at that router wait until the tile accepts.
        A multicast VC carries one packet at a time, about ``max_pkt`` plus the
-       credit loop cycles per packet.
+       credit loop cycles per packet, which limits sustained multicast. On the
+       default 8x8 (``make perf``, ``perf_mcast_stream``) one tile streaming
+       256-byte broadcasts gets 11.4 broadcasts accepted per 1,000 cycles (one
+       every 88 cycles, 0.10 flits per cycle from the source). With every tile
+       broadcasting at once, each gets 1.0 per 1,000 cycles and the target
+       ports receive 0.58 flits per tile per cycle. No target is set for these
+       rates.
      - This is the scheme of the microarchitecture, section 8.5. Unicast traffic
        and copies on other VCs are not held, and the initiator sends a copy into
-       its crossing only against room in the multicast queue.
+       its crossing only against room in the multicast queue. One broadcast
+       every 88 cycles is longer than one region lifetime at a single router,
+       because a copy holds regions along its trunk and branches. Where the rest
+       of the time goes has not been broken down.
    * - 4
      - A packet longer than one flit and shorter than the maximum waits for
        room for a maximum-size packet.

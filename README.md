@@ -81,6 +81,13 @@ are those of the requirements.
 | 256-byte broadcast, last W handshake at the source to last W beat at the last tile | 48 cycles | 48 cycles (last AW valid 39) | `make perf` (`perf_broadcast`) |
 | tile synthesis, 450 MHz and 300 MHz, slow corner | met | 300 MHz met; 450 MHz missed by 38 ps on the layout estimate, per-path report before repair -406 ps | `make synth` |
 
+Sustained 256-byte broadcasts on the same network, from `make perf`
+(`perf_mcast_stream`), have no target. One tile streaming them gets 11.4
+broadcasts accepted per 1,000 cycles, and with every tile broadcasting each
+gets 1.0 per 1,000 cycles, with 0.58 flits per tile per cycle reaching the
+target ports. One packet per multicast VC at a time sets this limit (known
+issue 3).
+
 With the default asynchronous tile clock (300 MHz against 450 MHz), the same
 zero-load paths measure 12.5 network cycles at H = 0 and 3H + 14 beyond for
 reads, 3H + 12.5 for one-word writes and 3H + 17 for full 256-byte writes
