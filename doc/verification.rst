@@ -94,6 +94,12 @@ Every test is a text file in ``dv/tests/cases`` with a fixed seed. The CI set
    * - widths
      - every burst type, size and length from aligned and unaligned starts,
        sparse and random strobes, narrow reads of each lane
+   * - w_early
+     - W beats offered up to eight cycles before their AW; a W beat taken
+       before its AW fails any test
+   * - mcast_table_change
+     - a window rewritten over APB while the later packets of its 2 KB burst
+       are still sent, which must reach the set taken at decode
    * - reset_mcast_target
      - a tile reset while broadcasts from two sources and unicast writes reach
        it; one B per broadcast, the tile's window table cleared, and accesses

@@ -50,6 +50,7 @@ void AxiManager::reset() {
   reads_out_   = 0;
   writes_out_  = 0;
   delay_until_ = 0;
+  aw_hold_until_ = 0;
   out          = IniOut{};
   out.w_data.assign(env.cfg.data_bytes(), 0);
   out.w_strb.assign(env.cfg.data_bytes(), 0);
@@ -115,6 +116,9 @@ bool AxiManager::issue_next() {
 
   model.issue(txn);
   if (txn->write) {
+    // An early write offers its W beats some cycles before its AW
+    if (w_early_pct && env.chance(w_early_pct))
+      aw_hold_until_ = env.tile_cycle + uint64_t(env.rand_range(1, 8));
     aw_current_ = txn;
     writes_[txn->id].push_back(txn);
     w_queue_.push_back(txn);
@@ -153,6 +157,9 @@ void AxiManager::step(bool rst_n, const IniIn& in) {
   bool w_taken = out.w_valid && in.w_ready;
   if (w_taken) {
     TxnPtr txn = w_queue_.front();
+    if (!txn->addr_done)
+      env.error("tile %d initiator: W beat of write id %u addr 0x%llx taken before its AW", tile,
+                txn->id, (unsigned long long)txn->addr);
     if (++txn->beats_done == txn->len + 1) {
       txn->accept_ps = env.time_ps;
       w_queue_.pop_front();
@@ -165,7 +172,9 @@ void AxiManager::step(bool rst_n, const IniIn& in) {
   // New requests
   for (int tries = 0; tries < 4 && issue_next(); ++tries) {
   }
-  out.aw = aw_current_ ? ax_of(*aw_current_) : AxOut{};
+  bool aw_held = aw_current_ && env.tile_cycle < aw_hold_until_;
+  if (aw_held && out.w_valid && w_queue_.front() == aw_current_) env.cover("w_before_aw");
+  out.aw = aw_current_ && !aw_held ? ax_of(*aw_current_) : AxOut{};
   out.ar = ar_current_ ? ax_of(*ar_current_) : AxOut{};
 
   // Write data, held until taken

@@ -80,6 +80,7 @@ class AxiManager {
   int                     resp_ready_pct = 100;
   int                     w_gap_pct      = 0;
   int                     addr_gap_pct   = 0;
+  int                     w_early_pct    = 0;
   uint64_t                completed      = 0;
   std::vector<TxnPtr>     measured;
   IniOut                  out;
@@ -98,6 +99,7 @@ class AxiManager {
   int                                    reads_out_   = 0;
   int                                    writes_out_  = 0;
   uint64_t                               delay_until_ = 0;
+  uint64_t                               aw_hold_until_ = 0;
 };
 
 }  // namespace tb

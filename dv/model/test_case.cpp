@@ -99,6 +99,7 @@ bool TestCase::parse_line(const std::vector<std::string>& words, int line) {
   } else if (verb == "outstanding" || verb == "resp_ready" || verb == "targ_ready" ||
              verb == "targ_resp" || verb == "w_gap" || verb == "addr_gap" ||
              verb == "targ_latency" || verb == "tile_latency" || verb == "error" ||
+             verb == "w_early" ||
              verb == "never_accept" || verb == "targ_hold") {
     knobs_.push_back(command);
   } else if (verb.rfind("mc_", 0) == 0) {
@@ -146,6 +147,8 @@ void TestCase::apply_knobs() {
       for (auto& manager : bench.managers) manager->w_gap_pct = int(number(words[1]));
     } else if (verb == "addr_gap") {
       for (auto& manager : bench.managers) manager->addr_gap_pct = int(number(words[1]));
+    } else if (verb == "w_early") {
+      for (auto& manager : bench.managers) manager->w_early_pct = int(number(words[1]));
     } else if (verb == "targ_ready") {
       for (auto& sram : bench.srams) sram->ready_pct = int(number(words[1]));
     } else if (verb == "targ_resp") {
