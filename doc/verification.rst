@@ -112,7 +112,8 @@ Every test is a text file in ``dv/tests/cases`` with a fixed seed. The CI set
        each writable bit, reserved bits, byte strobes, writes to read-only
        registers, unmapped and misaligned addresses; error capture, ``ERR_INFO``, ``irq_o`` under ``IRQ_EN`` and
        write-one-to-clear after a DECERR and an SLVERR
-   * - qos_rate, qos_off, qos_priority, qos_priority_load, qos_starve
+   * - qos_rate, qos_off, qos_priority, qos_priority_load, qos_starve,
+       qos_tile_reset
      - each regulator enabled under saturating neighbour writes or reads, both
        disabled with a low rate programmed; high- and low-priority sources at
        two and at eight requests outstanding per direction; a few low-priority
@@ -332,6 +333,11 @@ its handshake (``qos_low_bound``). The class means are not compared there,
 because the classes carry unequal loads. Both numbers are parameters of the
 tests, because the specification gives neither a margin nor a bound for a
 low-priority request yet.
+
+``qos_tile_reset`` enables the request regulators of every tile at a low rate,
+resets one tile, and then saturates every tile with neighbour writes. The
+other tiles must stay within the bound, and the reset tile, whose ``QOS_EN``
+the reset clears, must pass it.
 
 3.3 Registers
 -------------

@@ -37,6 +37,7 @@ struct Bucket {
   uint64_t flits    = 0;
   uint64_t final    = 0;
   bool     reported = false;
+  bool     cleared  = false;
 };
 
 struct State {
@@ -166,8 +167,16 @@ void report_buckets() {
     int            exceeded = 0;
     int            active   = 0;
     bool           slow     = false;
+    int cleared = 0, cleared_busy = 0, cleared_over = 0;
     for (int tile = 0; tile < cfg.tiles(); ++tile) {
       const Bucket& bucket = state.buckets[net][tile];
+      // A tile reset clears QOS_EN, so that tile must pass the old bound
+      if (bucket.cleared) {
+        cleared++;
+        cleared_busy += bucket.flits >= 4 * uint64_t(cfg.max_pkt());
+        cleared_over += bucket.lowest < floor_count();
+        continue;
+      }
       min_flits            = std::min(min_flits, bucket.flits);
       max_flits            = std::max(max_flits, bucket.flits);
       lowest               = std::min(lowest, bucket.lowest);
@@ -194,6 +203,14 @@ void report_buckets() {
         env.error("%s regulator disabled, yet %d of %d busy sources stayed within the programmed "
                   "bound",
                   kNetName[net], active - exceeded, active);
+    }
+    if (cleared && setting.enable) {
+      env.note("  %-9s %d tiles reset since the window began, %d busy, %d past the bound",
+               kNetName[net], cleared, cleared_busy, cleared_over);
+      if (!cleared_busy || cleared_over != cleared_busy)
+        env.error("%s regulator: %d of %d busy tiles stayed within the bound after a tile reset "
+                  "cleared QOS_EN",
+                  kNetName[net], cleared_busy - cleared_over, cleared_busy);
     }
     env.note("  %-9s %-7d %-5d %-6d %-10llu %-10llu %-10.3f %-12lld %s", kNetName[net],
              int(setting.enable), setting.rate, setting.depth, (unsigned long long)min_flits,
@@ -276,6 +293,11 @@ void qos_run(TestCase& test, const Command& command) {
   if (verb == "qos_priority") priority_traffic(test, command);
 }
 
+void qos_tile_reset(int tile) {
+  if (!state.armed) return;
+  for (int net = 0; net < 2; ++net) state.buckets[net][tile].cleared = true;
+}
+
 void qos_final() {
   if (state.armed) report_buckets();
   if (state.priority) report_priority();
@@ -310,7 +332,7 @@ void tb_inj_flits(int tile, int net, int flits) {
   bucket.lowest = std::min(bucket.lowest, bucket.count);
   bucket.flits += uint64_t(flits);
   bucket.final  = now;
-  if (setting.enable && bucket.count < floor_count() && !bucket.reported) {
+  if (setting.enable && !bucket.cleared && bucket.count < floor_count() && !bucket.reported) {
     bucket.reported = true;
     env.error("tile %d %s regulator: the flits of a window ending here exceed depth %d + rate %d "
               "x cycles / 256 + one packet of %d (bucket %.1f tokens)",

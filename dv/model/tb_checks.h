@@ -19,5 +19,6 @@ void reg_run(TestCase& test, const Command& command);
 bool qos_verb(const std::string& verb);
 void qos_run(TestCase& test, const Command& command);
 void qos_final();
+void qos_tile_reset(int tile);
 
 }  // namespace tb

@@ -505,7 +505,10 @@ int main(int argc, char** argv) {
   tile_period_ps            = 2 * tile_half;
   openings.assign(cfg.tiles(), Opening{});
   reset_plan.run            = [](const std::vector<Command>& group) { test.run_group(group); };
-  reset_plan.on_tile_release = [](int tile) { queue_register_checks(tile); };
+  reset_plan.on_tile_release = [](int tile) {
+    queue_register_checks(tile);
+    qos_tile_reset(tile);
+  };
   env.note("TEST   %s on %dx%d flit %d axi %d vc %d/%d/%d buf %d links %d tile_sync %d "
            "tile period %llu ps seed %llu",
            test.name.c_str(), cfg.num_x, cfg.num_y, cfg.flit_width, cfg.axi_data_width,
