@@ -809,6 +809,44 @@ file (``$(BUILD)/top/4x4/read_stream.result``).
      - 62
      - 90
 
+3.9 Statements without a test
+-----------------------------
+
+The statements of the interface specification listed below have no top-level
+test. Every other port, register field, error and reset outcome it names is
+checked by a test of this section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Section
+     - Statement
+     - Reason
+   * - 2
+     - A configuration value outside its range stops elaboration.
+     - No build is made to fail on purpose.
+   * - 2, 10
+     - A header that waited ``age_threshold`` cycles ranks as high.
+     - Not visible at the ports.
+   * - 3.2
+     - The ports of ``wn_tile`` on their own (straps and link ports).
+     - Exercised only inside ``wn_noc``.
+   * - 10
+     - At each port choice a waiting low packet is passed by at most four high
+       packets.
+     - The choice is inside the port. ``qos_starve`` bounds the latency of low
+       requests instead, with a bound of its own.
+   * - 10, 12
+     - QoS settings reach the network domain two to three network cycles
+       after the write, and the bucket after a network reset.
+     - Sub-cycle timing inside the crossing.
+   * - 12
+     - Precedence when several errors are reported in one cycle, and capture
+       against a clear written in the same cycle.
+     - The cycle of a report inside the port is not visible, so a test cannot
+       place two reports in one cycle.
+
 4. Router tests
 ===============
 
