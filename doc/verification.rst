@@ -330,9 +330,10 @@ states (``kSaturationMarginPct``). In ``qos_starve`` the high sources send
 40 writes and reads each and the low sources 6 each, all to the middle tile,
 and every low request must reach its target within 2,000 network cycles of
 its handshake (``qos_low_bound``). The class means are not compared there,
-because the classes carry unequal loads. Both numbers are parameters of the
-tests, because the specification gives neither a margin nor a bound for a
-low-priority request yet.
+because the classes carry unequal loads. The margin is that of the interface
+specification, section 10. The bound is a choice of the test, because the
+specification bounds a low packet only at each port choice (at most four high
+packets pass it) and gives no end-to-end bound for a low-priority request.
 
 ``qos_tile_reset`` enables the request regulators of every tile at a low rate,
 resets one tile, and then saturates every tile with neighbour writes. The

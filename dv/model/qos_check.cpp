@@ -16,8 +16,8 @@ namespace {
 const char* const kNetName[2] = {"request", "response"};
 
 // Margin by which the high class's mean request latency must undercut the low
-// class's at saturation, in percent of the low mean. Runs at moderate load ask
-// only for a lower mean.
+// class's at saturation (8 reads and 8 writes outstanding per source), in
+// percent of the low mean. Runs at moderate load ask only for a lower mean.
 const int kSaturationMarginPct = 10;
 
 // ----------------------------------------------------------------------------
