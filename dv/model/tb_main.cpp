@@ -44,10 +44,12 @@ uint64_t             tile_period_ps = 2222;
 uint64_t             longest_port_ps = 0;
 uint64_t             longest_pready_ps = 0;
 
+// A port with transactions still open may hold a request for a free slot or
+// the hazard rule, so its opening is timed only when it has none.
 void note_release(int tile) {
   Opening& open  = openings[tile];
   open.release_ps = env.time_ps;
-  open.ports      = true;
+  open.ports      = bench.managers[tile]->outstanding() == 0;
   open.registers  = true;
   open.port_steps = 0;
   open.reg_steps  = 0;
