@@ -420,16 +420,16 @@ processor second and perf8x8, without them, about 57 at zero load.
      - 426
      - random_full, 219
    * - 4x4
-     - 15
-     - 468
+     - 14
+     - 452
      - qos_rate, 132
    * - 1x7
      - 16
      - 358
      - bursts, 91
    * - 3x5
-     - 12
-     - 453
+     - 11
+     - 432
      - regs_short, 71
    * - 16x16
      - 1
@@ -480,14 +480,44 @@ processor second and perf8x8, without them, about 57 at zero load.
      - 1,588
      - perf_transpose, 725
 
-``random_full`` took 16 processor seconds on 4x4 and 21 on 3x5 when it was
-added to those builds. The tests take about 4,300 processor seconds together, about nine minutes on
+The tests take about 4,300 processor seconds together, about nine minutes on
 eight cores. Builds of the small arrays take under a minute of processor time
 each, and the 16x16 build more than 12 minutes. The throughput runs simulate
 23,000 cycles of saturated 8x8 traffic each and take 11 to 12 processor
 minutes, so they and the 16x16 build set the wall time of ``make -j``, and
 ``make lint elab test`` runs past the aim of ten minutes while the throughput
 runs are part of ``make test``.
+
+The table above predates the tests below, whose processor times were measured
+on the same loaded machine. Together they add about 6.5 processor minutes to
+``make test-top``. ``perf_mcast_stream`` runs in ``make perf`` only and took
+470 processor seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Test
+     - Build
+     - Processor time (s)
+   * - random_full
+     - 4x4, 3x5
+     - 19, 21
+   * - err_capture
+     - 4x4, 3x5, 1x7, 2x2
+     - 93, 80, 40, 16
+   * - qos_starve
+     - 4x4
+     - 60
+   * - reset_mcast_target
+     - 4x4
+     - 45
+   * - w_early
+     - 2x2, 1x7
+     - 4, 6
+   * - mcast_table_change, qos_tile_reset
+     - 2x2
+     - 7, 7
 
 3.6 Single-domain resets
 ------------------------
