@@ -115,11 +115,12 @@ open; a release has all its features and no known data corruption or hang.
        when that header belongs to a complete packet. The case runs in
        ``make test`` without failing it, until the queue is fixed.
    * - 10
-     - ``reset_response_crossing`` fails on the 2x2 build. After a tile reset
-       of 6 network cycles, the initiator port of the reset tile accepts its
+     - ``reset_open_time`` fails on the 2x2 build. It repeats the stimulus of
+       ``reset_response_crossing`` and times the port opening. After a tile
+       reset of 6 network cycles, the initiator port of the reset tile accepts its
        first waiting read 42.2 ns after the reset input rose. The interface
        specification, section 4, allows two tile edges to end the reset and
        then 6 network and 3 tile cycles, about 37 ns with a 3.3 ns tile clock,
        and the test allows 41.1 ns.
-     - Found by the port opening check that every test now runs. The cause
-       has not been traced. The test is listed in ``TOP_KNOWN_FAIL``.
+     - The cause has not been traced. The test is listed in
+       ``TOP_KNOWN_FAIL``.

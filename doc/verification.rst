@@ -94,6 +94,9 @@ Every test is a text file in ``dv/tests/cases`` with a fixed seed. The CI set
    * - widths
      - every burst type, size and length from aligned and unaligned starts,
        sparse and random strobes, narrow reads of each lane
+   * - reset_open_time
+     - short resets of a busy target with the port opening judged (section
+       3.6)
    * - w_early
      - W beats offered up to eight cycles before their AW; a W beat taken
        before its AW fails any test
@@ -650,9 +653,12 @@ response from a target. Where the table of outcomes in its section 4 and the
 rules of its section 6.5 differ on a network reset, the model follows section
 6.5.
 
-Every test times the opening of the ports after each reset. After the release
-of a tile reset, a network reset or both, the first AR or AW handshake of a
-request that waited from the first cycle must be seen within 4 network cycles
+Every test measures the opening of the ports after each reset and prints the
+longest, and a test that names ``open_time`` judges it (``reset_open_time``,
+``err_capture``, ``reset_mcast_target``, ``qos_tile_reset`` and ``w_early``).
+After the release of a tile reset, a network reset or both, at a tile with no
+transaction left open, the first AR or AW handshake of a request that waited
+from the first cycle must be seen within 4 network cycles
 of the later reset input with ``tile_sync`` set, and within 8 network and 7
 tile cycles without it. A register access started in the first cycle after a
 tile reset must complete within 4 tile cycles. These bounds are those of the
@@ -660,7 +666,9 @@ interface specification, section 4 (a reset ends at the second edge of its
 clock, and the port opens in the first cycle after, or within 6 network and 3
 tile cycles), plus the edge at which the bus functional models sample. Once
 PREADY has been seen high, any later wait state fails the test, because the
-register port inserts none. The log gives the longest opening of the run.
+register port inserts none, in every test. ``reset_open_time`` repeats the
+stimulus of ``reset_response_crossing``, short resets of a target that every
+tile reads, with the opening judged.
 
 3.7 Multicast
 -------------

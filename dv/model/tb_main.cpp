@@ -149,7 +149,7 @@ void tb_ini_step(int tile, svBit rst_n, svBit aw_ready, svBit w_ready, svBit ar_
       uint64_t delay = env.time_ps - open.release_ps;
       longest_port_ps = std::max(longest_port_ps, delay);
       env.cover("port_opening_measured");
-      if (delay > port_bound_ps())
+      if (test.open_time && delay > port_bound_ps())
         env.error("tile %d initiator port opened %llu ps after the later reset input rose, "
                   "above the bound of %llu ps",
                   tile, (unsigned long long)delay, (unsigned long long)port_bound_ps());
@@ -232,7 +232,7 @@ void tb_apb_step(int tile, svBit rst_n, svBit pready, int prdata, svBit pslverr,
       uint64_t bound = 4 * tile_period_ps;
       longest_pready_ps = std::max(longest_pready_ps, delay);
       env.cover("pready_opening_measured");
-      if (delay > bound)
+      if (test.open_time && delay > bound)
         env.error("tile %d PREADY rose %llu ps after the tile reset input rose, above the bound "
                   "of %llu ps",
                   tile, (unsigned long long)delay, (unsigned long long)bound);

@@ -88,6 +88,8 @@ bool TestCase::parse_line(const std::vector<std::string>& words, int line) {
     ids = int(number(words[1]));
   } else if (verb == "strict_reset" && words.size() == 1) {
     strict_reset = true;
+  } else if (verb == "open_time" && words.size() == 1) {
+    open_time = true;
   } else if (verb == "tile_period" && words.size() == 2) {
     tile_period_ps = number(words[1]);
   } else if (verb == "known_miss" && words.size() == 2) {

@@ -79,6 +79,7 @@ class TestCase {
   std::vector<Throughput>                       throughput;
   bool                                          latency_run  = false;
   bool                                          strict_reset = false;
+  bool                                          open_time    = false;
   uint64_t                                      tile_period_ps = 0;
   std::vector<std::string>                      known_miss;
 
