@@ -492,7 +492,7 @@ minutes, so they and the 16x16 build set the wall time of ``make -j``, and
 runs are part of ``make test``.
 
 The table above predates the tests below, whose processor times were measured
-on the same loaded machine. Together they add about 6.5 processor minutes to
+on the same loaded machine. Together they add about 9 processor minutes to
 ``make test-top``. ``perf_mcast_stream`` runs in ``make perf`` only and took
 470 processor seconds.
 
@@ -508,7 +508,7 @@ on the same loaded machine. Together they add about 6.5 processor minutes to
      - 19, 21
    * - err_capture
      - 4x4, 3x5, 1x7, 2x2
-     - 93, 80, 40, 16
+     - 93, 204, 40, 16
    * - qos_starve
      - 4x4
      - 60
@@ -521,6 +521,9 @@ on the same loaded machine. Together they add about 6.5 processor minutes to
    * - mcast_table_change, qos_tile_reset
      - 2x2
      - 7, 7
+   * - reset_open_time
+     - 2x2, 1x7
+     - 2 (fails early), not measured
 
 3.6 Single-domain resets
 ------------------------
