@@ -522,8 +522,9 @@ on the same loaded machine. Together they add about 9 processor minutes to
      - 2x2
      - 7, 7
    * - reset_open_time
-     - 2x2, 1x7
-     - 2 (fails early), not measured
+     - 2x2
+     - 2 (fails at its first error); 131 on 1x7, where it passes and is not
+       in the CI list
 
 3.6 Single-domain resets
 ------------------------

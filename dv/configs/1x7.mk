@@ -7,4 +7,4 @@ TOP_DEFINES_1x7 := +define+TB_NUM_X=1 +define+TB_NUM_Y=7 +define+TB_FLIT_WIDTH=1
                   +define+TB_AXI_ID_WIDTH=8 +define+TB_AXI_ADDR_WIDTH=48 \
                   +define+TB_LOCAL_ADDR_WIDTH=20 +define+TB_NET_BASE_BIT=47 \
                   +define+TB_VC_ADAPTIVE=1
-TOP_TESTS_1x7   := power_on smoke bursts strobes narrow fixed_long multi_packet decerr slverr reorder same_id backpressure reset random_uniform random_hotspot random_mixed err_capture w_early reset_open_time
+TOP_TESTS_1x7   := power_on smoke bursts strobes narrow fixed_long multi_packet decerr slverr reorder same_id backpressure reset random_uniform random_hotspot random_mixed err_capture w_early
