@@ -47,10 +47,19 @@ open; a release has all its features and no known data corruption or hang.
      - A held multicast branch keeps its packet in one region, so later copies
        that need the same multicast VC at that router wait until the tile accepts.
        A multicast VC carries one packet at a time, about ``max_pkt`` plus the
-       credit loop cycles per packet.
+       credit loop cycles per packet, which limits sustained multicast. On the
+       default 8x8 (``make perf``, ``perf_mcast_stream``) one tile streaming
+       256-byte broadcasts gets 11.4 broadcasts accepted per 1,000 cycles (one
+       every 88 cycles, 0.10 flits per cycle from the source). With every tile
+       broadcasting at once, each gets 1.0 per 1,000 cycles and the target
+       ports receive 0.58 flits per tile per cycle. No target is set for these
+       rates.
      - This is the scheme of the microarchitecture, section 8.5. Unicast traffic
        and copies on other VCs are not held, and the initiator sends a copy into
-       its crossing only against room in the multicast queue.
+       its crossing only against room in the multicast queue. One broadcast
+       every 88 cycles is longer than one region lifetime at a single router,
+       because a copy holds regions along its trunk and branches. Where the rest
+       of the time goes has not been broken down.
    * - 4
      - A packet longer than one flit and shorter than the maximum waits for
        room for a maximum-size packet.
@@ -72,12 +81,6 @@ open; a release has all its features and no known data corruption or hang.
        queues and at the target ports, which serve in arrival order. The test is
        listed in ``TOP_KNOWN_FAIL`` and kept out of the CI pass criterion.
    * - 7
-     - ``random_full`` fails its own coverage check when it is run on the 4x4
-       build, because a reset meets traffic fewer than the two times it asks
-       for. It is in the CI list of the 8x8 build only, where it passes.
-     - The test's reset times are set for the 8x8 build. The failure is in the
-       test's cover check, not in a data check.
-   * - 8
      - Line and branch coverage and the Murphi models are make targets, but not
        part of CI.
      - ``make coverage`` now also builds the top-level harness (the 2x2 build
@@ -87,7 +90,7 @@ open; a release has all its features and no known data corruption or hang.
        every cover point of the test plan hit (Verification, section 8). The
        multicast tree unit testbench does not build for coverage and is left
        out.
-   * - 9
+   * - 8
      - The whole tile is synthesized but not laid out or proved equivalent, and
        the gate-level test from an unknown start state was not run.
      - The tile is about 423,000 cells. Units were laid out and proved one by
@@ -115,3 +118,13 @@ open; a release has all its features and no known data corruption or hang.
      - The flush gates the valid of whichever header is at the front, also
        when that header belongs to a complete packet. The case runs in
        ``make test`` without failing it, until the queue is fixed.
+   * - 10
+     - ``reset_open_time`` fails on the 2x2 build. It repeats the stimulus of
+       ``reset_response_crossing`` and times the port opening. After a tile
+       reset of 6 network cycles, the initiator port of the reset tile accepts its
+       first waiting read 42.2 ns after the reset input rose. The interface
+       specification, section 4, allows two tile edges to end the reset and
+       then 6 network and 3 tile cycles, about 37 ns with a 3.3 ns tile clock,
+       and the test allows 41.1 ns.
+     - The cause has not been traced. The test is listed in
+       ``TOP_KNOWN_FAIL``.

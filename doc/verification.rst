@@ -88,19 +88,39 @@ Every test is a text file in ``dv/tests/cases`` with a fixed seed. The CI set
    * - random_full
      - every size and burst type, backpressure on every AXI channel, SLVERR
        and DECERR ranges, decode errors, three IDs per source and two resets
-       of both domains in traffic
+       of both domains in traffic, each asserted once half of its phase's
+       transactions have completed, so the schedule follows the run length
+       of every build
    * - widths
      - every burst type, size and length from aligned and unaligned starts,
        sparse and random strobes, narrow reads of each lane
+   * - reset_open_time
+     - short resets of a busy target with the port opening judged (section
+       3.6)
+   * - w_early
+     - W beats offered up to eight cycles before their AW; a W beat taken
+       before its AW fails any test
+   * - mcast_table_change
+     - a window rewritten over APB while the later packets of its 2 KB burst
+       are still sent, which must reach the set taken at decode
+   * - reset_mcast_target
+     - a tile reset while broadcasts from two sources and unicast writes reach
+       it; one B per broadcast, the tile's window table cleared, and accesses
+       in the first cycle after the reset
+   * - err_capture
+     - ``ERR_STATUS``, ``ERR_ADDR`` and ``ERR_INFO`` after single- and
+       multi-packet errors and around each reset (section 3.3)
    * - regs, regs_short
      - every register (two multicast entries in regs_short): reset values,
        each writable bit, reserved bits, byte strobes, writes to read-only
        registers, unmapped and misaligned addresses; error capture, ``ERR_INFO``, ``irq_o`` under ``IRQ_EN`` and
        write-one-to-clear after a DECERR and an SLVERR
-   * - qos_rate, qos_off, qos_priority, qos_priority_load
+   * - qos_rate, qos_off, qos_priority, qos_priority_load, qos_starve,
+       qos_tile_reset
      - each regulator enabled under saturating neighbour writes or reads, both
        disabled with a low rate programmed; high- and low-priority sources at
-       two and at eight requests outstanding per direction
+       two and at eight requests outstanding per direction; a few low-priority
+       requests beside a saturating high class
    * - perf_latency, perf_uniform, perf_transpose
      - the targets of the interface specification, section 13
 
@@ -307,7 +327,21 @@ that starves its port. A disabled regulator with a low rate programmed must let
 every busy source past that bound. In ``qos_priority`` the sources whose
 x + y is even issue AxQOS 15 and the others 0, and the mean request latency
 (handshake at the source to AR or AW valid at the target) of the high class
-must be below that of the low class.
+must be below that of the low class. At saturation (``qos_priority_load``) it
+must be below the low class's mean by 10 %, the margin the reference model
+states (``kSaturationMarginPct``). In ``qos_starve`` the high sources send
+40 writes and reads each and the low sources 6 each, all to the middle tile,
+and every low request must reach its target within 2,000 network cycles of
+its handshake (``qos_low_bound``). The class means are not compared there,
+because the classes carry unequal loads. The margin is that of the interface
+specification, section 10. The bound is a choice of the test, because the
+specification bounds a low packet only at each port choice (at most four high
+packets pass it) and gives no end-to-end bound for a low-priority request.
+
+``qos_tile_reset`` enables the request regulators of every tile at a low rate,
+resets one tile, and then saturates every tile with neighbour writes. The
+other tiles must stay within the bound, and the reset tile, whose ``QOS_EN``
+the reset clears, must pass it.
 
 3.3 Registers
 -------------
@@ -316,12 +350,33 @@ must be below that of the low class.
 values, typed into ``dv/model/reg_map.h``, with random PPROT. The test of
 ``sw/wn_regs.h`` (``dv/sw/wn_regs_check.c``, part of ``make test-top``)
 compiles the header as C99 with warnings as errors and compares each offset
-and field with the same file. The errors captured are single-beat bursts, so
-the expected ``ERR_ADDR`` is both the burst and the packet address. The reset
-values of ``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and ``ERR_INFO`` are not given by
-the specification and are not checked. Capture when both error sources report
-in one cycle, the ``NET_RESET`` and ``MCAST_READ`` kinds and ``MC_MAP`` words
-of more than 15 tiles are not exercised at the top level.
+and field with the same file.
+
+The reference model keeps ``ERR_STATUS``, ``ERR_ADDR`` and ``ERR_INFO`` of
+every tile. An error is captured only while the model's ``ERR_STATUS`` is
+zero. A decode error and a multicast read give AxADDR of the burst. An error
+response gives the network address of a failing packet's first beat, with
+that packet's status. Packets of one burst may return in any order, so when
+several of them fail, each of their addresses and statuses is accepted. A
+transaction ended by a network reset gives address 0, ID 0 and SLVERR. A tile
+reset and a reset of both domains clear all three registers of the tile, a
+network reset alone leaves them, and clearing ``ERR_STATUS`` leaves
+``ERR_ADDR`` and ``ERR_INFO``. The model sets a kind when the response
+reaches the initiator's bus functional model, so the tests separate errors
+whose order matters with ``sync``. The address of an error from a multicast
+ack is not checked, because the answering tile is not fixed.
+
+``err_capture`` raises DECERR and SLVERR at the target in reads and writes of
+one to three packets, unaligned starts included, and decode errors of
+multi-packet bursts in both directions. It reads the registers after each
+error, after a second error that must leave the first capture in place, in
+the first cycle after a tile reset and after a network reset, and after a
+reset of both domains. It also issues failing accesses in the first cycle
+after a tile and a network reset, and ends transactions with a network reset
+to capture ``NET_RESET``, and captures a multicast read and a write to an
+empty set. Every case but one has exactly one failing packet, so its expected
+value is unique. Capture when several errors report in one cycle and
+``MC_MAP`` words of more than 15 tiles are not exercised at the top level.
 
 3.4 Performance checks
 ----------------------
@@ -331,10 +386,19 @@ The four performance tests run in ``make test-top`` and alone in
 as a figure only. A met target is a check that fails the test: latency of
 reads, one-word and full 256-byte writes above 3H + 6, transpose throughput
 below 0.45, a broadcast crossing other than its tree's links, and a broadcast
-reaching its last tile after more than 48 cycles. The target listed in the
-known issues (uniform throughput 0.6) is named by ``known_miss`` in its test
-file, prints its figure marked as a known miss and fails the test only
-through other errors.
+reaching its last tile after more than 48 cycles. Uniform throughput below
+0.6 fails ``perf_uniform`` in the same way. A test file can name a missed
+target with ``known_miss`` (``throughput``, ``full_write`` or ``broadcast``),
+which prints its figure as a known miss instead of failing. No test names one
+at present, because every target is met.
+
+``perf_mcast_stream`` runs in ``make perf`` only, on perf8x8. Tile 0 streams
+256-byte broadcasts through a window that holds every tile, with 32 writes
+outstanding and 16 IDs, and then every tile does the same. Each run warms up
+for 1,000 cycles and counts the packets that reach the target ports over the
+next 4,000. A broadcast leaves one packet at every tile, so the packets over
+the number of tiles give the broadcasts accepted. The specification sets no
+target for this rate, so the test prints a figure and judges nothing.
 
 3.5 Run time
 ------------
@@ -469,6 +533,41 @@ runs with the design's assertions.
      - 3 or 4 each
      - none
 
+The table above predates the tests below, whose processor times were measured
+on the same loaded machine. Together they add about 9 processor minutes to
+``make test-top``. ``perf_mcast_stream`` runs in ``make perf`` only and took
+470 processor seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Test
+     - Build
+     - Processor time (s)
+   * - random_full
+     - 4x4, 3x5
+     - 19, 21
+   * - err_capture
+     - 4x4, 3x5, 1x7, 2x2
+     - 93, 204, 40, 16
+   * - qos_starve
+     - 4x4
+     - 60
+   * - reset_mcast_target
+     - 4x4
+     - 45
+   * - w_early
+     - 2x2, 1x7
+     - 4, 6
+   * - mcast_table_change, qos_tile_reset
+     - 2x2
+     - 7, 7
+   * - reset_open_time
+     - 2x2
+     - 2 (fails at its first error); 131 on 1x7, where it passes and is not
+       in the CI list
+
 3.6 Single-domain resets
 ------------------------
 
@@ -599,6 +698,23 @@ from a target tile in reset sets. The model takes RESP, the bit of an error
 response from a target. Where the table of outcomes in its section 4 and the
 rules of its section 6.5 differ on a network reset, the model follows section
 6.5.
+
+Every test measures the opening of the ports after each reset and prints the
+longest, and a test that names ``open_time`` judges it (``reset_open_time``,
+``err_capture``, ``reset_mcast_target``, ``qos_tile_reset`` and ``w_early``).
+After the release of a tile reset, a network reset or both, at a tile with no
+transaction left open, the first AR or AW handshake of a request that waited
+from the first cycle must be seen within 4 network cycles
+of the later reset input with ``tile_sync`` set, and within 8 network and 7
+tile cycles without it. A register access started in the first cycle after a
+tile reset must complete within 4 tile cycles. These bounds are those of the
+interface specification, section 4 (a reset ends at the second edge of its
+clock, and the port opens in the first cycle after, or within 6 network and 3
+tile cycles), plus the edge at which the bus functional models sample. Once
+PREADY has been seen high, any later wait state fails the test, because the
+register port inserts none, in every test. ``reset_open_time`` repeats the
+stimulus of ``reset_response_crossing``, short resets of a target that every
+tile reads, with the opening judged.
 
 3.7 Multicast
 -------------
@@ -777,6 +893,44 @@ file (``$(BUILD)/top/4x4/read_stream.result``).
      - 137
      - 62
      - 90
+
+3.9 Statements without a test
+-----------------------------
+
+The statements of the interface specification listed below have no top-level
+test. Every other port, register field, error and reset outcome it names is
+checked by a test of this section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Section
+     - Statement
+     - Reason
+   * - 2
+     - A configuration value outside its range stops elaboration.
+     - No build is made to fail on purpose.
+   * - 2, 10
+     - A header that waited ``age_threshold`` cycles ranks as high.
+     - Not visible at the ports.
+   * - 3.2
+     - The ports of ``wn_tile`` on their own (straps and link ports).
+     - Exercised only inside ``wn_noc``.
+   * - 10
+     - At each port choice a waiting low packet is passed by at most four high
+       packets.
+     - The choice is inside the port. ``qos_starve`` bounds the latency of low
+       requests instead, with a bound of its own.
+   * - 10, 12
+     - QoS settings reach the network domain two to three network cycles
+       after the write, and the bucket after a network reset.
+     - Sub-cycle timing inside the crossing.
+   * - 12
+     - Precedence when several errors are reported in one cycle, and capture
+       against a clear written in the same cycle.
+     - The cycle of a report inside the port is not visible, so a test cannot
+       place two reports in one cycle.
 
 4. Router tests
 ===============

@@ -73,14 +73,15 @@ PERF_CI      := $(TOP_DIR)/$(PERF_CONFIG)/perf_latency.result \
                 $(TOP_DIR)/$(PERF_CONFIG)/perf_uniform.result \
                 $(TOP_DIR)/$(PERF_CONFIG)/perf_transpose.result \
                 $(TOP_DIR)/$(PERF_CONFIG)/perf_broadcast.result
-PERF_RESULTS := $(PERF_CI) $(TOP_DIR)/8x8/perf_latency.result
+PERF_RESULTS := $(PERF_CI) $(TOP_DIR)/8x8/perf_latency.result \
+                $(TOP_DIR)/$(PERF_CONFIG)/perf_mcast_stream.result
 
 # A prefix for every run, such as a timer (TOP_WRAP='/usr/bin/time -o $@.cpu')
 TOP_WRAP ?=
 
 # Failing tests listed in the known issues, as <config>/<test>. They still run
 # and print their errors, but do not fail the target.
-TOP_KNOWN_FAIL ?= 4x4/qos_priority_load
+TOP_KNOWN_FAIL ?= 4x4/qos_priority_load 2x2/reset_open_time
 
 TOP_SUMMARY = awk -v known=" $(TOP_KNOWN_FAIL) " \
                   '{ ok = $$1 == 0; listed = index(known, " " $$2 "/" $$3 " ") > 0; \

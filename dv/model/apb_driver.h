@@ -6,6 +6,7 @@
 
 #include <deque>
 #include <string>
+#include <vector>
 
 #include "tb_env.h"
 
@@ -20,6 +21,8 @@ struct ApbOp {
   uint32_t    prot       = 0;
   bool        expect_err = false;
   std::string name;
+  // Further values that a read may return instead of data
+  std::vector<uint32_t> others;
 };
 
 class ApbDriver {
@@ -38,6 +41,7 @@ class ApbDriver {
   uint32_t          pwdata  = 0;
   uint32_t          pstrb   = 0xfu;
   uint32_t          pprot   = 0;
+  bool              open    = false;
 };
 
 }  // namespace tb

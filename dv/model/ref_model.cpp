@@ -19,11 +19,27 @@ static const uint32_t kErrDecode = 1u << 0;
 static const uint32_t kErrResp   = 1u << 2;
 static const uint32_t kErrNetReset = 1u << 3;
 
+static uint32_t error_info(const Txn& txn, int resp) {
+  return (txn.id & 0xffffu) | (txn.write ? 1u << 16 : 0) | uint32_t(resp) << 18;
+}
+
 void RefModel::init() {
   error_ranges.assign(env.cfg.tiles(), {});
   err_status.assign(env.cfg.tiles(), 0);
+  err_capture.assign(env.cfg.tiles(), ErrCapture{});
   expected_.assign(env.cfg.tiles(), {});
   reset_model.init();
+}
+
+// Only the first error while ERR_STATUS is zero is captured
+void RefModel::error_event(int tile, uint32_t kind, const ErrCapture& capture) {
+  if (!err_status[tile]) err_capture[tile] = capture;
+  err_status[tile] |= kind;
+}
+
+void RefModel::clear_errors(int tile) {
+  err_status[tile]  = 0;
+  err_capture[tile] = ErrCapture{};
 }
 
 int RefModel::beat_status(int tile, uint64_t addr) const {
@@ -159,7 +175,8 @@ void RefModel::issue(const TxnPtr& txn) {
   in_flight_.push_back(txn);
 
   if (txn->no_packet()) {
-    if (txn->decerr) err_status[txn->src] |= kErrDecode;
+    if (txn->decerr)
+      error_event(txn->src, kErrDecode, ErrCapture{{txn->addr}, {error_info(*txn, kDecerr)}, true});
     if (txn->decerr) env.cover(txn->write ? "decerr_write" : "decerr_read");
     if (txn->mcast) mcast.refuse(*txn);
     txn->check.assign(txn->len + 1, Bytes(data_bytes, 1));
@@ -273,7 +290,31 @@ void RefModel::complete(const TxnPtr& txn) {
     }
     bool failed = txn->write ? txn->bresp != kOkay : false;
     for (int resp : txn->beat_resp) failed |= !txn->write && resp != kOkay;
-    if (failed) err_status[txn->src] |= reset_model.net_failed(txn) ? kErrNetReset : kErrResp;
+    if (failed && reset_model.net_failed(txn)) {
+      error_event(txn->src, kErrNetReset, ErrCapture{{0}, {uint32_t(kSlverr) << 18}, true});
+    } else if (failed) {
+      // Each failing packet, at its first beat address, is a candidate
+      const Config& cfg = env.cfg;
+      ErrCapture    capture{{}, {}, !txn->mcast};
+      for (const Packet& packet : txn->packets) {
+        int resp = txn->write ? packet.status : txn->beat_resp[packet.first_beat];
+        if (resp == kOkay) continue;
+        capture.addrs.push_back(
+            cfg.net_addr(cfg.tile_x(packet.tile), cfg.tile_y(packet.tile), packet.addr));
+        capture.infos.push_back(error_info(*txn, resp));
+      }
+      // The answering tile of a multicast ack is free, so its status is too.
+      // A failure that a reset caused has no error range behind it.
+      if (txn->mcast) {
+        capture.addrs = {0};
+        capture.infos = {error_info(*txn, kSlverr), error_info(*txn, kDecerr)};
+      } else if (capture.infos.empty()) {
+        capture.addr_known = false;
+        capture.addrs.push_back(0);
+        capture.infos.push_back(error_info(*txn, kSlverr));
+      }
+      error_event(txn->src, kErrResp, capture);
+    }
   }
 
   auto& queue = by_id_[std::make_tuple(txn->src, txn->write, txn->id)];
@@ -455,7 +496,7 @@ void RefModel::reset() {
   locks_.clear();
   by_id_.clear();
   for (auto& list : expected_) list.clear();
-  std::fill(err_status.begin(), err_status.end(), 0);
+  for (int tile = 0; tile < env.cfg.tiles(); ++tile) clear_errors(tile);
   reset_model.clear();
 }
 

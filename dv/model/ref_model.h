@@ -113,6 +113,14 @@ class RefModel {
     int      resp;
   };
 
+  // ERR_ADDR and ERR_INFO as the tile's registers may hold them. When several
+  // packets of one burst fail, any of them may be the one captured.
+  struct ErrCapture {
+    std::vector<uint64_t> addrs{0};
+    std::vector<uint32_t> infos{0};
+    bool                  addr_known = true;
+  };
+
   void   init();
   void   prepare(Txn& txn);
   bool   can_issue(const Txn& txn) const;
@@ -129,8 +137,12 @@ class RefModel {
   bool   waits_on(const TxnPtr& txn, int tile, bool itself) const;
   void   dump_expected(int limit) const;
 
+  void   error_event(int tile, uint32_t kind, const ErrCapture& capture);
+  void   clear_errors(int tile);
+
   std::vector<std::vector<ErrorRange>> error_ranges;
   std::vector<uint32_t>                err_status;
+  std::vector<ErrCapture>              err_capture;
 
  private:
   friend class ResetModel;

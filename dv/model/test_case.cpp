@@ -4,6 +4,7 @@
 
 #include "test_case.h"
 
+#include "mcast_model.h"
 #include "reset_plan.h"
 #include "tb_checks.h"
 
@@ -87,6 +88,8 @@ bool TestCase::parse_line(const std::vector<std::string>& words, int line) {
     ids = int(number(words[1]));
   } else if (verb == "strict_reset" && words.size() == 1) {
     strict_reset = true;
+  } else if (verb == "open_time" && words.size() == 1) {
+    open_time = true;
   } else if (verb == "tile_period" && words.size() == 2) {
     tile_period_ps = number(words[1]);
   } else if (verb == "known_miss" && words.size() == 2) {
@@ -98,6 +101,7 @@ bool TestCase::parse_line(const std::vector<std::string>& words, int line) {
   } else if (verb == "outstanding" || verb == "resp_ready" || verb == "targ_ready" ||
              verb == "targ_resp" || verb == "w_gap" || verb == "addr_gap" ||
              verb == "targ_latency" || verb == "tile_latency" || verb == "error" ||
+             verb == "w_early" ||
              verb == "never_accept" || verb == "targ_hold") {
     knobs_.push_back(command);
   } else if (verb.rfind("mc_", 0) == 0) {
@@ -105,8 +109,11 @@ bool TestCase::parse_line(const std::vector<std::string>& words, int line) {
   } else if (verb == "sync") {
     phases.back().groups.emplace_back();
   } else if (verb == "reset" && words.size() == 3) {
+    // A share such as 50% resets once that part of the phase's transactions has completed
+    bool share                = words[1].back() == '%';
     phases.back().reset       = true;
-    phases.back().reset_after = number(words[1]);
+    phases.back().reset_after = share ? 0 : number(words[1]);
+    phases.back().reset_share = share ? int(number(words[1].substr(0, words[1].size() - 1))) : 0;
     phases.back().reset_len   = number(words[2]);
     phases.emplace_back();
     phases.back().groups.assign(1, {});
@@ -142,6 +149,8 @@ void TestCase::apply_knobs() {
       for (auto& manager : bench.managers) manager->w_gap_pct = int(number(words[1]));
     } else if (verb == "addr_gap") {
       for (auto& manager : bench.managers) manager->addr_gap_pct = int(number(words[1]));
+    } else if (verb == "w_early") {
+      for (auto& manager : bench.managers) manager->w_early_pct = int(number(words[1]));
     } else if (verb == "targ_ready") {
       for (auto& sram : bench.srams) sram->ready_pct = int(number(words[1]));
     } else if (verb == "targ_resp") {
@@ -489,6 +498,26 @@ void TestCase::run_group(const std::vector<Command>& group) {
       run.warm_end   = env.noc_cycle + number(words[2]);
       run.window_end = run.warm_end + number(words[3]);
       uint64_t stop  = run.window_end;
+      if (run.pattern == "broadcast") {
+        // throughput broadcast WARM WINDOW SRCS: 256-byte writes through entry 0
+        for (int src : source_list(words.size() > 4 ? words[4] : "all")) {
+          run.senders++;
+          bench.managers[src]->stream = [this, src, stop]() -> TxnPtr {
+            static std::vector<uint64_t> next_block(env.cfg.tiles(), 0);
+            const Config&  cfg    = env.cfg;
+            const McEntry& window = mcast.tables[src][0];
+            if (env.noc_cycle >= stop) return nullptr;
+            uint64_t local = ((uint64_t(src) << 16) + (next_block[src]++ % 256) * 256) &
+                             ((1ull << cfg.local_addr_width) - 1);
+            uint64_t addr  = (window.base & window.mask) | (local & ~window.mask);
+            uint32_t id    = uint32_t(env.rand_below(uint64_t(ids)));
+            return make_txn(src, true, addr, 256 / cfg.data_bytes() - 1, cfg.max_size(), kIncr, id,
+                            "full", 0, 0, 0, 0);
+          };
+        }
+        throughput.push_back(run);
+        continue;
+      }
       for (int src = 0; src < cfg.tiles(); ++src) {
         int dst = pattern_dest(run.pattern, src);
         if (run.pattern == "transpose" && dst == src) continue;

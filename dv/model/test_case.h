@@ -42,6 +42,7 @@ struct Phase {
   bool                              reset       = false;
   uint64_t                          reset_after = 0;
   uint64_t                          reset_len   = 0;
+  int                               reset_share = 0;
 };
 
 struct Throughput {
@@ -78,6 +79,7 @@ class TestCase {
   std::vector<Throughput>                       throughput;
   bool                                          latency_run  = false;
   bool                                          strict_reset = false;
+  bool                                          open_time    = false;
   uint64_t                                      tile_period_ps = 0;
   std::vector<std::string>                      known_miss;
 
