@@ -35,9 +35,16 @@ export GDS_ALLOW_EMPTY  = fake.*
 
 export PLACE_DENSITY ?= 0.60
 
+# The tile is square, so that it abuts its neighbours in the array, and
+# every link sits on the edge that faces its neighbour.
+ifeq ($(DESIGN_NAME),wn_tile_top)
+export DIE_AREA       = 0 0 440 440
+export CORE_AREA      = 5 5 435 435
+export IO_CONSTRAINTS = $(dir $(DESIGN_CONFIG))wn_tile_pins.tcl
+
 # The register block, the crossbar and the links are mostly ports, so their
 # die is sized for the pins rather than the cells.
-ifneq ($(filter wn_csr wn_xbar wn_link wn_route,$(DESIGN_NAME)),)
+else ifneq ($(filter wn_csr wn_xbar wn_link wn_route,$(DESIGN_NAME)),)
 export DIE_AREA  = 0 0 190 190
 export CORE_AREA = 5 5 185 185
 else
@@ -51,4 +58,6 @@ endif
 # Hold is repaired to 10 ps rather than to zero, to leave room for the
 # difference between the repair's estimate and the extracted layout.
 export HOLD_SLACK_MARGIN     = 10
+export PRE_FLOORPLAN_TCL     = $(dir $(DESIGN_CONFIG))floorplan_pre.tcl
+export POST_FLOORPLAN_TCL    = $(dir $(DESIGN_CONFIG))floorplan_post.tcl
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl

@@ -1,56 +1,135 @@
 # ============================================================================
-# signoff.tcl : routed layout checks for both corners
+# signoff.tcl : routed layout checks and figures
 # ============================================================================
 
-set signoff_file $::env(REPORTS_DIR)/6_signoff.txt
-set report [open $signoff_file w]
-set failures 0
+set summary  [open $::env(REPORTS_DIR)/6_signoff.txt w]
+set failures {}
+
+proc record {label value} {
+  puts $::summary [format "%-22s %s" $label $value]
+}
+
+proc refuse {reason} {
+  lappend ::failures $reason
+  record fail $reason
+}
 
 # ----------------------------------------------------------------------------
-# Timing per corner
+# Timing per clock
 # ----------------------------------------------------------------------------
 
-foreach corner $::env(CORNERS) {
-  set setup [worst_slack -max -corner $corner]
-  set hold  [worst_slack -min -corner $corner]
-  puts $report [format "%-8s %-6s %10.1f" setup $corner $setup]
-  puts $report [format "%-8s %-6s %10.1f" hold  $corner $hold]
-  if {$setup < 0 || $hold < 0} {
-    incr failures
+# Setup is signed off at the slow corner and hold at the fast one. Each
+# clock is its own path group, and a group without paths is refused.
+proc clock_slack {clock corner kind} {
+  set limit [expr {$kind eq "max" ? "-path_delay max" : "-path_delay min"}]
+  set worst [find_timing_paths -path_group $clock -corner $corner {*}$limit \
+               -group_path_count 1 -endpoint_path_count 1]
+  if {![llength $worst]} {
+    return {}
+  }
+  set total 0.0
+  foreach path [find_timing_paths -path_group $clock -corner $corner {*}$limit \
+                  -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0] {
+    set total [expr {$total + [get_property $path slack]}]
+  }
+  return [list [get_property [lindex $worst 0] slack] $total]
+}
+
+set clocks {}
+foreach clock [all_clocks] {
+  lappend clocks [get_name $clock]
+}
+if {![llength $clocks]} {
+  refuse "no clocks"
+}
+
+foreach {corner kind} {WC max BC min} {
+  foreach clock $clocks {
+    set figures [clock_slack $clock $corner $kind]
+    if {![llength $figures]} {
+      refuse "no $kind paths of $clock at $corner"
+      continue
+    }
+    lassign $figures worst total
+    record "${kind}_wns_${clock}_$corner" [format "%.1f ps" $worst]
+    record "${kind}_tns_${clock}_$corner" [format "%.1f ps" $total]
+    if {$worst < 0} {
+      refuse "$kind slack of $clock at $corner"
+    }
   }
 }
 
 # ----------------------------------------------------------------------------
-# Routing
+# Cells, area and wire
 # ----------------------------------------------------------------------------
+
+set block      [ord::get_db_block]
+set cells      0
+set cell_area  0.0
+set macros     0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] eq "CORE_WELLTAP"} {
+    continue
+  }
+  incr cells
+  if {[$master isBlock]} {
+    incr macros
+  }
+  set cell_area [expr {$cell_area + [ord::dbu_to_microns [$master getWidth]] \
+                                  * [ord::dbu_to_microns [$master getHeight]]}]
+}
+set core      [$block getCoreArea]
+set core_area [expr {[ord::dbu_to_microns [$core dx]] * [ord::dbu_to_microns [$core dy]]}]
+set die       [$block getDieArea]
+
+record die_um         [format "%.2f x %.2f" [ord::dbu_to_microns [$die dx]] [ord::dbu_to_microns [$die dy]]]
+record cells          $cells
+record macros         $macros
+record cell_area_um2  [format "%.0f" $cell_area]
+record utilization    [format "%.1f %%" [expr {100.0 * $cell_area / $core_area}]]
 
 # A signal net that joins two or more pins must carry a wire
 set unrouted 0
-foreach net [[ord::get_db_block] getNets] {
+set wire_dbu 0
+foreach net [$block getNets] {
   if {[$net getSigType] in {POWER GROUND}} {
     continue
   }
   set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
-  if {$pins >= 2 && [$net getWire] eq "NULL"} {
-    incr unrouted
+  set wire [$net getWire]
+  if {$wire eq "NULL"} {
+    if {$pins >= 2} {
+      incr unrouted
+    }
+    continue
   }
+  incr wire_dbu [$wire getLength]
 }
-puts $report [format "%-15s %10d" unrouted_nets $unrouted]
+record wire_length_um [format "%.0f" [ord::dbu_to_microns $wire_dbu]]
+record unrouted_nets  $unrouted
+if {$unrouted != 0} {
+  refuse "unrouted nets"
+}
 
-# The detailed router lists one violation per entry
+# ----------------------------------------------------------------------------
+# Router DRC report
+# ----------------------------------------------------------------------------
+
+# The detailed router writes one entry per violation, and an empty report
+# when it ends clean. A missing report is refused.
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
 if {[file exists $drc_file]} {
   set channel [open $drc_file r]
   set violations [regexp -all -line {^\s*violation type} [read $channel]]
   close $channel
+  record drc_violations $violations
+  if {$violations != 0} {
+    refuse "router DRC violations"
+  }
 } else {
-  set violations -1
-}
-puts $report [format "%-15s %10d" drc_violations $violations]
-
-if {$unrouted != 0 || $violations != 0} {
-  incr failures
+  refuse "no router DRC report"
 }
 
-puts $report [expr {$failures ? "signoff FAIL" : "signoff PASS"}]
-close $report
+record signoff [expr {[llength $failures] ? "FAIL" : "PASS"}]
+close $summary

@@ -29,7 +29,11 @@ unit-missing:
 
 .PHONY: synth synth-unit synth-units
 
+# The netlist is flat, so a cell without a name is counted in the unit that
+# most of its loads belong to.
 synth: synth-unit-$(TILE_TOP)
+	@python3 syn/breakdown.py $(SYN_DIR)/$(TILE_TOP)/netlist.v $(SYN_DIR)/$(TILE_TOP)/cells.txt \
+	  | tee $(SYN_DIR)/$(TILE_TOP)/breakdown.txt
 
 synth-unit: $(if $(UNIT),synth-unit-$(UNIT),unit-missing)
 
@@ -48,9 +52,9 @@ $(SYN_DIR)/%/netlist.v: $(TILE_FILES) $(wildcard rtl/include/*) $(TILE_SDC) tool
 # Layout
 # ----------------------------------------------------------------------------
 
-# The tile and the router are past 40,000 cells, so layout takes their
-# units one by one, from the default configuration and the tile constraints.
-PNR_UNITS ?= $(ROUTER_UNITS) wn_csr wn_qos
+# The tile is laid out whole. Its units can still be laid out alone with
+# PNR_UNITS or pnr-unit, from the same configuration and constraints.
+PNR_UNITS ?= $(TILE_TOP)
 
 .PHONY: pnr pnr-unit
 
@@ -60,7 +64,7 @@ pnr-unit: $(if $(UNIT),pnr-unit-$(UNIT),unit-missing)
 
 # The synthesis results are copied first, so that the routed netlist is
 # checked against the RTL it came from even after a later synthesis.
-pnr-unit-%: $(SYN_DIR)/%/netlist.v syn/config.mk syn/signoff.tcl
+pnr-unit-%: $(SYN_DIR)/%/netlist.v $(wildcard syn/*.mk syn/*.tcl)
 	rm -rf $(PNR_DIR)/$*
 	mkdir -p $(PNR_DIR)/$*/synth
 	cp -r $(SYN_DIR)/$*/netlist.v $(SYN_DIR)/$*/reference.* $(SYN_DIR)/$*/stages $(PNR_DIR)/$*/synth/
@@ -72,12 +76,13 @@ pnr-unit-%: $(SYN_DIR)/%/netlist.v syn/config.mk syn/signoff.tcl
 # Equivalence
 # ----------------------------------------------------------------------------
 
-# Every synthesized unit against its RTL, and every laid-out unit as routed
+# Every laid-out design as routed against its RTL. A synthesized netlist is
+# checked alone with eq-unit.
 EQ_UNITS ?= $(PNR_UNITS)
 
 .PHONY: eq eq-unit eq-routed
 
-eq: $(addprefix eq-unit-,$(EQ_UNITS)) eq-routed
+eq: eq-routed
 
 eq-routed: $(addprefix eq-routed-,$(EQ_UNITS))
 
