@@ -42,6 +42,10 @@ synth_run = mkdir -p $(3) && \
               $(4) > $(3)/synth.log 2>&1 \
             || { tail -20 $(3)/synth.log; exit 1; }
 
+# $(1) top, $(2) defines, include paths and files. A four-state run of a
+# netlist with the kit's cell models, without their timing.
+gate_sim_run = $(SIM_RUN) -nospecify --threads 2 --top $(1) $(2)
+
 # Cells, area and slack of a finished synthesis run
 synth_summary = grep -h -E 'FLOW-04[0-2]|PROOF-001' $(1)/synth.log | sort -u
 
