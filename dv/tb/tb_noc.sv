@@ -118,7 +118,12 @@ module tb_noc (
   end
   assign rst_tile_n = {NumTiles{rst_tile_ni}} & rst_tiles_ni;
 
+`ifdef TB_GATE_TILE
+  tb_gate_noc #(
+      .GateTile   (`TB_GATE_TILE),
+`else
   wn_noc #(
+`endif
       .Cfg        (Cfg),
       .ini_req_t  (ini_req_t),
       .ini_resp_t (ini_resp_t),
