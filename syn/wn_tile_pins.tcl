@@ -49,14 +49,15 @@ proc link_pins {bus link} {
 # ----------------------------------------------------------------------------
 
 # The south links share the bottom edge with the tile side, so they keep to
-# its west quarter. The tile side has about 2,600 pins and needs the rest.
+# its west 30 %, which holds their 1,200 pins at every second track. The
+# tile side has about 2,600 pins and takes the rest.
 foreach {link edge} $link_edges {
   set names {}
   foreach bus $link_buses {
     lappend names {*}[link_pins $bus $link]
   }
   if {$edge eq "bottom"} {
-    set region "bottom:0-[expr {$die_width / 4}]"
+    set region "bottom:0-[expr {0.3 * $die_width}]"
   } else {
     set region "$edge:*"
   }
@@ -75,4 +76,4 @@ foreach pattern {ini_req_i* ini_resp_o* targ_req_o* targ_resp_i* apb_req_i* apb_
   }
 }
 set_io_pin_constraint -pin_names $tile_names \
-  -region "bottom:[expr {$die_width / 4}]-$die_width"
+  -region "bottom:[expr {0.3 * $die_width}]-$die_width"
