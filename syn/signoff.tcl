@@ -35,16 +35,21 @@ proc clock_slack {clock corner kind} {
   return [list [get_property [lindex $worst 0] slack] $total]
 }
 
-set clocks {}
+set groups {}
 foreach clock [all_clocks] {
-  lappend clocks [get_name $clock]
+  lappend groups [get_name $clock]
 }
-if {![llength $clocks]} {
+if {![llength $groups]} {
   refuse "no clocks"
 }
 
+# Recovery and removal checks form a group of their own
+if {[llength [all_registers -async_pins]]} {
+  lappend groups asynchronous
+}
+
 foreach {corner kind} {WC max BC min} {
-  foreach clock $clocks {
+  foreach clock $groups {
     set figures [clock_slack $clock $corner $kind]
     if {![llength $figures]} {
       refuse "no $kind paths of $clock at $corner"
