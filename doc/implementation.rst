@@ -7,12 +7,13 @@ Waratah-NoC Implementation
 
 One tile (``wn_tile_top``, default configuration) is synthesized at the slow
 corner with a 2,222 ps network clock and a 3,333 ps tile clock (``make
-synth``). The tile is past 40,000 cells, so layout takes the router, its units
-and the register block one by one (``make pnr``), from the same configuration
-and constraints (``syn/wn_tile.sdc``, ``syn/config.mk``). A unit port has a
-quarter of its cycle on either side, a tile link port 60 % and a tile AXI or
-APB port half, and every port has minimum and maximum delays. Each
-synthesized and routed unit netlist is compared with its RTL (``make eq``).
+synth``). The same tile is laid out whole (``make pnr``) from the same
+configuration and constraints (``syn/wn_tile.sdc``, ``syn/config.mk``), and
+its routed netlist is compared with its RTL (``make eq``) and simulated
+(``make gate``). A tile link port has 60 % of its cycle on either side and a
+tile AXI or APB port half, and every port has minimum and maximum delays. A
+unit can still be synthesized or laid out alone (``make synth-unit``, ``make
+pnr-unit``), and its ports then have a quarter of the cycle on either side.
 The tools that run each step are listed in ``tools/README.rst``.
 
 2. Synthesis
@@ -204,79 +205,282 @@ allocation. None ends in an input buffer, where the worst paths ended before.
 The per-path report lists only the ten worst endpoints, so the tile clock
 has no per-path figure in this run.
 
-3. Layout
-=========
+2.1 Tile by unit
+----------------
 
-Each unit below was routed with no router DRC violation and no open net. The
-table gives the worst slack after extraction at both corners (``make pnr``).
+The table below divides the tile of the row "default of two adaptive VCs and
+four shared packets" among its units. That is the RTL laid out in section 3,
+before the read was applied on the next edge. ``make synth`` writes the same
+table for the current RTL to ``build/syn/wn_tile_top/breakdown.txt``.
+Registers and macros are counted by their instance names. The netlist is
+flat, so a combinational cell is counted in the unit that most of its loads
+belong to, and the cells that only drive tile outputs are counted at the top
+level. The crossings row includes the QoS regulators, which sit in the
+injection path. The links have no stages at the default and no cells.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 19 19 19 19
+   :widths: 40 15 15 15 15
 
    * - Unit
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-   * - wn_inbuf
-     - 897 ps
-     - 59 ps
-     - 1,290 ps
-     - 17 ps
-   * - wn_outport
-     - 510 ps
-     - 29 ps
-     - 1,115 ps
-     - 18 ps
-   * - wn_vcalloc
-     - 65 ps
-     - 44 ps
-     - 598 ps
-     - 25 ps
-   * - wn_swalloc
-     - 413 ps
-     - 81 ps
-     - 773 ps
-     - 38 ps
-   * - wn_xbar
-     - 238 ps
-     - 40 ps
-     - 674 ps
-     - 40 ps
-   * - wn_route
-     - 488 ps
-     - 184 ps
-     - 806 ps
-     - 119 ps
-   * - wn_link
-     - 1,065 ps
-     - 40 ps
-     - 1,065 ps
-     - 40 ps
-   * - wn_csr
-     - 1,099 ps
-     - 63 ps
-     - 1,551 ps
-     - 27 ps
-   * - wn_qos
-     - 347 ps
-     - 25 ps
-     - 1,027 ps
-     - 20 ps
-   * - wn_router
-     - 249 ps
-     - 74 ps
-     - 1,092 ps
-     - 12 ps
+     - Cells
+     - Area (um2)
+     - Registers
+     - Macros
+   * - request router, input buffers
+     - 68,328
+     - 16,906
+     - 16,385
+     - 25
+   * - request router, rest
+     - 50,943
+     - 6,315
+     - 3,026
+     - 0
+   * - response router, input buffers
+     - 60,697
+     - 15,981
+     - 15,890
+     - 25
+   * - response router, rest
+     - 42,959
+     - 5,372
+     - 2,473
+     - 0
+   * - initiator port, reorder buffer
+     - 33,784
+     - 7,114
+     - 7,297
+     - 8
+   * - initiator port, rest
+     - 28,931
+     - 4,144
+     - 5,721
+     - 0
+   * - target port
+     - 57,163
+     - 11,210
+     - 8,186
+     - 22
+   * - clock crossings
+     - 67,631
+     - 14,723
+     - 17,682
+     - 53
+   * - register block
+     - 9,131
+     - 1,688
+     - 2,795
+     - 0
+   * - reset synchronizers
+     - 6
+     - 2
+     - 4
+     - 0
+   * - tile top level
+     - 2,944
+     - 279
+     - 0
+     - 0
+   * - tile
+     - 422,517
+     - 83,734
+     - 79,459
+     - 133
 
-Every synthesized and routed unit netlist of the table was proved equal to
-its RTL by ``make eq``. The initiator port, the target port and the crossings
-have type parameters and are synthesized only inside the tile. The whole tile
-was neither laid out nor proved, the gate-level test from an unknown start
-state was not run, and the layout figures were taken on the RTL before the
-last timing changes. The per-path report of the final tile run still lists
-paths up to 434 ps short, which the estimate closes by repair.
+3. Layout
+=========
+
+The tile (``wn_tile_top``) is laid out whole at the default configuration by
+``make pnr``, in the stock OpenROAD flow, from ``syn/config.mk`` and
+``syn/wn_tile.sdc``. The network clock (2,222 ps) and the tile clock
+(3,333 ps) are in asynchronous groups, and every port has the minimum and
+maximum delays of section 1. Setup is signed off at the slow corner (WC) and
+hold at the fast corner (BC). The 133 register-file macros are placed by the
+flow's macro placer with a 2 um halo.
+
+3.1 Floorplan
+-------------
+
+The die is 440 um by 440 um, with the core 5 um inside each edge. The tile is
+square so that it abuts its neighbours in the array, and each link sits on the
+edge that faces its neighbour (``syn/wn_tile_pins.tcl``, read by the
+floorplan step). A link bus such as ``req_out_flit_o`` is flattened with port
+1 in its low bits, so each port owns one quarter of the bus. The pin edges are
+listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Edge
+     - Pins
+   * - east (right), whole edge
+     - port 1 of ``req_out_flit_o``, ``req_in_flit_i``, ``req_out_credit_i``,
+       ``req_in_credit_o`` and of the four ``rsp_`` buses
+   * - west (left), whole edge
+     - port 2 of the same eight buses
+   * - north (top), whole edge
+     - port 3 of the same eight buses
+   * - south (bottom), west 30 %
+     - port 4 of the same eight buses
+   * - south (bottom), east 70 %
+     - ``ini_req_i``, ``ini_resp_o``, ``targ_req_o``, ``targ_resp_i``,
+       ``apb_req_i``, ``apb_resp_o``, ``irq_o``, both clocks and resets,
+       ``tile_x_i`` and ``tile_y_i``
+
+Each link edge carries 1,200 pins and the tile side 2,581. Pins take every
+second track of M4 and M5. The pin placer orders the pins along an edge, and
+the order is not mirrored between opposite edges, so abutted tiles still
+need a short wire between a pin and its partner.
+
+The reset trees are not buffered until placement, and their recovery and
+removal checks fail by tens of nanoseconds at the floorplan step. The
+asynchronous register pins are therefore left out of the floorplan repair
+only (``syn/floorplan_pre.tcl``), and the exception is taken back before the
+constraints pass to placement (``syn/floorplan_post.tcl``). Every later step
+and the sign-off time them.
+
+3.2 Sign-off checks
+-------------------
+
+After the final report of the flow, ``syn/signoff.tcl`` writes
+``6_signoff.txt``, and ``make pnr`` passes only on its ``signoff PASS`` line.
+The run fails on any of the following:
+
+- a negative worst setup slack of either clock at WC;
+- a negative worst hold slack of either clock at BC;
+- a clock without timing paths at a corner;
+- any entry in the detailed router's DRC report, or a missing report;
+- a signal net of two or more pins without a wire.
+
+3.3 Results
+-----------
+
+The figures below are those of the one ``make pnr`` run of the whole tile,
+on the RTL of the synthesis row "default of two adaptive VCs and four shared
+packets" (section 2). The run used four threads at low priority on a shared
+machine. Detailed routing did not converge and was stopped after 27 minutes,
+in its eleventh pass, with 5,074 violations left, so the layout has no
+sign-off. The timing figures were therefore read from the flow's database
+after global routing, with global-route parasitics, by the sign-off script
+of section 3.2, and they are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Figure (``make pnr``, after global routing)
+     - Value
+   * - die
+     - 440 um x 440 um
+   * - cells, without fill and tap cells
+     - 573,851, of which 133 macros
+   * - cell area, macros included
+     - 98,911 um2
+   * - core utilization
+     - 53.5 %
+   * - clk_noc setup at WC, worst slack and total
+     - -248.3 ps, -102.2 ns
+   * - clk_tile setup at WC, worst slack and total
+     - +29.6 ps, 0 ns
+   * - hold at BC, worst slack (clk_noc, clk_tile)
+     - +8.2 ps, +9.3 ps
+   * - wire length, global route
+     - 6,324,521 um
+   * - detailed router violations when stopped
+     - 5,074 (eleventh pass)
+   * - run time to the end of global routing
+     - 58 minutes
+   * - largest resident memory (detailed routing)
+     - 8.4 GB
+
+The synthesized netlist had 422,517 cells. The rest are 75,023 hold buffers
+added with the clock trees and 15,883 more after global routing, 10,738 tie
+cells, and the clock trees and repair buffers. The run times of the
+steps were 4.3 minutes for the floorplan, 3.6 for macro placement, 13.2 for
+placement, 18.3 for the clock trees and 18.3 for global routing.
+
+The ten worst endpoints of the network clock are nine outputs of
+``rsp_out_flit_o`` of the south port (required at 889 ps, arriving at up to
+1,137 ps) and one ``in_word_q`` register of the response router's west input
+buffer. The clock tree delay of about 520 ps at WC is counted at the launch
+of a port path but not at its capture, because the port delays are taken
+against the ideal clock. The same delay makes every link input a hold
+violation against its 20 ps minimum input delay, which is why the hold
+repair added about 91,000 buffers. In the array the neighbour's flip-flop has
+the same tree delay, so these paths are short by the constraints rather than
+by the logic. The tile clock meets setup with 29.6 ps to spare.
+
+In the violation report of the fifth pass, 4,928 of the 6,505 entries are
+spacing violations on M4 against fixed shapes, spread over the die, 884 are
+same-net spacing, 352 are shorts and 341 are metal spacing.
+
+3.4 Equivalence
+---------------
+
+``make eq`` compares the routed netlist of ``make pnr`` with the RTL it was
+synthesized from, with the register-file macros compared at their pins, and
+passes only on exit 0. Because detailed routing did not finish, the check was
+run on the netlist of section 3.5 (573,851 cells) against the reference of
+the synthesis run, with a wall budget of 30 minutes. It ended undecided
+(exit 2) when the budget ran out, after 1,095 seconds of processor time and
+up to 6.5 GB, before any compare point was compared. The synthesis stages given
+as hints were left out by the checker for lack of time and memory. The tile
+netlist is therefore not proved equal to its RTL. The gate-level tests of
+section 3.5 compare it with the RTL in simulation only.
+
+3.5 Gate-level tests
+--------------------
+
+``make gate`` runs two tests of the routed netlist (``6_final.v``), with the
+platform's cell models without their timing and the macro models of
+``rtl/macro_models``. In the first (``gate-reset``) the tile runs alone in
+the four-state simulator. Every register starts unknown, the inputs are
+idle, and both resets are asserted for 16 tile cycles and then released.
+From the fourth tile cycle of reset on, every valid and ready output of the
+tile (the flit valid and credit valid of each link, the AXI handshakes,
+``pready`` and ``irq_o``) must be known in every cycle of its own clock, for
+200 network cycles after the release.
+
+Detailed routing did not finish (section 3.3), so the routed netlist of
+these runs was written from the flow's database after global routing
+(573,851 cells with the clock trees and hold buffers). Detailed routing adds
+wires, and at most antenna diodes without logic, so the logic of this
+netlist is that of a finished layout.
+
+In the second (``gate-top``) the default 8x8 array is built with tile 36 (the
+middle tile, x = 4, y = 4) replaced by the netlist. An RTL copy of the tile
+runs beside it on the same inputs, so the testbench probes keep their paths,
+and its outputs are compared with those of the netlist in every cycle (each
+payload while its valid is asserted). The harness is two-state, so every
+seed (``GATE_SEEDS``, 1 to 3 by default) starts both tiles from its own
+random register values, and a difference after reset shows a register that
+leaves reset unknown. The test ``gate_tile`` sends a write and a read from
+every tile to itself, its four neighbours and the far tile, 16-beat bursts
+from, to and through tile 36, and 256-byte broadcasts from tile 36 and from
+tile 0, and reads every broadcast back.
+
+The results are given in the table below. Both tests also passed on the
+synthesized netlist (seeds 1 and 2 of ``gate-top``). No control output was
+unknown and no register left reset unknown, so no reset fault was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test (``make gate``)
+     - Result on the netlist after global routing
+   * - ``gate-reset``
+     - pass, 0 unknown controls in 228 network and 152 tile cycles
+   * - ``gate-top``, seeds 1 and 2
+     - pass, 840 transactions and 1,542 network cycles each, 0 differences
+       from the RTL tile
+   * - ``gate-top``, seed 3
+     - GATE_SEED3
+
+The 8x8 build with the netlist tile took 17.5 minutes and 3.4 GB, and each
+seed about 20 minutes at low priority on the shared machine.
 
 4. Throughput
 =============

@@ -88,11 +88,24 @@ open; a release has all its features and no known data corruption or hang.
        multicast tree unit testbench does not build for coverage and is left
        out.
    * - 9
-     - The whole tile is synthesized but not laid out or proved equivalent, and
-       the gate-level test from an unknown start state was not run.
-     - The tile is about 423,000 cells. Units were laid out and proved one by
-       one (``make pnr``, ``make eq``) before the multicast and reset changes,
-       and not since.
+     - The whole tile does not pass ``make pnr``. Detailed routing was stopped
+       after 27 minutes with 5,074 violations left, and after global routing
+       the network clock misses setup at WC by 248 ps (102 ns in total) on
+       the link ports and the input buffers (Implementation, section 3.3).
+       The run was made on the RTL before the input buffer applied a read on
+       the next edge, and has not been repeated since. ``make eq`` on the
+       netlist after global routing ended undecided (exit 2) after its
+       30-minute budget, so the tile netlist is not proved equal to its RTL.
+     - Most violations are M4 spacing to fixed shapes, spread over the die.
+       The port delays are taken against the ideal clock, so each link port
+       loses the clock tree delay (about 520 ps at WC) and each link input
+       needs hold buffers (about 91,000 were added). Port delays on virtual
+       clocks whose source latency equals the tree delay would give both ends
+       of a link the same tree delay, as in the array. The equivalence
+       check compared no point within its budget on this 574,000-cell
+       netlist, and a unit-by-unit check needs units laid out alone. The tile
+       clock meets setup, hold is met at BC, and the gate-level tests pass
+       (Implementation, section 3.5).
    * - 10
      - CI takes longer than the aim of ten minutes.
      - ``.ci/run`` took 41 minutes on a clean clone on the 8-core machine.

@@ -53,7 +53,8 @@ registers) at the default configuration.
 | `make formal` | SymbiYosys proofs of the input buffer and router; `make formal-ci` runs the short ones |
 | `make coverage` | line and branch coverage of the unit and router tests (not part of CI) |
 | `make synth` | synthesis of one tile at 450 MHz and 300 MHz |
-| `make pnr`, `make eq` | layout and equivalence, unit by unit (release only) |
+| `make pnr`, `make eq` | layout of the whole tile and equivalence of its routed netlist (release only) |
+| `make gate` | the routed tile netlist from unknown values, alone and in the 8x8 array (release only) |
 
 The test command is `make test`. CI runs `.ci/run`, which checks its tools
 with `make tools-check` and then runs `make lint`, `make elab`, `make test`,
@@ -80,6 +81,7 @@ are those of the requirements.
 | 256-byte broadcast from every tile, links crossed | 63 | 63 | `make perf` (`perf_broadcast`) |
 | 256-byte broadcast, last W handshake at the source to last W beat at the last tile | 48 cycles | 48 cycles (last AW valid 39) | `make perf` (`perf_broadcast`) |
 | tile synthesis, 450 MHz and 300 MHz, slow corner | met | 300 MHz met; 450 MHz missed by 10 ps on the layout estimate, per-path report before repair -553 ps | `make synth` |
+| whole-tile layout, routed with no DRC and no negative slack at WC and BC | met | not met: detailed routing stopped with 5,074 violations; after global routing 450 MHz misses setup by 248 ps at WC on the link ports, 300 MHz and hold met; run on the RTL before the next-edge read | `make pnr` |
 
 With the default asynchronous tile clock (300 MHz against 450 MHz), the same
 zero-load paths measure 12.5 network cycles at H = 0 and 3H + 14 beyond for
