@@ -350,6 +350,7 @@ The run fails on any of the following:
 
 - a negative worst setup slack of either clock at WC;
 - a negative worst hold slack of either clock at BC;
+- a negative recovery slack at WC or removal slack at BC;
 - a clock without timing paths at a corner;
 - any entry in the detailed router's DRC report, or a missing report;
 - a signal net of two or more pins without a wire.
@@ -364,7 +365,7 @@ machine. Detailed routing did not converge and was stopped after 27 minutes,
 in its eleventh pass, with 5,074 violations left, so the layout has no
 sign-off. The timing figures were therefore read from the flow's database
 after global routing, with global-route parasitics, by the sign-off script
-of section 3.2, and they are given in the table below.
+of section 3.2 and the timing reports, and they are given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -386,6 +387,8 @@ of section 3.2, and they are given in the table below.
      - +29.6 ps, 0 ns
    * - hold at BC, worst slack (clk_noc, clk_tile)
      - +8.2 ps, +9.3 ps
+   * - recovery at WC, worst slack
+     - +532.6 ps
    * - wire length, global route
      - 6,324,521 um
    * - detailed router violations when stopped
@@ -426,14 +429,16 @@ run on the netlist of section 3.5 (573,851 cells) against the reference of
 the synthesis run, with a wall budget of 30 minutes. It ended undecided
 (exit 2) when the budget ran out, after 1,095 seconds of processor time and
 up to 6.5 GB, before any compare point was compared. The synthesis stages given
-as hints were left out by the checker for lack of time and memory. The tile
+as hints were not used, because the checker ran out of its share of time and
+memory before it reached them. The tile
 netlist is therefore not proved equal to its RTL. The gate-level tests of
 section 3.5 compare it with the RTL in simulation only.
 
 3.5 Gate-level tests
 --------------------
 
-``make gate`` runs two tests of the routed netlist (``6_final.v``), with the
+``make gate`` runs two tests of the routed netlist (``6_final.v``, or the
+file named by ``GATE_NETLIST``), with the
 platform's cell models without their timing and the macro models of
 ``rtl/macro_models``. In the first (``gate-reset``) the tile runs alone in
 the four-state simulator. Every register starts unknown, the inputs are
@@ -458,12 +463,13 @@ seed (``GATE_SEEDS``, 1 to 3 by default) starts both tiles from its own
 random register values, and a difference after reset shows a register that
 leaves reset unknown. The test ``gate_tile`` sends a write and a read from
 every tile to itself, its four neighbours and the far tile, 16-beat bursts
-from, to and through tile 36, and 256-byte broadcasts from tile 36 and from
+from and to tile 36, and 256-byte broadcasts from tile 36 and from
 tile 0, and reads every broadcast back.
 
 The results are given in the table below. Both tests also passed on the
 synthesized netlist (seeds 1 and 2 of ``gate-top``). No control output was
-unknown and no register left reset unknown, so no reset fault was found.
+unknown and the netlist tile never differed from its RTL copy, so no reset
+fault was found.
 
 .. list-table::
    :header-rows: 1
