@@ -387,8 +387,8 @@ of section 3.2 and the timing reports, and they are given in the table below.
      - +29.6 ps, 0 ns
    * - hold at BC, worst slack (clk_noc, clk_tile)
      - +8.2 ps, +9.3 ps
-   * - recovery at WC, worst slack
-     - +532.6 ps
+   * - recovery at WC and removal at BC, worst slack
+     - +532.6 ps, +54.9 ps
    * - wire length, global route
      - 6,324,521 um
    * - detailed router violations when stopped
@@ -479,11 +479,9 @@ fault was found.
      - Result on the netlist after global routing
    * - ``gate-reset``
      - pass, 0 unknown controls in 228 network and 152 tile cycles
-   * - ``gate-top``, seeds 1 and 2
+   * - ``gate-top``, seeds 1, 2 and 3
      - pass, 840 transactions and 1,542 network cycles each, 0 differences
        from the RTL tile
-   * - ``gate-top``, seed 3
-     - GATE_SEED3
 
 The 8x8 build with the netlist tile took 17.5 minutes and 3.4 GB, and each
 seed about 20 minutes at low priority on the shared machine.
