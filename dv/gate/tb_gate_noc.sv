@@ -91,14 +91,14 @@ module tb_gate_noc
   // Every position holds an RTL tile, so that the testbench probes keep their
   // paths. At the netlist position the RTL tile gets the same inputs and
   // runs beside the netlist, and its outputs only feed the comparison below.
-  ini_resp_t  [NumTiles-1:0]   rtl_ini_resp;
-  targ_req_t  [NumTiles-1:0]   rtl_targ_req;
-  apb_resp_t  [NumTiles-1:0]   rtl_apb_resp;
-  logic       [NumTiles-1:0]   rtl_irq;
-  flit_t      [WnNumPorts-1:1] rtl_req_out_flit  [NumTiles];
-  wn_credit_t [WnNumPorts-1:1] rtl_req_in_credit [NumTiles];
-  flit_t      [WnNumPorts-1:1] rtl_rsp_out_flit  [NumTiles];
-  wn_credit_t [WnNumPorts-1:1] rtl_rsp_in_credit [NumTiles];
+  ini_resp_t  [  NumTiles-1:0] rtl_ini_resp;
+  targ_req_t  [  NumTiles-1:0] rtl_targ_req;
+  apb_resp_t  [  NumTiles-1:0] rtl_apb_resp;
+  logic       [  NumTiles-1:0] rtl_irq;
+  flit_t      [WnNumPorts-1:1] rtl_req_out_flit [NumTiles];
+  wn_credit_t [WnNumPorts-1:1] rtl_req_in_credit[NumTiles];
+  flit_t      [WnNumPorts-1:1] rtl_rsp_out_flit [NumTiles];
+  wn_credit_t [WnNumPorts-1:1] rtl_rsp_in_credit[NumTiles];
 
   for (genvar tile = 0; tile < NumTiles; tile++) begin : g_tile
     localparam logic [WnCoordBits-1:0] TileX = WnCoordBits'(tile % Cfg.num_x);
@@ -255,7 +255,8 @@ module tb_gate_noc
         report("targ_req_o handshake", "tile", tile_cycle);
       if (gate_targ.aw_valid && gate_targ.aw != rtl_targ.aw)
         report("targ_req_o.aw", "tile", tile_cycle);
-      if (gate_targ.w_valid && gate_targ.w != rtl_targ.w) report("targ_req_o.w", "tile", tile_cycle);
+      if (gate_targ.w_valid && gate_targ.w != rtl_targ.w)
+        report("targ_req_o.w", "tile", tile_cycle);
       if (gate_targ.ar_valid && gate_targ.ar != rtl_targ.ar)
         report("targ_req_o.ar", "tile", tile_cycle);
       if (gate_apb.pready != rtl_apb.pready || (gate_apb.pready && gate_apb != rtl_apb))

@@ -15,26 +15,26 @@ module tb_gate_reset;
   // Clocks and the tile
   // --------------------------------------------------------------------------
 
-  logic                                  clk_noc = 1'b0;
-  logic                                  clk_tile = 1'b0;
-  logic                                  rst_noc_n = 1'b0;
-  logic                                  rst_tile_n = 1'b0;
+  logic                        clk_noc = 1'b0;
+  logic                        clk_tile = 1'b0;
+  logic                        rst_noc_n = 1'b0;
+  logic                        rst_tile_n = 1'b0;
 
-  ini_req_t                              ini_req = '0;
-  ini_resp_t                             ini_resp;
-  targ_req_t                             targ_req;
-  targ_resp_t                            targ_resp = '0;
-  apb_req_t                              apb_req = '0;
-  apb_resp_t                             apb_resp;
-  logic                                  irq;
-  flit_t      [WnNumPorts-1:1]           req_out_flit;
-  wn_credit_t [WnNumPorts-1:1]           req_out_credit = '0;
-  flit_t      [WnNumPorts-1:1]           req_in_flit = '0;
-  wn_credit_t [WnNumPorts-1:1]           req_in_credit;
-  flit_t      [WnNumPorts-1:1]           rsp_out_flit;
-  wn_credit_t [WnNumPorts-1:1]           rsp_out_credit = '0;
-  flit_t      [WnNumPorts-1:1]           rsp_in_flit = '0;
-  wn_credit_t [WnNumPorts-1:1]           rsp_in_credit;
+  ini_req_t                    ini_req = '0;
+  ini_resp_t                   ini_resp;
+  targ_req_t                   targ_req;
+  targ_resp_t                  targ_resp = '0;
+  apb_req_t                    apb_req = '0;
+  apb_resp_t                   apb_resp;
+  logic                        irq;
+  flit_t      [WnNumPorts-1:1] req_out_flit;
+  wn_credit_t [WnNumPorts-1:1] req_out_credit = '0;
+  flit_t      [WnNumPorts-1:1] req_in_flit = '0;
+  wn_credit_t [WnNumPorts-1:1] req_in_credit;
+  flit_t      [WnNumPorts-1:1] rsp_out_flit;
+  wn_credit_t [WnNumPorts-1:1] rsp_out_credit = '0;
+  flit_t      [WnNumPorts-1:1] rsp_in_flit = '0;
+  wn_credit_t [WnNumPorts-1:1] rsp_in_credit;
 
   always #1.111 clk_noc = ~clk_noc;
   always #1.667 clk_tile = ~clk_tile;
@@ -117,13 +117,13 @@ module tb_gate_reset;
   // Checks
   // --------------------------------------------------------------------------
 
-  int unsigned noc_cycle = 0;
-  int unsigned tile_cycle = 0;
-  int unsigned unknown_count = 0;
-  logic        checking = 1'b0;
-  logic [15:0] noc_reported = '0;
-  logic [10:0] tile_reported = '0;
-  logic        irq_reported = 1'b0;
+  int unsigned        noc_cycle = 0;
+  int unsigned        tile_cycle = 0;
+  int unsigned        unknown_count = 0;
+  logic               checking = 1'b0;
+  logic        [15:0] noc_reported = '0;
+  logic        [10:0] tile_reported = '0;
+  logic               irq_reported = 1'b0;
 
   always @(negedge clk_noc) begin
     noc_cycle <= noc_cycle + 1;
