@@ -381,12 +381,22 @@ with Y links, injection or the initiator named where they are quoted.
        0.161 (Y 0.180), no packet wants the output 0.041 (Y 0.086);
        injection finds no packet 0.253, initiator reorder slots full 0.583
        and crossing full 0.243
+   * - the default, granted read applied to the input buffer lists on the
+       next edge (perf8x8)
+     - 0.662
+     - 0.519
+     - every share as in the row above
 
 On transpose traffic the second build carries a flit in 61 % of link cycles
 (56 % before), and the wait for room falls from 22 % to 20 % of X-link cycles.
 On the third build and on the default the zero-load latency test
 (``perf_latency``) meets 3H + 6 at every distance from 0 to 8 hops, for reads,
-one-word writes and full 256-byte writes.
+one-word writes and full 256-byte writes. It still does so with the granted
+read applied on the next edge, and a broadcast from each of the 64 tiles
+(``perf_broadcast``) then crosses 63 links and reaches its last tile 48
+cycles after the last W. That change moves no grant or credit, and the
+throughput figures and every share of the breakdown are the same as before
+it (last two rows).
 
 4.2 Where the cycles go
 -----------------------
