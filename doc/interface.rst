@@ -703,14 +703,43 @@ reset is asserted. ``MC_BASE`` and ``MC_MASK`` hold the address bits below
 ``axi_addr_width``, and ``MC_MAP`` holds the bits of existing tiles. The other
 bits are reserved. ``CONFIG`` reports the request network's configuration.
 
-An error is captured when ``ERR_STATUS``, after any clear written in the same
-cycle, is zero. When both error sources report in one cycle, the initiator
-port's error is captured and the kinds of both are set. ``ERR_ADDR_HI`` holds
-bits 63:32 of the error address. ``irq_o`` is registered.
+Each error sets its kind in ``ERR_STATUS``. The error is also captured into
+``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and ``ERR_INFO`` when ``ERR_STATUS``, after
+any clear written in the same cycle, is zero. Those three registers are
+loaded only by a capture. Clearing ``ERR_STATUS`` leaves them unchanged, and
+they hold the last capture until the next one. The tile reset sets
+``ERR_STATUS``, ``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and ``ERR_INFO`` to zero, and
+a network reset alone does not change them. ``irq_o`` is registered.
 
-The captured values of each kind are given in the table below. The address
-of an error response is the first byte of its packet in the network region,
-and for a multicast ack the X and Y fields name the tile that answered.
+Errors are reported at the following points:
+
+- DECODE and MCAST_READ, once per burst when the port decodes it, before its
+  response is returned.
+- RESP, once for every read response packet and every write ack whose status
+  is not OKAY, when it reaches the port. A multicast write reports each
+  failing ack.
+- NET_RESET, once per network reset that ends a transaction (section 6.5).
+
+When several errors are reported in one cycle, all their kinds are set and
+one is captured, in this order of precedence: a read's DECODE or
+MCAST_READ, a write's DECODE or MCAST_READ, NET_RESET, then RESP.
+
+A burst of several packets is captured by its first failing packet, which is
+the first packet of the burst whose error response reaches the port. The
+address is that packet's own (section 6.2): the address of its first beat,
+which is AxADDR for the first packet of a burst, a 256-byte boundary for a
+later INCR packet, and AxADDR again for every packet of a FIXED burst. Note
+that the packets of one burst can take different paths and return in any
+order, so when more than one of them fails, any failing packet of that burst
+can be the one captured. The errors that follow while ``ERR_STATUS`` is
+nonzero only set their kinds.
+
+The captured values of each kind are given in the table below. A RESP
+address is given in the network region (section 5). For a unicast burst it
+is the AXI address of the packet. For a multicast write it holds the X and
+Y of the tile that answered, with the packet's local address below them.
+Address bits at and above ``axi_addr_width`` read as zero, and ``ERR_INFO``
+bit 17 is reserved.
 
 .. list-table::
    :header-rows: 1
@@ -722,17 +751,17 @@ and for a multicast ack the X and Y fields name the tile that answered.
      - write
      - status
    * - DECODE
-     - AXI address of the burst
+     - AxADDR of the burst
      - AxID
      - direction
      - DECERR
    * - MCAST_READ
-     - AXI address of the burst
+     - AxADDR of the burst
      - AxID
      - direction
      - SLVERR
    * - RESP
-     - first byte of the packet
+     - address of the first failing packet
      - AxID
      - direction
      - response status
@@ -785,15 +814,16 @@ The map is given below.
    * - 0x024
      - ``ERR_ADDR_LO``
      - RO
-     - [31:0] address of the first error captured while ``ERR_STATUS`` was 0
+     - [31:0] address of the captured error, bits 31:0 (reset 0)
    * - 0x028
      - ``ERR_ADDR_HI``
      - RO
-     - [31:0] upper address bits of that error
+     - [31:0] address of the captured error, bits 63:32 (reset 0)
    * - 0x02C
      - ``ERR_INFO``
      - RO
-     - [15:0] AXI ID, [16] write, [19:18] response status
+     - [15:0] AXI ID, [16] write, [19:18] response status of the captured
+       error (reset 0)
    * - 0x030
      - ``IRQ_EN``
      - RW
