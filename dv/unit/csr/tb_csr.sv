@@ -583,6 +583,11 @@ module tb_csr;
       apb_write(RegErrStatus, 32'hFFFF_FFF4);
       apb_read(RegErrStatus);
 
+      // Clearing leaves the last capture readable
+      apb_read(RegErrAddrLo);
+      apb_read(RegErrAddrHi);
+      apb_read(RegErrInfo);
+
       // Both ports in one cycle: the initiator port is captured
       pulse(1, 4'b0010, 1, 4'b1100);
       apb_read(RegErrStatus);
@@ -720,11 +725,19 @@ module tb_csr;
       apb_write(RegQosCtrl, 32'h0000_0503);
       apb_write(RegQosReq, 32'h0011_0033);
       apb_write(RegQosRsp, 32'h00FE_01FF);
+      pulse(0, 0, 1, 4'b0100);
       repeat (10) @(negedge clk);
       rst_noc_n = 1'b0;
       repeat (4) @(negedge clk);
       rst_noc_n = 1'b1;
       repeat (10) @(negedge clk);
+
+      // The capture outlives a network reset
+      apb_read(RegErrStatus);
+      apb_read(RegErrAddrLo);
+      apb_read(RegErrAddrHi);
+      apb_read(RegErrInfo);
+      apb_write(RegErrStatus, 32'hF);
       pulse(1, 4'b0101, 0, 0);
       fork
         apb_write(RegQosReq, 32'h0000_0000);
