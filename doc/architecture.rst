@@ -818,6 +818,17 @@ at a time. No other packet is admitted to a claimed VC. A unicast claim ends
 when its owner is admitted on any output, and a multicast claim when its
 owner is admitted on the claimed output.
 
+The interfaces apply the class at two choices of their own. The request
+header arbiter of ``wn_ni_init`` chooses between the read and the write packet
+stream, and the response picker of ``wn_ni_targ`` between the write ack queue
+and the read response streamer. When both sides are ready and their classes
+differ, the high side is taken. A 3-bit counter per arbiter counts the high
+packets taken past a waiting low one and is cleared when a low packet is
+taken. At ``WnQosHighRun`` (4) the low side wins the next choice. Otherwise
+the arbiters alternate as before. The class of a target response is read from
+the context of its target ID. The queues in front of and behind these choices
+keep arrival order.
+
 4.3 Service bound
 -----------------
 

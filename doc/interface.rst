@@ -632,6 +632,23 @@ up to ``DEPTH``. The count may go negative by one packet at most. With
 request. High priority orders headers only, never body flits of a packet that
 already holds a channel, so every packet is served within a bounded time.
 
+Priority is applied at the choices listed below. Every other queue of the
+ports and crossings keeps arrival order, so packets of one direction leave a
+port in the order of their bursts, and AXI order, the hazard hold (section
+6.4) and the reset outcomes are the same for both classes.
+
+- A router allocating a channel ranks high headers first. A header that has
+  waited ``age_threshold`` cycles at the front of its channel ranks as high
+  whatever its class.
+- An initiator port whose next read packet and next write packet are both
+  ready, and of different classes, sends the high one first.
+- A target port whose next write ack and next read response are both ready,
+  and of different classes, sends the high one first.
+
+At each of the two port choices a waiting low packet is passed by at most 4
+high packets. The packet sent after the fourth is the low one, and the count
+starts again whenever a low packet is sent.
+
 The bucket counts in units of 1/256 token. In every network cycle the count
 becomes ``min(count + RATE - 256 f, 256 D)``, where *f* is 1 when a flit is
 injected and *D* is ``DEPTH``, or ``max_pkt`` when ``DEPTH`` is smaller. A

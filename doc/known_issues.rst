@@ -63,13 +63,21 @@ open; a release has all its features and no known data corruption or hang.
        section 4.3, holds.
    * - 6
      - At saturation (``qos_priority_load``, 4x4, eight reads and eight writes
-       outstanding per source) high-priority sources do not see a lower mean
-       request latency than low-priority ones. At moderate load
-       (``qos_priority``) the high class is faster.
-     - Priority orders headers in the routers only (interface specification,
-       section 10). At saturation most of the delay is spent in the injection
-       queues and at the target ports, which serve in arrival order. The test is
-       listed in ``TOP_KNOWN_FAIL`` and kept out of the CI pass criterion.
+       outstanding per source) the mean request latency of the high class is
+       not 20 % below that of the low class, as the test requires. The
+       4x4 run of ``make test-top`` gave 43.4 network cycles for the high
+       class and 45.2 for the low class. At two requests outstanding
+       (``qos_priority``) and with both classes at every source
+       (``qos_priority_mixed``) the high class is faster.
+     - At this load the high class waits in the routers, and little at the
+       interfaces. A header that has waited ``age_threshold`` cycles ranks as
+       high (Microarchitecture, section 4.2), so most low headers rank with
+       the high ones, and both classes share each VC queue in arrival order.
+       The class choices of the interfaces (interface specification, section
+       10) cannot help here, because every source of the test sends one class.
+       The router would have to rank the class ahead of age, with its own
+       bound on passing aged low headers. The test is listed in
+       ``TOP_KNOWN_FAIL``.
    * - 7
      - ``random_full`` fails its own coverage check when it is run on the 4x4
        build, because a reset meets traffic fewer than the two times it asks
@@ -100,3 +108,11 @@ open; a release has all its features and no known data corruption or hang.
        16x16 testbench build more than 12 processor minutes. CI starts them
        first and runs every other check beside them (Verification, section
        9).
+   * - 11
+     - The target port test (``make test-targ``) reports a W gap in an
+       early-started INCR burst of the ``tile_sync`` configurations when its
+       random stream is changed, for example by binding a passive monitor into
+       ``wn_ni_targ``. The shipped seed passes.
+     - Not yet analysed. Either an early W start can still run out of words
+       when the payload was offered on time, or the pacing rule of the test is
+       too strict.

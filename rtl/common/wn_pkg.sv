@@ -209,6 +209,9 @@ package wn_pkg;
     logic [7:0] depth;
   } wn_qos_cfg_t;
 
+  // High packets that may pass one waiting low packet at an interface choice
+  localparam int unsigned WnQosHighRun = 4;
+
   localparam int unsigned WnErrDecode = 0;
   localparam int unsigned WnErrMcastRead = 1;
   localparam int unsigned WnErrResp = 2;

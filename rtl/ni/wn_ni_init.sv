@@ -162,16 +162,28 @@ module wn_ni_init
   // Header channel
   // --------------------------------------------------------------------------
 
+  localparam int unsigned RunBits = $clog2(WnQosHighRun + 1);
+
   // A header that has been offered stays selected until it is taken
-  logic      pick_write;
-  logic      hold_q;
-  logic      hold_write_q;
-  logic      turn_write_q;
-  wn_hdr_t   hdr;
-  wn_route_t route;
+  logic                    pick_write;
+  logic                    hold_q;
+  logic                    hold_write_q;
+  logic                    turn_write_q;
+  logic                    classes_differ;
+  logic                    low_due;
+  logic                    hdr_fire;
+  logic      [RunBits-1:0] high_run_q;
+  wn_hdr_t                 hdr;
+  wn_route_t               route;
+
+  // Between directions a high packet goes first, until a waiting low packet
+  // has been passed WnQosHighRun times
+  assign classes_differ = rd_pkt_valid && wr_pkt_valid && (rd_hdr.qos_high != wr_hdr.qos_high);
+  assign low_due        = (high_run_q == RunBits'(WnQosHighRun));
 
   always_comb begin
     if (hold_q) pick_write = hold_write_q;
+    else if (classes_differ) pick_write = wr_hdr.qos_high ^ low_due;
     else if (rd_pkt_valid && wr_pkt_valid) pick_write = turn_write_q;
     else pick_write = wr_pkt_valid;
   end
@@ -179,16 +191,23 @@ module wn_ni_init
   assign req_hdr_valid_o = rd_pkt_valid || wr_pkt_valid;
   assign rd_pkt_ready    = req_hdr_ready_i && !pick_write;
   assign wr_pkt_ready    = req_hdr_ready_i && pick_write;
+  assign hdr_fire        = req_hdr_valid_o && req_hdr_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q       <= 1'b0;
       hold_write_q <= 1'b0;
       turn_write_q <= 1'b0;
+      high_run_q   <= '0;
     end else begin
       hold_q       <= req_hdr_valid_o && !req_hdr_ready_i;
       hold_write_q <= pick_write;
-      if (req_hdr_valid_o && req_hdr_ready_i) turn_write_q <= !pick_write;
+      if (hdr_fire) turn_write_q <= !pick_write;
+      if (hdr_fire && classes_differ) begin
+        high_run_q <= !hdr.qos_high ? '0 : low_due ? high_run_q : high_run_q + 1'b1;
+      end else if (hdr_fire && !hdr.qos_high) begin
+        high_run_q <= '0;
+      end
     end
   end
 
@@ -324,6 +343,13 @@ module wn_ni_init
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  a_high_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) high_run_q <= RunBits'(WnQosHighRun));
+  a_low_served :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_q)
+                   classes_differ && low_due |-> pick_write != wr_hdr.qos_high);
+  c_low_due :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) classes_differ && low_due && hdr_fire);
   a_hdr_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !net_up_i)
                    req_hdr_valid_o && !req_hdr_ready_i |=> req_hdr_valid_o && $stable(

@@ -383,7 +383,24 @@ module wn_ni_targ
   logic                     hdr_fire;
   logic                     data_end;
 
-  assign pick_write = (state_q == EmitIdle) && wr_done_valid && (prefer_write_q || !rd_done_valid);
+  // Between a write ack and a read response a high one goes first, until a
+  // waiting low one has been passed WnQosHighRun times
+  localparam int unsigned RunBits = $clog2(WnQosHighRun + 1);
+
+  logic               wr_done_high;
+  logic               rd_done_high;
+  logic               classes_differ;
+  logic               low_due;
+  logic [RunBits-1:0] high_run_q;
+
+  assign wr_done_high = ctx_q[wr_done.id].qos_high;
+  assign rd_done_high = ctx_q[IdBits'(rd_done_id)].qos_high;
+  assign classes_differ = wr_done_valid && rd_done_valid && !emit_busy &&
+      (wr_done_high != rd_done_high);
+  assign low_due = (high_run_q == RunBits'(WnQosHighRun));
+
+  assign pick_write = (state_q == EmitIdle) && wr_done_valid &&
+      (classes_differ ? (wr_done_high ^ low_due) : (prefer_write_q || !rd_done_valid));
   assign pick_read = (state_q == EmitIdle) && rd_done_valid && !pick_write && !emit_busy;
   assign wr_done_ready = pick_write;
   assign rd_done_ready = pick_read;
@@ -433,6 +450,17 @@ module wn_ni_targ
           if (data_end) state_q <= EmitIdle;
         end
       endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_run_q <= '0;
+    end else if (classes_differ && (pick_write || pick_read)) begin
+      high_run_q <= (pick_write ? !wr_done_high : !rd_done_high) ? '0 :
+          low_due ? high_run_q : high_run_q + 1'b1;
+    end else if ((pick_write && !wr_done_high) || (pick_read && !rd_done_high)) begin
+      high_run_q <= '0;
     end
   end
 
@@ -558,6 +586,15 @@ module wn_ni_targ
   a_lost_dropped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rsp_hdr_valid_o && rsp_hdr_ready_i && net_up_i |-> !lost_q[rsp_id_q]);
+  a_high_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) high_run_q <= RunBits'(WnQosHighRun));
+  a_low_served :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   classes_differ && low_due && state_q == EmitIdle |->
+                   (wr_done_high ? pick_read : pick_write));
+  c_low_due :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  classes_differ && low_due && state_q == EmitIdle);
   a_release_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_id |-> busy_q[release_index]);
 `endif
