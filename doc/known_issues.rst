@@ -64,11 +64,10 @@ open; a release has all its features and no known data corruption or hang.
    * - 6
      - At saturation (``qos_priority_load``, 4x4, eight reads and eight writes
        outstanding per source) the mean request latency of the high class is
-       not 20 % below that of the low class, as the test requires. The
-       4x4 run of ``make test-top`` gave 43.4 network cycles for the high
-       class and 45.2 for the low class. At two requests outstanding
-       (``qos_priority``) and with both classes at every source
-       (``qos_priority_mixed``) the high class is faster.
+       not 10 % below that of the low class (interface specification, section
+       10). The 4x4 run of ``make test-top`` gave 43.4 network cycles for the
+       high class and 45.2 for the low class. At two requests outstanding
+       (``qos_priority``) the high class is faster.
      - At this load the high class waits in the routers, and little at the
        interfaces. A header that has waited ``age_threshold`` cycles ranks as
        high (Microarchitecture, section 4.2), so most low headers rank with

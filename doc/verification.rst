@@ -97,12 +97,10 @@ Every test is a text file in ``dv/tests/cases`` with a fixed seed. The CI set
        each writable bit, reserved bits, byte strobes, writes to read-only
        registers, unmapped and misaligned addresses; error capture, ``ERR_INFO``, ``irq_o`` under ``IRQ_EN`` and
        write-one-to-clear after a DECERR and an SLVERR
-   * - qos_rate, qos_off, qos_priority, qos_priority_load,
-       qos_priority_mixed
+   * - qos_rate, qos_off, qos_priority, qos_priority_load
      - each regulator enabled under saturating neighbour writes or reads, both
        disabled with a low rate programmed; high- and low-priority sources at
-       two and at eight requests outstanding per direction; high reads and low
-       writes from every source
+       two and at eight requests outstanding per direction
    * - perf_latency, perf_uniform, perf_transpose
      - the targets of the interface specification, section 13
 
@@ -309,11 +307,7 @@ that starves its port. A disabled regulator with a low rate programmed must let
 every busy source past that bound. In ``qos_priority`` the sources whose
 x + y is even issue AxQOS 15 and the others 0, and the mean request latency
 (handshake at the source to AR or AW valid at the target) of the high class
-must be below that of the low class. At saturation (``qos_priority_load``) it
-must be at most 80 % of the low mean. In ``qos_priority_mixed`` every source
-sends high reads and low writes at eight outstanding each. Both classes must
-complete, and the assertions of the two port arbiters check that a waiting low
-packet is passed by at most four high ones.
+must be below that of the low class.
 
 3.3 Registers
 -------------

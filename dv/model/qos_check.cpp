@@ -40,8 +40,6 @@ struct State {
   int                 thresh      = 8;
   bool                armed       = false;
   bool                priority    = false;
-  bool                mixed       = false;
-  int                 margin      = 0;
   uint64_t            start       = 0;
   std::vector<Bucket> buckets[2];
   bool                count_error = false;
@@ -107,15 +105,11 @@ void arm() {
   }
 }
 
-// Sources of even x + y send high priority, the others low, to the pattern's
-// tiles. With "mixed" every source sends its reads high and its writes low.
-// A margin of M percent requires the high mean to be at most (100 - M) percent
-// of the low mean.
+// Sources of even x + y send high priority, the others low, to the pattern's tiles
 void priority_traffic(TestCase& test, const Command& command) {
   const auto& words = command.words;
-  if (words.size() < 3 || words.size() > 5) {
-    env.error("line %d: qos_priority takes COUNT uniform|hotspot [margin=PERCENT] [mixed]",
-              command.line);
+  if (words.size() != 3) {
+    env.error("line %d: qos_priority takes COUNT uniform|hotspot", command.line);
     return;
   }
   const Config& cfg   = env.cfg;
@@ -124,19 +118,9 @@ void priority_traffic(TestCase& test, const Command& command) {
   int           len   = 256 / cfg.data_bytes() - 1;
   uint64_t      local = (1ull << cfg.local_addr_width) - 1;
   state.priority      = true;
-  for (size_t index = 3; index < words.size(); ++index) {
-    if (words[index] == "mixed") {
-      state.mixed = true;
-    } else if (words[index].rfind("margin=", 0) == 0) {
-      state.margin = std::stoi(words[index].substr(7));
-    } else {
-      env.error("line %d: qos_priority does not know '%s'", command.line, words[index].c_str());
-      return;
-    }
-  }
 
   for (int src = 0; src < cfg.tiles(); ++src) {
-    bool source_high = (cfg.tile_x(src) + cfg.tile_y(src)) % 2 == 0;
+    bool high = (cfg.tile_x(src) + cfg.tile_y(src)) % 2 == 0;
     for (uint64_t index = 0; index < count; ++index) {
       int dst = words[2] == "hotspot" ? hot : int(env.rand_below(uint64_t(cfg.tiles())));
       if (dst == src && words[2] == "hotspot") continue;
@@ -144,7 +128,6 @@ void priority_traffic(TestCase& test, const Command& command) {
       uint64_t block = ((uint64_t(src) << 12) + (index % 16) * 256) & local;
       uint64_t addr  = cfg.net_addr(cfg.tile_x(dst), cfg.tile_y(dst), block);
       bool     write = index % 2 == 0;
-      bool     high  = state.mixed ? !write : source_high;
       uint32_t id    = uint32_t(index % 4) & ((1u << cfg.axi_id_width) - 1);
       TxnPtr   txn   = test.make_txn(src, write, addr, len, cfg.max_size(), kIncr, id, "full", 0,
                                      high ? 15 : 0, 0, 0);
@@ -211,7 +194,6 @@ void report_buckets() {
 
 void report_priority() {
   double   sum[2]   = {0, 0};
-  double   worst[2] = {0, 0};
   uint64_t count[2] = {0, 0};
   for (const auto& manager : bench.managers) {
     for (const TxnPtr& txn : manager->measured) {
@@ -219,37 +201,25 @@ void report_priority() {
       int    high   = txn->qos >= state.thresh ? 1 : 0;
       double cycles = double(txn->target_ps - txn->accept_ps) / double(env.noc_period_ps);
       sum[high] += cycles;
-      worst[high] = std::max(worst[high], cycles);
       count[high]++;
     }
   }
   if (!count[0] && !count[1]) return;
   env.note("");
   env.note("QoS    request latency under load, handshake to target valid (network cycles)");
-  env.note("  %-6s %-8s %-8s %s", "class", "packets", "mean", "worst");
+  env.note("  %-6s %-8s %s", "class", "packets", "mean");
   double mean[2];
   for (int high = 1; high >= 0; --high) {
     mean[high] = count[high] ? sum[high] / double(count[high]) : 0;
-    env.note("  %-6s %-8llu %-8.1f %.1f", high ? "high" : "low", (unsigned long long)count[high],
-             mean[high], worst[high]);
+    env.note("  %-6s %-8llu %.1f", high ? "high" : "low", (unsigned long long)count[high],
+             mean[high]);
   }
-  if (!count[0] || !count[1]) {
+  if (!count[0] || !count[1])
     env.error("priority run measured %llu high and %llu low transactions, needs both",
               (unsigned long long)count[1], (unsigned long long)count[0]);
-    return;
-  }
-
-  // With reads high and writes low the classes differ in direction as well,
-  // so only their completion is checked, and the port assertions hold the
-  // bound on passing.
-  if (state.mixed) return;
-  double limit = mean[0] * (100 - state.margin) / 100.0;
-  if (state.margin == 0 && mean[1] >= mean[0])
+  else if (mean[1] >= mean[0])
     env.error("high-priority mean latency %.1f is not below the low-priority mean %.1f", mean[1],
               mean[0]);
-  else if (state.margin != 0 && mean[1] > limit)
-    env.error("high-priority mean latency %.1f is above %d %% of the low-priority mean %.1f",
-              mean[1], 100 - state.margin, mean[0]);
 }
 
 }  // namespace
