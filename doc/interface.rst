@@ -236,15 +236,20 @@ target port and registers. With ``tile_sync`` clear the two are asynchronous.
 With ``tile_sync`` set the tile clocks must be the network clock, and every
 crossing is a synchronous FIFO with the same behaviour.
 
-Each domain has its own active-low reset, asserted asynchronously and released
-synchronously inside the design. While a reset is asserted, and until the
-logic behind a port is out of reset, that port accepts nothing:
-``aw_ready``, ``w_ready``, ``ar_ready``, ``b_valid`` and ``r_valid`` of the
-initiator port, ``aw_valid``, ``w_valid``, ``ar_valid``, ``b_ready`` and
-``r_ready`` of the target port and ``pready`` of the register port are low.
+Each domain has its own active-low reset input, asserted asynchronously. The
+design releases it on the second rising edge of the domain's clock after the
+input rises, and that edge is where the reset ends. While a reset is asserted,
+and until it ends, the ports behind it accept nothing: ``aw_ready``,
+``w_ready``, ``ar_ready``, ``b_valid`` and ``r_valid`` of the initiator port,
+``aw_valid``, ``w_valid``, ``ar_valid``, ``b_ready`` and ``r_ready`` of the
+target port and ``pready`` of the register port are low. ``pready`` rises at
+the first tile clock edge after the tile reset ends.
+
 An initiator port also accepts nothing while the network is in reset, and
-opens at most 6 network cycles and 3 tile cycles after both resets end. With
-``tile_sync`` set it opens in the first cycle after both resets end.
+opens only after both resets have ended. With ``tile_sync`` set it opens in
+the first cycle after the later of the two ends. With ``tile_sync`` clear it
+opens at most 6 network cycles plus 3 tile cycles after the later of the two
+ends, which is the delay of the synchronizers between the domains.
 
 The outcome of each reset is given in the table below.
 
@@ -256,14 +261,16 @@ The outcome of each reset is given in the table below.
      - Outcome
    * - both domains together
      - Every packet in flight is lost. Nothing reaches any port after the
-       resets end, and the design accepts traffic in the first cycle after
-       both resets have ended.
+       resets end, and the ports open as stated above.
    * - network alone
      - Every packet in the network is lost. Each initiator port completes all
        of its outstanding transactions with SLVERR, in ID order, reads with
        full bursts of zero data. Each target port finishes any burst it has
        started (missing W beats are sent with zero strobes), discards the
        responses, and accepts no new request until those bursts are complete.
+       The registers keep their values. The network domain's copy of the QoS
+       settings takes its reset values during the reset and the register
+       values again two network cycles after the reset ends.
    * - one tile alone
      - The tile's ports close. Requests of other tiles to this tile are
        answered with SLVERR without reaching its SRAM, and each request
@@ -274,7 +281,8 @@ The outcome of each reset is given in the table below.
        off by the reset may be performed at its target with zero strobes for
        the missing bytes. The initiator port reopens when the tile leaves
        reset; a write is held there, with any request behind it, until every
-       request of an older reset epoch has been answered.
+       request of an older reset epoch has been answered. The tile's
+       registers, the error capture included, return to their reset values.
 
 The outcome of a reset gives the following guarantees, which a testbench can
 check:
@@ -649,13 +657,24 @@ At each of the two port choices a waiting low packet is passed by at most 4
 high packets. The packet sent after the fourth is the low one, and the count
 starts again whenever a low packet is sent.
 
+Under load the high class is faster on average. With every source holding
+eight reads and eight writes of 256 bytes outstanding to uniformly random
+tiles, each source sending one class, the mean request latency of the high
+class is at least 10 % below that of the low class. The latency runs from the
+AR or AW handshake at the initiator port to AR or AW valid at the target
+port.
+
 The bucket counts in units of 1/256 token. In every network cycle the count
 becomes ``min(count + RATE - 256 f, 256 D)``, where *f* is 1 when a flit is
 injected and *D* is ``DEPTH``, or ``max_pkt`` when ``DEPTH`` is smaller. A
 header may be injected only in a cycle that follows an edge after which the
-count is at least 256. The count is zero after a network reset and is held at
-``256 D`` while ``QOS_EN`` is clear, so enabling the regulator starts with a
-full bucket.
+count is at least 256. The count is held at ``256 D`` while ``QOS_EN`` is
+clear, so enabling the regulator starts with a full bucket. After a network
+reset the regulator sees ``QOS_EN`` clear until the settings have crossed
+again (section 4), so it also starts with a full bucket. A tile reset alone
+leaves the count as it is, but it clears ``QOS_EN`` with the other
+registers, so the count is held at ``256 D`` from two to three network cycles
+after the tile reset is asserted.
 
 11. Observation points
 ======================
