@@ -781,9 +781,9 @@ arrived, or that holds no VC, delays no other branch.
 4.2 Priority
 ------------
 
-A header is high when ``qos_high`` is set or its age has reached
-``age_threshold``. A unicast header ages for every cycle it waits at the
-front of its VC. A multicast header ages while any of its branches waits for
+A header is high when ``qos_high`` is set, or when its age has reached
+``age_threshold`` and the age hold is off. A unicast header ages for every
+cycle it waits at the front of its VC. A multicast header ages while any of its branches waits for
 a VC and restarts when a branch is granted. Age saturates at 15 and is
 compared among the headers of one input. Across inputs the allocators use one
 least-recently-served order that is the same at every output, because an age
@@ -808,6 +808,13 @@ given in the table below.
    * - switch, per output
      - flits of packets that hold their VCs by an input rank that rotates by
        one in every cycle, then headers in the order of VC allocation
+
+The age hold keeps aged low headers from ranking with the high class. It is
+on while a header with ``qos_high`` set asked for a VC at the router in the
+cycle before, so both of its inputs are registers. It stays on for at most
+*5V* cycles in a row (*V* VCs per input) and is then off for the next *5V*
+cycles whatever the traffic. Claims and the age compare among the headers of
+one input are not affected.
 
 A unicast header whose age has reached ``age_threshold`` and that finds no VC
 claims its escape VC (VC0 on the local output). Of a multicast header only the
@@ -848,7 +855,10 @@ With *V* VCs per input the router guarantees the following:
 2. A high header whose target VC can take it in every cycle, or whose claim
    finds the output free of claims, is granted within 5 *V* cycles. A
    multicast header is served when any of its branches is granted, so each
-   further branch waiting for a VC adds at most one such bound.
+   further branch waiting for a VC adds at most one such bound. A low header
+   that has reached ``age_threshold`` is high in a window of 5 *V*
+   consecutive cycles at least once in every 10 *V* cycles, so it is granted
+   within 10 *V* cycles.
 3. A claimed VC admits nothing else, so it can take its claimant once the
    packets already admitted to it have drained, and rule 2 then applies.
 

@@ -645,9 +645,12 @@ ports and crossings keeps arrival order, so packets of one direction leave a
 port in the order of their bursts, and AXI order, the hazard hold (section
 6.4) and the reset outcomes are the same for both classes.
 
-- A router allocating a channel ranks high headers first. A header that has
-  waited ``age_threshold`` cycles at the front of its channel ranks as high
-  whatever its class.
+- A router allocating a channel ranks high headers first. A low header that
+  has waited ``age_threshold`` cycles at the front of its channel ranks as
+  high too, except while a high header is waiting at that router. That
+  exception lasts at most 5 *V* cycles in a row (*V* channels per input) and
+  is followed by 5 *V* cycles without it, so an aged low header is still
+  served within a bounded time.
 - An initiator port whose next read packet and next write packet are both
   ready, and of different classes, sends the high one first.
 - A target port whose next write ack and next read response are both ready,

@@ -190,13 +190,14 @@ module wn_router
   logic [Ports-1:0][NumVcs-1:0][    Ports-1:0] ns_ports;
   logic [Ports-1:0][NumVcs-1:0][    Ports-1:0] va_branch;
   logic [Ports-1:0][NumVcs-1:0]                high;
+  logic                                        age_held;
 
   // A multicast branch without a VC asks for one, and the branches that hold
   // theirs read at the lowest ready cursor (vc_pick)
   always_comb begin
     for (int i = 0; i < Ports; i++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        high[i][v] = vc_info[i][v].qos_high || (age_q[i][v] >= AgeLimit);
+        high[i][v] = vc_info[i][v].qos_high || ((age_q[i][v] >= AgeLimit) && !age_held);
         if (McMask[v]) begin
           va_branch[i][v] = vc_branch[i][v] & ~held_q[i][v];
           is_tail[i][v]   = vc_tail[i][v];
@@ -210,6 +211,51 @@ module wn_router
           hdr_req[i][v] = vc_ready[i][v] && vc_head[i][v] && (held_q[i][v] == '0);
           ns_req[i][v] = vc_ready[i][v] && (held_q[i][v] != '0);
           ns_ports[i][v] = held_q[i][v];
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Class ahead of age
+  // --------------------------------------------------------------------------
+
+  // While a high-class header waits here, an aged low header does not rank as
+  // high, for at most AgeHoldCycles cycles in a row. The next AgeHoldCycles
+  // cycles rank it high again, so the grant bound of an aged header is twice
+  // that of a high one. Both flags are registered ahead of the allocators.
+  localparam int unsigned AgeHoldCycles = 5 * NumVcs;
+  localparam int unsigned PhaseBits = $clog2(AgeHoldCycles);
+
+  logic                 qos_waiting_q;
+  logic                 age_relief_q;
+  logic [PhaseBits-1:0] age_phase_q;
+  logic                 qos_waiting;
+
+  always_comb begin
+    qos_waiting = 1'b0;
+    for (int i = 0; i < Ports; i++) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        qos_waiting = qos_waiting || (hdr_req[i][v] && vc_info[i][v].qos_high);
+      end
+    end
+  end
+
+  assign age_held = qos_waiting_q && !age_relief_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      qos_waiting_q <= 1'b0;
+      age_relief_q  <= 1'b0;
+      age_phase_q   <= '0;
+    end else begin
+      qos_waiting_q <= qos_waiting;
+      if (age_held || age_relief_q) begin
+        if (age_phase_q == PhaseBits'(AgeHoldCycles - 1)) begin
+          age_phase_q  <= '0;
+          age_relief_q <= !age_relief_q;
+        end else begin
+          age_phase_q <= age_phase_q + 1'b1;
         end
       end
     end
@@ -468,6 +514,9 @@ module wn_router
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  a_age_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   age_phase_q <= PhaseBits'(AgeHoldCycles - 1));
   initial begin
     assert (cfg_valid(Cfg))
     else $fatal(1, "wn_router: configuration out of range");
