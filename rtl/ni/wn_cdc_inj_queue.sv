@@ -65,6 +65,7 @@ module wn_cdc_inj_queue
   logic                     drop;
   logic                     front_open;
   logic                     front_started;
+  logic                     front_dropped;
 
   assign in_image        = {in_be_i[FlitBytes-1:0], in_data_i[Cfg.flit_width-1:0]};
   assign in_ready_o      = in_head_i ? (hdr_count_q != HdrCountBits'(HdrDepth)) : data_in_ready;
@@ -85,7 +86,11 @@ module wn_cdc_inj_queue
   assign front_started   = CutThrough && front_open && ((open_entries_q != '0) || data_in);
   assign front_committed = (committed_q != '0) || commit_now || front_started;
 
-  assign hdr_valid_o     = bypass || ((hdr_count_q != '0) && front_committed && !drop);
+  // A drop withdraws the front only when the front is the packet it removes.
+  // A committed header already offered ahead of it must stay valid.
+  assign front_dropped   = drop && front_open;
+
+  assign hdr_valid_o     = bypass || ((hdr_count_q != '0) && front_committed && !front_dropped);
   assign hdr_o           = (hdr_count_q == '0) ? in_image : hdr_mem_q[hdr_rd_q];
   assign hdr_pop         = hdr_valid_o && hdr_ready_i && !bypass;
   assign hdr_push        = hdr_in && !(bypass && hdr_ready_i);
