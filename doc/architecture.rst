@@ -614,7 +614,8 @@ response injection paths. The sizes are given in the table below.
      - ``2 * max_pkt`` flits, one registered credit per flit
    * - port opening, asynchronous mode
      - at most 6 network cycles and 3 tile cycles after both resets end
-       (section 7.5)
+       (section 7.5), later while responses of four resets earlier are owed
+       (section 7.2)
    * - port opening, ``tile_sync`` set
      - first cycle after both resets end
    * - expected-response counters
@@ -845,12 +846,15 @@ given in the table below.
      - flits of packets that hold their VCs by an input rank that rotates by
        one in every cycle, then headers in the order of VC allocation
 
-The age hold keeps aged low headers from ranking with the high class. It is
-on while a header with ``qos_high`` set asked for a VC at the router in the
-cycle before, so both of its inputs are registers. It stays on for at most
-*5V* cycles in a row (*V* VCs per input) and is then off for the next *5V*
-cycles whatever the traffic. Claims and the age compare among the headers of
-one input are not affected.
+The age hold keeps aged low headers from ranking with the high class. A
+free-running frame of 10 *V* cycles (*V* VCs per input) divides time at each
+router. The hold is on in a cycle of the first 5 *V* cycles of a frame when a
+header with ``qos_high`` set asked for a VC at the router in the cycle
+before, so both of its inputs are registers. The last 5 *V* cycles of every
+frame are free of it whatever the traffic. A header that holds a claim ranks
+as high whatever the hold. The per-input arbiter uses the same rank, so while
+the hold is on an input offers its high headers ahead of an aged low one,
+also when the low one's output is idle.
 
 A unicast header whose age has reached ``age_threshold`` and that finds no VC
 claims its escape VC (VC0 on the local output). Of a multicast header only the
@@ -894,11 +898,15 @@ With *V* VCs per input the router guarantees the following:
    finds the output free of claims, is granted within 5 *V* cycles. A
    multicast header is served when any of its branches is granted, so each
    further branch waiting for a VC adds at most one such bound. A low header
-   that has reached ``age_threshold`` is high in a window of 5 *V*
-   consecutive cycles at least once in every 10 *V* cycles, so it is granted
-   within 10 *V* cycles.
+   that has reached ``age_threshold`` is high through the last 5 *V* cycles
+   of every frame. The first whole such window begins at most 10 *V* - 1
+   cycles after it reaches the threshold, so it is granted within 15 *V* - 1
+   cycles of that. A multicast header's age restarts when a branch is
+   granted, and ``age_threshold`` is at most 5 *V*, so each further branch
+   adds at most 15 *V* - 1 cycles.
 3. A claimed VC admits nothing else, so it can take its claimant once the
-   packets already admitted to it have drained, and rule 2 then applies.
+   packets already admitted to it have drained. A claimant ranks as high
+   whatever the age hold, and rule 2 then applies.
 
 4.4 Stage-1 level budget
 ------------------------

@@ -564,3 +564,82 @@ findings in the table below.
        before repair, on allocation paths that end in the output ports and
        the claim registers. Known issue 1 gives the figures.
      - ``make synth-unit UNIT=wn_router``, ``make synth``
+
+8. Priority under load
+======================
+
+The class choices of the ports and the router's age hold (Waratah-NoC
+Microarchitecture, section 4.2, and interface specification, section 10) were
+reviewed from the requirements and that text alone, on an aged low header
+against a stream of high headers with one quiet cycle, a header that ages
+inside a free window, a low claimant, a held multicast copy behind high reads
+and a fourth tile reset. Deadlock freedom, the counter widths and the order
+within an ID were found unchanged. The findings are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 27 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 53
+     - The age hold restarted its run after one cycle without a high request,
+       so a run of 5 *V* - 1 held cycles and one free cycle repeated forever,
+       and an aged low header that lost its one free cycle was never granted.
+     - starvation
+     - The hold is allowed only in the first 5 *V* cycles of a free-running
+       frame of 10 *V* cycles (Microarchitecture, section 4.2).
+     - ``make test-router``; no directed case yet
+   * - 54
+     - The bound of 10 *V* cycles for an aged low header did not follow. A
+       header that ages inside a free window can wait to the end of the next
+       one, 15 *V* - 1 cycles, and a multicast header whose age restarts
+       after a branch can wait as long again for each further branch.
+     - major
+     - Rule 2 of section 4.3 and interface section 10 give 15 *V* - 1 cycles
+       from the threshold, and as much again for each further branch.
+     - none, no check uses the bound
+   * - 55
+     - A claimant could be low under the hold, so a claimed escape VC stayed
+       idle while high packets took the other VCs, and a high header that
+       needed the claimed VC waited for the low bound.
+     - starvation
+     - A header that holds a claim ranks as high whatever the hold, and rule
+       3 says so.
+     - ``make test-router``
+   * - 56
+     - The hold also changes the per-input choice, so an input can offer a
+       high header that keeps losing while its aged low header for an idle
+       output waits, and the text said the per-input order was unchanged.
+     - minor
+     - Accepted and stated in section 4.2. Applying the hold at the output
+       arbiter alone needs the candidate's own class after the per-input
+       choice, which would lengthen stage 1.
+     - none
+   * - 57
+     - The interface described the hold as lasting while a high header waits,
+       where the design uses a request in the cycle before, and it did not
+       give the multicast age restart.
+     - minor
+     - Interface section 10 now uses the wording of section 4.2.
+     - none
+   * - 58
+     - The interface said a waiting low packet is passed by at most four high
+       packets, but a low packet that cannot be sent (no multicast credit)
+       can be passed without limit, and must be so that reads do not stop
+       behind a held multicast copy.
+     - major
+     - The rule covers a low packet that is ready, and only choices in which
+       both sides are ready count.
+     - ``make test-targ`` and ``make test-rob`` (``a_low_served``,
+       ``a_high_run``)
+   * - 59
+     - The port opening bound of interface section 4 left out the case in
+       which the initiator guard still owes responses of four resets earlier,
+       which can keep the port closed for thousands of cycles.
+     - major
+     - Interface section 4 and its reset table state the exception.
+     - ``make test-cdc-reset`` (four tile resets)

@@ -249,7 +249,10 @@ An initiator port also accepts nothing while the network is in reset, and
 opens only after both resets have ended. With ``tile_sync`` set it opens in
 the first cycle after the later of the two ends. With ``tile_sync`` clear it
 opens at most 6 network cycles plus 3 tile cycles after the later of the two
-ends, which is the delay of the synchronizers between the domains.
+ends, which is the delay of the synchronizers between the domains. These
+figures do not apply while the initiator guard still waits for responses of
+a tile reset four resets earlier (Waratah-NoC Microarchitecture, section
+7.2). The port then stays closed until those responses have arrived.
 
 The outcome of each reset is given in the table below.
 
@@ -281,8 +284,10 @@ The outcome of each reset is given in the table below.
        off by the reset may be performed at its target with zero strobes for
        the missing bytes. The initiator port reopens when the tile leaves
        reset; a write is held there, with any request behind it, until every
-       request of an older reset epoch has been answered. The tile's
-       registers, the error capture included, return to their reset values.
+       request of an older reset epoch has been answered. It stays closed
+       longer while responses of four resets earlier are still owed. The
+       tile's registers, the error capture included, return to their reset
+       values.
 
 The outcome of a reset gives the following guarantees, which a testbench can
 check:
@@ -645,20 +650,26 @@ ports and crossings keeps arrival order, so packets of one direction leave a
 port in the order of their bursts, and AXI order, the hazard hold (section
 6.4) and the reset outcomes are the same for both classes.
 
-- A router allocating a channel ranks high headers first. A low header that
-  has waited ``age_threshold`` cycles at the front of its channel ranks as
-  high too, except while a high header is waiting at that router. That
-  exception lasts at most 5 *V* cycles in a row (*V* channels per input) and
-  is followed by 5 *V* cycles without it, so an aged low header is still
-  served within a bounded time.
+- A router allocating a channel ranks high headers first. A low header whose
+  age has reached ``age_threshold`` ranks as high too, except under the age
+  hold. A unicast header ages in every cycle it waits at the front of its
+  channel, and a multicast header's age restarts when one of its branches is
+  granted. The hold applies in a cycle that follows a cycle in which a high
+  header asked for a channel at that router, and only in the first 5 *V*
+  cycles of a free-running frame of 10 *V* cycles (*V* channels per input).
+  A header that holds a claim on a channel is exempt. An aged low header is
+  therefore granted within 15 *V* - 1 cycles of reaching ``age_threshold``
+  wherever rule 2 of the Waratah-NoC Microarchitecture, section 4.3, applies.
 - An initiator port whose next read packet and next write packet are both
   ready, and of different classes, sends the high one first.
 - A target port whose next write ack and next read response are both ready,
   and of different classes, sends the high one first.
 
-At each of the two port choices a waiting low packet is passed by at most 4
-high packets. The packet sent after the fourth is the low one, and the count
-starts again whenever a low packet is sent.
+At each of the two port choices a low packet that is ready to be sent (its
+reorder slot, multicast credit and hazard hold permitting) is passed by at
+most 4 high packets. Only choices in which both sides are ready count. The
+packet sent after the fourth such pass is the low one, and the count starts
+again whenever a low packet is sent.
 
 Under load the high class is faster on average. With every source holding
 eight reads and eight writes of 256 bytes outstanding to uniformly random

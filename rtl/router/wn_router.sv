@@ -191,13 +191,15 @@ module wn_router
   logic [Ports-1:0][NumVcs-1:0][    Ports-1:0] va_branch;
   logic [Ports-1:0][NumVcs-1:0]                high;
   logic                                        age_held;
+  logic [Ports-1:0][NumVcs-1:0]                claimant;
 
   // A multicast branch without a VC asks for one, and the branches that hold
   // theirs read at the lowest ready cursor (vc_pick)
   always_comb begin
     for (int i = 0; i < Ports; i++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        high[i][v] = vc_info[i][v].qos_high || ((age_q[i][v] >= AgeLimit) && !age_held);
+        high[i][v] = vc_info[i][v].qos_high ||
+            ((age_q[i][v] >= AgeLimit) && (!age_held || claimant[i][v]));
         if (McMask[v]) begin
           va_branch[i][v] = vc_branch[i][v] & ~held_q[i][v];
           is_tail[i][v]   = vc_tail[i][v];
@@ -220,16 +222,16 @@ module wn_router
   // Class ahead of age
   // --------------------------------------------------------------------------
 
-  // While a high-class header waits here, an aged low header does not rank as
-  // high, for at most AgeHoldCycles cycles in a row. The next AgeHoldCycles
-  // cycles rank it high again, so the grant bound of an aged header is twice
-  // that of a high one. Both flags are registered ahead of the allocators.
+  // While a high-class header asked for a VC in the cycle before, an aged low
+  // header does not rank as high, except one that holds a claim. The hold is
+  // allowed only in the first AgeHoldCycles cycles of a free-running frame of
+  // twice that length, so every frame ends with AgeHoldCycles cycles without
+  // it whatever the traffic. Both inputs of the hold are registers.
   localparam int unsigned AgeHoldCycles = 5 * NumVcs;
-  localparam int unsigned PhaseBits = $clog2(AgeHoldCycles);
+  localparam int unsigned FrameBits = $clog2(2 * AgeHoldCycles);
 
   logic                 qos_waiting_q;
-  logic                 age_relief_q;
-  logic [PhaseBits-1:0] age_phase_q;
+  logic [FrameBits-1:0] age_frame_q;
   logic                 qos_waiting;
 
   always_comb begin
@@ -241,23 +243,15 @@ module wn_router
     end
   end
 
-  assign age_held = qos_waiting_q && !age_relief_q;
+  assign age_held = qos_waiting_q && (age_frame_q < FrameBits'(AgeHoldCycles));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       qos_waiting_q <= 1'b0;
-      age_relief_q  <= 1'b0;
-      age_phase_q   <= '0;
+      age_frame_q   <= '0;
     end else begin
       qos_waiting_q <= qos_waiting;
-      if (age_held || age_relief_q) begin
-        if (age_phase_q == PhaseBits'(AgeHoldCycles - 1)) begin
-          age_phase_q  <= '0;
-          age_relief_q <= !age_relief_q;
-        end else begin
-          age_phase_q <= age_phase_q + 1'b1;
-        end
-      end
+      age_frame_q   <= (age_frame_q == FrameBits'(2 * AgeHoldCycles - 1)) ? '0 : age_frame_q + 1'b1;
     end
   end
 
@@ -311,7 +305,8 @@ module wn_router
       .req_vc_o    (req_vc),
       .req_len_o   (req_len),
       .req_high_o  (spec_high),
-      .order_o     (va_order)
+      .order_o     (va_order),
+      .claimant_o  (claimant)
   );
 
   // --------------------------------------------------------------------------
@@ -514,9 +509,9 @@ module wn_router
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_age_phase :
+  a_age_frame :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   age_phase_q <= PhaseBits'(AgeHoldCycles - 1));
+                   age_frame_q <= FrameBits'(2 * AgeHoldCycles - 1));
   initial begin
     assert (cfg_valid(Cfg))
     else $fatal(1, "wn_router: configuration out of range");

@@ -30,7 +30,8 @@ module wn_vcalloc
     output logic         [Ports-1:0][    Ports-1:0][ WnVcBits-1:0] req_vc_o,
     output logic         [Ports-1:0][WnLenBits-1:0]                req_len_o,
     output logic         [Ports-1:0]                               req_high_o,
-    output logic         [Ports-1:0][    Ports-1:0]                order_o
+    output logic         [Ports-1:0][    Ports-1:0]                order_o,
+    output logic         [Ports-1:0][   NumVcs-1:0]                claimant_o
 );
 
   localparam int unsigned PrioBits = 1 + WnAgeBits;
@@ -102,6 +103,14 @@ module wn_vcalloc
   } claim_t;
 
   claim_t [Ports-1:0] claim_q;
+
+  // Headers that hold a claim, taken from the claim registers
+  always_comb begin
+    claimant_o = '0;
+    for (int o = 0; o < Ports; o++) begin
+      if (claim_q[o].valid) claimant_o[claim_q[o].in][claim_q[o].owner] = 1'b1;
+    end
+  end
 
   function automatic logic pick_flag(input logic [NumVcs-1:0] flags, input vc_t w);
     logic flag;
