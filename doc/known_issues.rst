@@ -110,15 +110,15 @@ open; a release has all its features and no known data corruption or hang.
        first and runs every other check beside them (Verification, section
        9).
    * - 11
-     - ``test-cdc-reset-cut`` fails on an assertion (``a_hdr_stable`` in
-       ``wn_cdc_inj_queue``) in the build with one clock. With the response
-       credits used up, complete responses wait in the target's injection
-       queue, and a tile reset cuts the response being written behind them.
-       The queue then drops its front header valid for one cycle while that
-       header is not taken.
-     - The flush gates the valid of whichever header is at the front, also
-       when that header belongs to a complete packet. The case runs in
-       ``make test`` without failing it, until the queue is fixed.
+     - ``test-cdc-reset-cut`` fails in the build with one clock (cfg 2): after
+       a tile reset cuts a response queued behind complete ones with the
+       response credits used up, a new request passes the target guard after
+       1 of its 3 error responses.
+     - The injection queue no longer withdraws a complete header at its front
+       when the flush drops the packet behind it, which was the first failure
+       of this case. The target guard's order of error responses and new
+       requests in this case is not yet analysed. The case runs in
+       ``make test`` without failing it.
    * - 12
      - The target port test (``make test-targ``) reports a W gap in an
        early-started INCR burst of the ``tile_sync`` configurations when its
