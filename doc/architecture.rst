@@ -852,9 +852,13 @@ router. The hold is on in a cycle of the first 5 *V* cycles of a frame when a
 header with ``qos_high`` set asked for a VC at the router in the cycle
 before, so both of its inputs are registers. The last 5 *V* cycles of every
 frame are free of it whatever the traffic. A header that holds a claim ranks
-as high whatever the hold. The per-input arbiter uses the same rank, so while
-the hold is on an input offers its high headers ahead of an aged low one,
-also when the low one's output is idle.
+as high whatever the hold. The per-input arbiter ranks an aged header as high
+without the hold, so an input still offers an aged low header toward an idle
+output. The input's candidate counts as high at the outputs when any header
+the input offers is high with the hold applied, because that is taken from
+the requests ahead of the per-input arbiter. An aged low candidate can
+therefore still rank high in a cycle in which a high header of the same
+input also asks.
 
 A unicast header whose age has reached ``age_threshold`` and that finds no VC
 claims its escape VC (VC0 on the local output). Of a multicast header only the

@@ -615,10 +615,11 @@ within an ID were found unchanged. The findings are given in the table below.
        high header that keeps losing while its aged low header for an idle
        output waits, and the text said the per-input order was unchanged.
      - minor
-     - Accepted and stated in section 4.2. Applying the hold at the output
-       arbiter alone needs the candidate's own class after the per-input
-       choice, which would lengthen stage 1.
-     - none
+     - The per-input arbiter ranks an aged header as high without the hold.
+       The candidate's rank at the outputs is still taken from the requests
+       ahead of the per-input arbiter, so it can count as high when another
+       header of the input is, which section 4.2 states.
+     - ``make test-router`` (``a_cand_high``)
    * - 57
      - The interface described the hold as lasting while a high header waits,
        where the design uses a request in the cycle before, and it did not

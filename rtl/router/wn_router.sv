@@ -190,6 +190,7 @@ module wn_router
   logic [Ports-1:0][NumVcs-1:0][    Ports-1:0] ns_ports;
   logic [Ports-1:0][NumVcs-1:0][    Ports-1:0] va_branch;
   logic [Ports-1:0][NumVcs-1:0]                high;
+  logic [Ports-1:0][NumVcs-1:0]                rank_high;
   logic                                        age_held;
   logic [Ports-1:0][NumVcs-1:0]                claimant;
 
@@ -198,6 +199,7 @@ module wn_router
   always_comb begin
     for (int i = 0; i < Ports; i++) begin
       for (int v = 0; v < NumVcs; v++) begin
+        rank_high[i][v] = vc_info[i][v].qos_high || (age_q[i][v] >= AgeLimit);
         high[i][v] = vc_info[i][v].qos_high ||
             ((age_q[i][v] >= AgeLimit) && (!age_held || claimant[i][v]));
         if (McMask[v]) begin
@@ -291,6 +293,7 @@ module wn_router
       .branch_i    (va_branch),
       .info_i      (vc_info),
       .high_i      (high),
+      .rank_high_i (rank_high),
       .age_i       (age_q),
       .can_max_i   (can_max),
       .can_one_i   (can_one),

@@ -16,6 +16,7 @@ module wn_vcalloc
     input  logic         [Ports-1:0][   NumVcs-1:0][    Ports-1:0] branch_i,
     input  wn_hdr_info_t [Ports-1:0][   NumVcs-1:0]                info_i,
     input  logic         [Ports-1:0][   NumVcs-1:0]                high_i,
+    input  logic         [Ports-1:0][   NumVcs-1:0]                rank_high_i,
     input  logic         [Ports-1:0][   NumVcs-1:0][WnAgeBits-1:0] age_i,
     input  logic         [Ports-1:0][   NumVcs-1:0]                can_max_i,
     input  logic         [Ports-1:0][   NumVcs-1:0]                can_one_i,
@@ -290,7 +291,7 @@ module wn_vcalloc
       for (int v = 0; v < NumVcs; v++) begin
         eligible[i][v]    = hdr_req_i[i][v] && asks[i][v];
         whole_fit[i][v]   = (fit[i][v] == want[i][v]);
-        header_prio[i][v] = {high_i[i][v], age_i[i][v]};
+        header_prio[i][v] = {rank_high_i[i][v], age_i[i][v]};
       end
     end
   end
@@ -549,7 +550,7 @@ module wn_vcalloc
                        hdr_req_i[i][v] |-> asks[i][v] == (|want[i][v]));
     end
     a_cand_high :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) cand_high[i] == |(cand[i] & high_i[i]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) |(cand[i] & high_i[i]) |-> cand_high[i]);
   end
 
   for (genvar i = 0; i < Ports; i++) begin : g_branch_check
