@@ -190,18 +190,13 @@ module wn_router
   logic [Ports-1:0][NumVcs-1:0][    Ports-1:0] ns_ports;
   logic [Ports-1:0][NumVcs-1:0][    Ports-1:0] va_branch;
   logic [Ports-1:0][NumVcs-1:0]                high;
-  logic [Ports-1:0][NumVcs-1:0]                rank_high;
-  logic                                        age_held;
-  logic [Ports-1:0][NumVcs-1:0]                claimant;
 
   // A multicast branch without a VC asks for one, and the branches that hold
   // theirs read at the lowest ready cursor (vc_pick)
   always_comb begin
     for (int i = 0; i < Ports; i++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        rank_high[i][v] = vc_info[i][v].qos_high || (age_q[i][v] >= AgeLimit);
-        high[i][v] = vc_info[i][v].qos_high ||
-            ((age_q[i][v] >= AgeLimit) && (!age_held || claimant[i][v]));
+        high[i][v] = vc_info[i][v].qos_high || (age_q[i][v] >= AgeLimit);
         if (McMask[v]) begin
           va_branch[i][v] = vc_branch[i][v] & ~held_q[i][v];
           is_tail[i][v]   = vc_tail[i][v];
@@ -217,43 +212,6 @@ module wn_router
           ns_ports[i][v] = held_q[i][v];
         end
       end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Class ahead of age
-  // --------------------------------------------------------------------------
-
-  // While a high-class header asked for a VC in the cycle before, an aged low
-  // header does not rank as high, except one that holds a claim. The hold is
-  // allowed only in the first AgeHoldCycles cycles of a free-running frame of
-  // twice that length, so every frame ends with AgeHoldCycles cycles without
-  // it whatever the traffic. Both inputs of the hold are registers.
-  localparam int unsigned AgeHoldCycles = 5 * NumVcs;
-  localparam int unsigned FrameBits = $clog2(2 * AgeHoldCycles);
-
-  logic                 qos_waiting_q;
-  logic [FrameBits-1:0] age_frame_q;
-  logic                 qos_waiting;
-
-  always_comb begin
-    qos_waiting = 1'b0;
-    for (int i = 0; i < Ports; i++) begin
-      for (int v = 0; v < NumVcs; v++) begin
-        qos_waiting = qos_waiting || (hdr_req[i][v] && vc_info[i][v].qos_high);
-      end
-    end
-  end
-
-  assign age_held = qos_waiting_q && (age_frame_q < FrameBits'(AgeHoldCycles));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      qos_waiting_q <= 1'b0;
-      age_frame_q   <= '0;
-    end else begin
-      qos_waiting_q <= qos_waiting;
-      age_frame_q   <= (age_frame_q == FrameBits'(2 * AgeHoldCycles - 1)) ? '0 : age_frame_q + 1'b1;
     end
   end
 
@@ -293,7 +251,6 @@ module wn_router
       .branch_i    (va_branch),
       .info_i      (vc_info),
       .high_i      (high),
-      .rank_high_i (rank_high),
       .age_i       (age_q),
       .can_max_i   (can_max),
       .can_one_i   (can_one),
@@ -308,8 +265,7 @@ module wn_router
       .req_vc_o    (req_vc),
       .req_len_o   (req_len),
       .req_high_o  (spec_high),
-      .order_o     (va_order),
-      .claimant_o  (claimant)
+      .order_o     (va_order)
   );
 
   // --------------------------------------------------------------------------
@@ -512,9 +468,6 @@ module wn_router
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_age_frame :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   age_frame_q <= FrameBits'(2 * AgeHoldCycles - 1));
   initial begin
     assert (cfg_valid(Cfg))
     else $fatal(1, "wn_router: configuration out of range");

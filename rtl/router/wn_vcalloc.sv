@@ -16,7 +16,6 @@ module wn_vcalloc
     input  logic         [Ports-1:0][   NumVcs-1:0][    Ports-1:0] branch_i,
     input  wn_hdr_info_t [Ports-1:0][   NumVcs-1:0]                info_i,
     input  logic         [Ports-1:0][   NumVcs-1:0]                high_i,
-    input  logic         [Ports-1:0][   NumVcs-1:0]                rank_high_i,
     input  logic         [Ports-1:0][   NumVcs-1:0][WnAgeBits-1:0] age_i,
     input  logic         [Ports-1:0][   NumVcs-1:0]                can_max_i,
     input  logic         [Ports-1:0][   NumVcs-1:0]                can_one_i,
@@ -31,8 +30,7 @@ module wn_vcalloc
     output logic         [Ports-1:0][    Ports-1:0][ WnVcBits-1:0] req_vc_o,
     output logic         [Ports-1:0][WnLenBits-1:0]                req_len_o,
     output logic         [Ports-1:0]                               req_high_o,
-    output logic         [Ports-1:0][    Ports-1:0]                order_o,
-    output logic         [Ports-1:0][   NumVcs-1:0]                claimant_o
+    output logic         [Ports-1:0][    Ports-1:0]                order_o
 );
 
   localparam int unsigned PrioBits = 1 + WnAgeBits;
@@ -104,14 +102,6 @@ module wn_vcalloc
   } claim_t;
 
   claim_t [Ports-1:0] claim_q;
-
-  // Headers that hold a claim, taken from the claim registers
-  always_comb begin
-    claimant_o = '0;
-    for (int o = 0; o < Ports; o++) begin
-      if (claim_q[o].valid) claimant_o[claim_q[o].in][claim_q[o].owner] = 1'b1;
-    end
-  end
 
   function automatic logic pick_flag(input logic [NumVcs-1:0] flags, input vc_t w);
     logic flag;
@@ -291,7 +281,7 @@ module wn_vcalloc
       for (int v = 0; v < NumVcs; v++) begin
         eligible[i][v]    = hdr_req_i[i][v] && asks[i][v];
         whole_fit[i][v]   = (fit[i][v] == want[i][v]);
-        header_prio[i][v] = {rank_high_i[i][v], age_i[i][v]};
+        header_prio[i][v] = {high_i[i][v], age_i[i][v]};
       end
     end
   end
@@ -550,7 +540,7 @@ module wn_vcalloc
                        hdr_req_i[i][v] |-> asks[i][v] == (|want[i][v]));
     end
     a_cand_high :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) |(cand[i] & high_i[i]) |-> cand_high[i]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cand_high[i] == |(cand[i] & high_i[i]));
   end
 
   for (genvar i = 0; i < Ports; i++) begin : g_branch_check
