@@ -818,9 +818,9 @@ arrived, or that holds no VC, delays no other branch.
 4.2 Priority
 ------------
 
-A header is high when ``qos_high`` is set, or when its age has reached
-``age_threshold`` and the age hold is off. A unicast header ages for every
-cycle it waits at the front of its VC. A multicast header ages while any of its branches waits for
+A header is high when ``qos_high`` is set or its age has reached
+``age_threshold``. A unicast header ages for every cycle it waits at the
+front of its VC. A multicast header ages while any of its branches waits for
 a VC and restarts when a branch is granted. Age saturates at 15 and is
 compared among the headers of one input. Across inputs the allocators use one
 least-recently-served order that is the same at every output, because an age
@@ -845,20 +845,6 @@ given in the table below.
    * - switch, per output
      - flits of packets that hold their VCs by an input rank that rotates by
        one in every cycle, then headers in the order of VC allocation
-
-The age hold keeps aged low headers from ranking with the high class. A
-free-running frame of 10 *V* cycles (*V* VCs per input) divides time at each
-router. The hold is on in a cycle of the first 5 *V* cycles of a frame when a
-header with ``qos_high`` set asked for a VC at the router in the cycle
-before, so both of its inputs are registers. The last 5 *V* cycles of every
-frame are free of it whatever the traffic. A header that holds a claim ranks
-as high whatever the hold. The per-input arbiter ranks an aged header as high
-without the hold, so an input still offers an aged low header toward an idle
-output. The input's candidate counts as high at the outputs when any header
-the input offers is high with the hold applied, because that is taken from
-the requests ahead of the per-input arbiter. An aged low candidate can
-therefore still rank high in a cycle in which a high header of the same
-input also asks.
 
 A unicast header whose age has reached ``age_threshold`` and that finds no VC
 claims its escape VC (VC0 on the local output). Of a multicast header only the
@@ -901,16 +887,9 @@ With *V* VCs per input the router guarantees the following:
 2. A high header whose target VC can take it in every cycle, or whose claim
    finds the output free of claims, is granted within 5 *V* cycles. A
    multicast header is served when any of its branches is granted, so each
-   further branch waiting for a VC adds at most one such bound. A low header
-   that has reached ``age_threshold`` is high through the last 5 *V* cycles
-   of every frame. The first whole such window begins at most 10 *V* - 1
-   cycles after it reaches the threshold, so it is granted within 15 *V* - 1
-   cycles of that. A multicast header's age restarts when a branch is
-   granted, and ``age_threshold`` is at most 5 *V*, so each further branch
-   adds at most 15 *V* - 1 cycles.
+   further branch waiting for a VC adds at most one such bound.
 3. A claimed VC admits nothing else, so it can take its claimant once the
-   packets already admitted to it have drained. A claimant ranks as high
-   whatever the age hold, and rule 2 then applies.
+   packets already admitted to it have drained, and rule 2 then applies.
 
 4.4 Stage-1 level budget
 ------------------------

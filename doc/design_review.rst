@@ -568,13 +568,16 @@ findings in the table below.
 8. Priority under load
 ======================
 
-The class choices of the ports and the router's age hold (Waratah-NoC
-Microarchitecture, section 4.2, and interface specification, section 10) were
-reviewed from the requirements and that text alone, on an aged low header
-against a stream of high headers with one quiet cycle, a header that ages
-inside a free window, a low claimant, a held multicast copy behind high reads
-and a fourth tile reset. Deadlock freedom, the counter widths and the order
-within an ID were found unchanged. The findings are given in the table below.
+The class choices of the ports and an age hold in the router (aged low
+headers kept from ranking high while high headers ask) were reviewed from the
+requirements and the text alone, on an aged low header against a stream of
+high headers with one quiet cycle, a header that ages inside a free window, a
+low claimant, a held multicast copy behind high reads and a fourth tile reset.
+Deadlock freedom, the counter widths and the order within an ID were found
+unchanged. The age hold was then withdrawn, because the router alone with it
+(``make synth-unit UNIT=wn_router``) had a worst path of -156 to -278 ps
+before repair against -40 ps without it. The findings are given in the table
+below.
 
 .. list-table::
    :header-rows: 1
@@ -587,45 +590,38 @@ within an ID were found unchanged. The findings are given in the table below.
      - Covered by
    * - 53
      - The age hold restarted its run after one cycle without a high request,
-       so a run of 5 *V* - 1 held cycles and one free cycle repeated forever,
-       and an aged low header that lost its one free cycle was never granted.
+       so a run of 5 *V* - 1 held cycles and one free cycle could repeat, and
+       an aged low header that lost its one free cycle was never granted.
      - starvation
-     - The hold is allowed only in the first 5 *V* cycles of a free-running
-       frame of 10 *V* cycles (Microarchitecture, section 4.2).
-     - ``make test-router``; no directed case yet
+     - The hold was withdrawn. A free-running frame that allowed the hold in
+       its first half only fixed the case, but the hold missed the clock.
+     - ``make test-router`` on the router without the hold
    * - 54
-     - The bound of 10 *V* cycles for an aged low header did not follow. A
-       header that ages inside a free window can wait to the end of the next
-       one, 15 *V* - 1 cycles, and a multicast header whose age restarts
-       after a branch can wait as long again for each further branch.
+     - The stated bound of 10 *V* cycles for an aged low header did not
+       follow. A header that ages inside a free window can wait 15 *V* - 1
+       cycles, and as long again for each further multicast branch.
      - major
-     - Rule 2 of section 4.3 and interface section 10 give 15 *V* - 1 cycles
-       from the threshold, and as much again for each further branch.
+     - The hold was withdrawn, so the bounds of section 4.3 are unchanged.
      - none, no check uses the bound
    * - 55
      - A claimant could be low under the hold, so a claimed escape VC stayed
-       idle while high packets took the other VCs, and a high header that
-       needed the claimed VC waited for the low bound.
+       idle while high packets took the other VCs.
      - starvation
-     - A header that holds a claim ranks as high whatever the hold, and rule
-       3 says so.
+     - The hold was withdrawn, so every claimant is aged and high again.
      - ``make test-router``
    * - 56
-     - The hold also changes the per-input choice, so an input can offer a
-       high header that keeps losing while its aged low header for an idle
-       output waits, and the text said the per-input order was unchanged.
+     - The hold also changed the per-input choice, so an input could offer a
+       high header that kept losing while its aged low header for an idle
+       output waited.
      - minor
-     - The per-input arbiter ranks an aged header as high without the hold.
-       The candidate's rank at the outputs is still taken from the requests
-       ahead of the per-input arbiter, so it can count as high when another
-       header of the input is, which section 4.2 states.
-     - ``make test-router`` (``a_cand_high``)
+     - The hold was withdrawn.
+     - ``make test-router``
    * - 57
-     - The interface described the hold as lasting while a high header waits,
-       where the design uses a request in the cycle before, and it did not
-       give the multicast age restart.
+     - The interface described the router rank differently from the
+       microarchitecture and did not give the multicast age restart.
      - minor
-     - Interface section 10 now uses the wording of section 4.2.
+     - Interface section 10 now gives the rank of Microarchitecture, section
+       4.2, with the restart.
      - none
    * - 58
      - The interface said a waiting low packet is passed by at most four high
@@ -642,5 +638,6 @@ within an ID were found unchanged. The findings are given in the table below.
        which the initiator guard still owes responses of four resets earlier,
        which can keep the port closed for thousands of cycles.
      - major
-     - Interface section 4 and its reset table state the exception.
+     - Interface section 4, its reset table and Microarchitecture, section
+       3.9, state the exception.
      - ``make test-cdc-reset`` (four tile resets)

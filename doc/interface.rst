@@ -651,15 +651,9 @@ port in the order of their bursts, and AXI order, the hazard hold (section
 6.4) and the reset outcomes are the same for both classes.
 
 - A router allocating a channel ranks high headers first. A low header whose
-  age has reached ``age_threshold`` ranks as high too, except under the age
-  hold. A unicast header ages in every cycle it waits at the front of its
-  channel, and a multicast header's age restarts when one of its branches is
-  granted. The hold applies in a cycle that follows a cycle in which a high
-  header asked for a channel at that router, and only in the first 5 *V*
-  cycles of a free-running frame of 10 *V* cycles (*V* channels per input).
-  A header that holds a claim on a channel is exempt. An aged low header is
-  therefore granted within 15 *V* - 1 cycles of reaching ``age_threshold``
-  wherever rule 2 of the Waratah-NoC Microarchitecture, section 4.3, applies.
+  age has reached ``age_threshold`` ranks as high too. A unicast header ages
+  in every cycle it waits at the front of its channel, and a multicast
+  header's age restarts when one of its branches is granted.
 - An initiator port whose next read packet and next write packet are both
   ready, and of different classes, sends the high one first.
 - A target port whose next write ack and next read response are both ready,

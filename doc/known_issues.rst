@@ -66,19 +66,22 @@ open; a release has all its features and no known data corruption or hang.
      - At saturation (``qos_priority_load``, 4x4, eight reads and eight writes
        outstanding per source) the mean request latency of the high class is
        not 10 % below that of the low class (interface specification, section
-       10). The 4x4 run of ``make test-top`` gives 45.4 network cycles for the
-       high class and 47.6 for the low class, 4.6 % apart. At two requests
+       10). The 4x4 run of ``make test-top`` gives 43.4 network cycles for the
+       high class and 45.2 for the low class, 4 % apart. At two requests
        outstanding (``qos_priority``) the high class is faster.
-     - The high class waits in the routers, mostly in the input VC queue and at
-       the output of the last router, where both classes share each VC in
+     - The high class waits in the routers, mostly in the input VC queues and
+       at the output of the last router, where both classes share each VC in
        arrival order. The interfaces hold a header for a cycle or two at this
        load, and every source of the test sends one class, so the port choices
-       of section 10 cannot help. The age hold of the router (Microarchitecture,
-       section 4.2) changed the gap by less than the spread between runs. With
-       aged headers never ranking high, the same test gave 41.9 and 45.8
-       cycles, so the rank alone cannot reach 10 %. Keeping the classes apart
-       in the VC queues would be the next step. The test is listed in
-       ``TOP_KNOWN_FAIL``.
+       of section 10 cannot help. A header that has waited ``age_threshold``
+       cycles ranks as high (Microarchitecture, section 4.2), so at this load
+       most low headers rank with the high ones. With aged headers never
+       ranking high the same test gave 41.9 and 45.8 cycles, so the rank alone
+       cannot reach 10 %. An age hold that kept aged low headers low while high
+       headers asked changed the gap by less than the spread between runs and
+       lengthened stage 1, and was withdrawn (Design review, section 8).
+       Keeping the classes apart in the VC queues would be the next step. The
+       test is listed in ``TOP_KNOWN_FAIL``.
    * - 7
      - ``random_full`` fails its own coverage check when it is run on the 4x4
        build, because a reset meets traffic fewer than the two times it asks
