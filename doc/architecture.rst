@@ -860,8 +860,11 @@ header arbiter of ``wn_ni_init`` chooses between the read and the write packet
 stream, and the response picker of ``wn_ni_targ`` between the write ack queue
 and the read response streamer. When both sides are ready and their classes
 differ, the high side is taken. A 3-bit counter per arbiter counts the high
-packets taken past a waiting low one and is cleared when a low packet is
-taken. At ``WnQosHighRun`` (4) the low side wins the next choice. Otherwise
+packets taken in such choices, saturates at ``WnQosHighRun`` (4) and is
+cleared when a low packet is taken. At 4 the low side wins the next such
+choice. A low packet that is not ready (no multicast credit, no reorder slot,
+a hazard hold, or a read response whose streamer is busy) is not counted as
+passed. Otherwise
 the arbiters alternate as before. The class of a target response is read from
 the context of its target ID. The queues in front of and behind these choices
 keep arrival order.
