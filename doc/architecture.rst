@@ -614,7 +614,8 @@ response injection paths. The sizes are given in the table below.
      - ``2 * max_pkt`` flits, one registered credit per flit
    * - port opening, asynchronous mode
      - at most 6 network cycles and 3 tile cycles after both resets end
-       (section 7.5)
+       (section 7.5), later while responses of four resets earlier are owed
+       (section 7.2)
    * - port opening, ``tile_sync`` set
      - first cycle after both resets end
    * - expected-response counters
@@ -853,6 +854,20 @@ packets use them and each needs the whole region. An output holds one claim
 at a time. No other packet is admitted to a claimed VC. A unicast claim ends
 when its owner is admitted on any output, and a multicast claim when its
 owner is admitted on the claimed output.
+
+The interfaces apply the class at two choices of their own. The request
+header arbiter of ``wn_ni_init`` chooses between the read and the write packet
+stream, and the response picker of ``wn_ni_targ`` between the write ack queue
+and the read response streamer. When both sides are ready and their classes
+differ, the high side is taken. A 3-bit counter per arbiter counts the high
+packets taken in such choices, saturates at ``WnQosHighRun`` (4) and is
+cleared when a low packet is taken. At 4 the low side wins the next such
+choice. A low packet that is not ready (no multicast credit, no reorder slot,
+a hazard hold, or a read response whose streamer is busy) is not counted as
+passed. Otherwise
+the arbiters alternate as before. The class of a target response is read from
+the context of its target ID. The queues in front of and behind these choices
+keep arrival order.
 
 4.3 Service bound
 -----------------

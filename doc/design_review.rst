@@ -564,3 +564,80 @@ findings in the table below.
        before repair, on allocation paths that end in the output ports and
        the claim registers. Known issue 1 gives the figures.
      - ``make synth-unit UNIT=wn_router``, ``make synth``
+
+8. Priority under load
+======================
+
+The class choices of the ports and an age hold in the router (aged low
+headers kept from ranking high while high headers ask) were reviewed from the
+requirements and the text alone, on an aged low header against a stream of
+high headers with one quiet cycle, a header that ages inside a free window, a
+low claimant, a held multicast copy behind high reads and a fourth tile reset.
+Deadlock freedom, the counter widths and the order within an ID were found
+unchanged. The age hold was then withdrawn, because the router alone with it
+(``make synth-unit UNIT=wn_router``) had a worst path of -156 to -278 ps
+before repair against -40 ps without it. The findings are given in the table
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 27 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 53
+     - The age hold restarted its run after one cycle without a high request,
+       so a run of 5 *V* - 1 held cycles and one free cycle could repeat, and
+       an aged low header that lost its one free cycle was never granted.
+     - starvation
+     - The hold was withdrawn. A free-running frame that allowed the hold in
+       its first half only fixed the case, but the hold missed the clock.
+     - ``make test-router`` on the router without the hold
+   * - 54
+     - The stated bound of 10 *V* cycles for an aged low header did not
+       follow. A header that ages inside a free window can wait 15 *V* - 1
+       cycles, and as long again for each further multicast branch.
+     - major
+     - The hold was withdrawn, so the bounds of section 4.3 are unchanged.
+     - none, no check uses the bound
+   * - 55
+     - A claimant could be low under the hold, so a claimed escape VC stayed
+       idle while high packets took the other VCs.
+     - starvation
+     - The hold was withdrawn, so every claimant is aged and high again.
+     - ``make test-router``
+   * - 56
+     - The hold also changed the per-input choice, so an input could offer a
+       high header that kept losing while its aged low header for an idle
+       output waited.
+     - minor
+     - The hold was withdrawn.
+     - ``make test-router``
+   * - 57
+     - The interface described the router rank differently from the
+       microarchitecture and did not give the multicast age restart.
+     - minor
+     - Interface section 10 now gives the rank of Microarchitecture, section
+       4.2, with the restart.
+     - none
+   * - 58
+     - The interface said a waiting low packet is passed by at most four high
+       packets, but a low packet that cannot be sent (no multicast credit)
+       can be passed without limit, and must be so that reads do not stop
+       behind a held multicast copy.
+     - major
+     - The rule covers a low packet that is ready, and only choices in which
+       both sides are ready count.
+     - ``make test-targ`` and ``make test-rob`` (``a_low_served``,
+       ``a_high_run``)
+   * - 59
+     - The port opening bound of interface section 4 left out the case in
+       which the initiator guard still owes responses of four resets earlier,
+       which can keep the port closed for thousands of cycles.
+     - major
+     - Interface section 4, its reset table and Microarchitecture, section
+       3.9, state the exception.
+     - ``make test-cdc-reset`` (four tile resets)

@@ -236,15 +236,23 @@ target port and registers. With ``tile_sync`` clear the two are asynchronous.
 With ``tile_sync`` set the tile clocks must be the network clock, and every
 crossing is a synchronous FIFO with the same behaviour.
 
-Each domain has its own active-low reset, asserted asynchronously and released
-synchronously inside the design. While a reset is asserted, and until the
-logic behind a port is out of reset, that port accepts nothing:
-``aw_ready``, ``w_ready``, ``ar_ready``, ``b_valid`` and ``r_valid`` of the
-initiator port, ``aw_valid``, ``w_valid``, ``ar_valid``, ``b_ready`` and
-``r_ready`` of the target port and ``pready`` of the register port are low.
+Each domain has its own active-low reset input, asserted asynchronously. The
+design releases it on the second rising edge of the domain's clock after the
+input rises, and that edge is where the reset ends. While a reset is asserted,
+and until it ends, the ports behind it accept nothing: ``aw_ready``,
+``w_ready``, ``ar_ready``, ``b_valid`` and ``r_valid`` of the initiator port,
+``aw_valid``, ``w_valid``, ``ar_valid``, ``b_ready`` and ``r_ready`` of the
+target port and ``pready`` of the register port are low. ``pready`` rises at
+the first tile clock edge after the tile reset ends.
+
 An initiator port also accepts nothing while the network is in reset, and
-opens at most 6 network cycles and 3 tile cycles after both resets end. With
-``tile_sync`` set it opens in the first cycle after both resets end.
+opens only after both resets have ended. With ``tile_sync`` set it opens in
+the first cycle after the later of the two ends. With ``tile_sync`` clear it
+opens at most 6 network cycles plus 3 tile cycles after the later of the two
+ends, which is the delay of the synchronizers between the domains. These
+figures do not apply while the initiator guard still waits for responses of
+a tile reset four resets earlier (Waratah-NoC Microarchitecture, section
+7.2). The port then stays closed until those responses have arrived.
 
 The outcome of each reset is given in the table below.
 
@@ -256,14 +264,16 @@ The outcome of each reset is given in the table below.
      - Outcome
    * - both domains together
      - Every packet in flight is lost. Nothing reaches any port after the
-       resets end, and the design accepts traffic in the first cycle after
-       both resets have ended.
+       resets end, and the ports open as stated above.
    * - network alone
      - Every packet in the network is lost. Each initiator port completes all
        of its outstanding transactions with SLVERR, in ID order, reads with
        full bursts of zero data. Each target port finishes any burst it has
        started (missing W beats are sent with zero strobes), discards the
        responses, and accepts no new request until those bursts are complete.
+       The registers keep their values. The network domain's copy of the QoS
+       settings takes its reset values during the reset and the register
+       values again two network cycles after the reset ends.
    * - one tile alone
      - The tile's ports close. Requests of other tiles to this tile are
        answered with SLVERR without reaching its SRAM, and each request
@@ -274,7 +284,10 @@ The outcome of each reset is given in the table below.
        off by the reset may be performed at its target with zero strobes for
        the missing bytes. The initiator port reopens when the tile leaves
        reset; a write is held there, with any request behind it, until every
-       request of an older reset epoch has been answered.
+       request of an older reset epoch has been answered. It stays closed
+       longer while responses of four resets earlier are still owed. The
+       tile's registers, the error capture included, return to their reset
+       values.
 
 The outcome of a reset gives the following guarantees, which a testbench can
 check:
@@ -632,13 +645,44 @@ up to ``DEPTH``. The count may go negative by one packet at most. With
 request. High priority orders headers only, never body flits of a packet that
 already holds a channel, so every packet is served within a bounded time.
 
+Priority is applied at the choices listed below. Every other queue of the
+ports and crossings keeps arrival order, so packets of one direction leave a
+port in the order of their bursts, and AXI order, the hazard hold (section
+6.4) and the reset outcomes are the same for both classes.
+
+- A router allocating a channel ranks high headers first. A low header whose
+  age has reached ``age_threshold`` ranks as high too. A unicast header ages
+  in every cycle it waits at the front of its channel, and a multicast
+  header's age restarts when one of its branches is granted.
+- An initiator port whose next read packet and next write packet are both
+  ready, and of different classes, sends the high one first.
+- A target port whose next write ack and next read response are both ready,
+  and of different classes, sends the high one first.
+
+At each of the two port choices a low packet that is ready to be sent (its
+reorder slot, multicast credit and hazard hold permitting) is passed by at
+most 4 high packets. Only choices in which both sides are ready count. The
+packet sent after the fourth such pass is the low one, and the count starts
+again whenever a low packet is sent.
+
+Under load the high class is faster on average. With every source holding
+eight reads and eight writes of 256 bytes outstanding to uniformly random
+tiles, each source sending one class, the mean request latency of the high
+class is at least 10 % below that of the low class. The latency runs from the
+AR or AW handshake at the initiator port to AR or AW valid at the target
+port.
+
 The bucket counts in units of 1/256 token. In every network cycle the count
 becomes ``min(count + RATE - 256 f, 256 D)``, where *f* is 1 when a flit is
 injected and *D* is ``DEPTH``, or ``max_pkt`` when ``DEPTH`` is smaller. A
 header may be injected only in a cycle that follows an edge after which the
-count is at least 256. The count is zero after a network reset and is held at
-``256 D`` while ``QOS_EN`` is clear, so enabling the regulator starts with a
-full bucket.
+count is at least 256. The count is held at ``256 D`` while ``QOS_EN`` is
+clear, so enabling the regulator starts with a full bucket. After a network
+reset the regulator sees ``QOS_EN`` clear until the settings have crossed
+again (section 4), so it also starts with a full bucket. A tile reset alone
+leaves the count as it is, but it clears ``QOS_EN`` with the other
+registers, so the count is held at ``256 D`` from two to three network cycles
+after the tile reset is asserted.
 
 11. Observation points
 ======================
@@ -703,14 +747,43 @@ reset is asserted. ``MC_BASE`` and ``MC_MASK`` hold the address bits below
 ``axi_addr_width``, and ``MC_MAP`` holds the bits of existing tiles. The other
 bits are reserved. ``CONFIG`` reports the request network's configuration.
 
-An error is captured when ``ERR_STATUS``, after any clear written in the same
-cycle, is zero. When both error sources report in one cycle, the initiator
-port's error is captured and the kinds of both are set. ``ERR_ADDR_HI`` holds
-bits 63:32 of the error address. ``irq_o`` is registered.
+Each error sets its kind in ``ERR_STATUS``. The error is also captured into
+``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and ``ERR_INFO`` when ``ERR_STATUS``, after
+any clear written in the same cycle, is zero. Those three registers are
+loaded only by a capture. Clearing ``ERR_STATUS`` leaves them unchanged, and
+they hold the last capture until the next one. The tile reset sets
+``ERR_STATUS``, ``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and ``ERR_INFO`` to zero, and
+a network reset alone does not change them. ``irq_o`` is registered.
 
-The captured values of each kind are given in the table below. The address
-of an error response is the first byte of its packet in the network region,
-and for a multicast ack the X and Y fields name the tile that answered.
+Errors are reported at the following points:
+
+- DECODE and MCAST_READ, once per burst when the port decodes it, before its
+  response is returned.
+- RESP, once for every read response packet and every write ack whose status
+  is not OKAY, when it reaches the port. A multicast write reports each
+  failing ack.
+- NET_RESET, once per network reset that ends a transaction (section 6.5).
+
+When several errors are reported in one cycle, all their kinds are set and
+one is captured, in this order of precedence: a read's DECODE or
+MCAST_READ, a write's DECODE or MCAST_READ, NET_RESET, then RESP.
+
+A burst of several packets is captured by its first failing packet, which is
+the first packet of the burst whose error response reaches the port. The
+address is that packet's own (section 6.2): the address of its first beat,
+which is AxADDR for the first packet of a burst, a 256-byte boundary for a
+later INCR packet, and AxADDR again for every packet of a FIXED burst. Note
+that the packets of one burst can take different paths and return in any
+order, so when more than one of them fails, any failing packet of that burst
+can be the one captured. The errors that follow while ``ERR_STATUS`` is
+nonzero only set their kinds.
+
+The captured values of each kind are given in the table below. A RESP
+address is given in the network region (section 5). For a unicast burst it
+is the AXI address of the packet. For a multicast write it holds the X and
+Y of the tile that answered, with the packet's local address below them.
+Address bits at and above ``axi_addr_width`` read as zero, and ``ERR_INFO``
+bit 17 is reserved.
 
 .. list-table::
    :header-rows: 1
@@ -722,17 +795,17 @@ and for a multicast ack the X and Y fields name the tile that answered.
      - write
      - status
    * - DECODE
-     - AXI address of the burst
+     - AxADDR of the burst
      - AxID
      - direction
      - DECERR
    * - MCAST_READ
-     - AXI address of the burst
+     - AxADDR of the burst
      - AxID
      - direction
      - SLVERR
    * - RESP
-     - first byte of the packet
+     - address of the first failing packet
      - AxID
      - direction
      - response status
@@ -785,15 +858,16 @@ The map is given below.
    * - 0x024
      - ``ERR_ADDR_LO``
      - RO
-     - [31:0] address of the first error captured while ``ERR_STATUS`` was 0
+     - [31:0] address of the captured error, bits 31:0 (reset 0)
    * - 0x028
      - ``ERR_ADDR_HI``
      - RO
-     - [31:0] upper address bits of that error
+     - [31:0] address of the captured error, bits 63:32 (reset 0)
    * - 0x02C
      - ``ERR_INFO``
      - RO
-     - [15:0] AXI ID, [16] write, [19:18] response status
+     - [15:0] AXI ID, [16] write, [19:18] response status of the captured
+       error (reset 0)
    * - 0x030
      - ``IRQ_EN``
      - RW

@@ -73,13 +73,24 @@ open; a release has all its features and no known data corruption or hang.
        section 4.3, holds.
    * - 6
      - At saturation (``qos_priority_load``, 4x4, eight reads and eight writes
-       outstanding per source) high-priority sources do not see a lower mean
-       request latency than low-priority ones. At moderate load
-       (``qos_priority``) the high class is faster.
-     - Priority orders headers in the routers only (interface specification,
-       section 10). At saturation most of the delay is spent in the injection
-       queues and at the target ports, which serve in arrival order. The test is
-       listed in ``TOP_KNOWN_FAIL`` and kept out of the CI pass criterion.
+       outstanding per source) the mean request latency of the high class is
+       not 10 % below that of the low class (interface specification, section
+       10). The 4x4 run of ``make test-top`` gives 43.4 network cycles for the
+       high class and 45.2 for the low class, 4 % apart. At two requests
+       outstanding (``qos_priority``) the high class is faster.
+     - The high class waits in the routers, mostly in the input VC queues and
+       at the output of the last router, where both classes share each VC in
+       arrival order. The interfaces hold a header for a cycle or two at this
+       load, and every source of the test sends one class, so the port choices
+       of section 10 cannot help. A header that has waited ``age_threshold``
+       cycles ranks as high (Microarchitecture, section 4.2), so at this load
+       most low headers rank with the high ones. With aged headers never
+       ranking high the same test gave 41.9 and 45.8 cycles, so the rank alone
+       cannot reach 10 %. An age hold that kept aged low headers low while high
+       headers asked changed the gap by less than the spread between runs and
+       lengthened stage 1, and was withdrawn (Design review, section 8).
+       Keeping the classes apart in the VC queues would be the next step. The
+       test is listed in ``TOP_KNOWN_FAIL``.
    * - 7
      - Line and branch coverage and the Murphi models are make targets, but not
        part of CI.
@@ -122,15 +133,23 @@ open; a release has all its features and no known data corruption or hang.
        processor minutes. CI starts them first and runs every other check
        beside them (Verification, sections 3.5 and 9).
    * - 11
-     - ``test-cdc-reset-cut`` fails on an assertion (``a_hdr_stable`` in
-       ``wn_cdc_inj_queue``) in the build with one clock. With the response
-       credits used up, complete responses wait in the target's injection
-       queue, and a tile reset cuts the response being written behind them.
-       The queue then drops its front header valid for one cycle while that
-       header is not taken.
-     - The flush gates the valid of whichever header is at the front, also
-       when that header belongs to a complete packet. The case runs in
-       ``make test`` without failing it, until the queue is fixed.
+     - ``test-cdc-reset-cut`` fails in the build with one clock (cfg 2): after
+       a tile reset cuts a response queued behind complete ones with the
+       response credits used up, a new request passes the target guard after
+       1 of its 3 error responses.
+     - The injection queue no longer withdraws a complete header at its front
+       when the flush drops the packet behind it, which was the first failure
+       of this case. The target guard's order of error responses and new
+       requests in this case is not yet analysed. The case runs in
+       ``make test`` without failing it.
+   * - 12
+     - The target port test (``make test-targ``) reports a W gap in an
+       early-started INCR burst of the ``tile_sync`` configurations when its
+       random stream is changed, for example by binding a passive monitor into
+       ``wn_ni_targ``. The shipped seed passes.
+     - Not yet analysed. Either an early W start can still run out of words
+       when the payload was offered on time, or the pacing rule of the test is
+       too strict.
    * - 10
      - ``reset_open_time`` fails on the 2x2 build. It repeats the stimulus of
        ``reset_response_crossing`` and times the port opening. After a tile
