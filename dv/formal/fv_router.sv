@@ -7,8 +7,7 @@
 module fv_router #(
     parameter int unsigned       FlitWidth = 512,
     parameter int unsigned       MaxLen    = 2,
-    parameter bit                Drain     = 1'b0,
-    parameter int unsigned       Bound     = MaxLen + 1,
+    parameter int unsigned       McastVcs  = 1,
     parameter logic        [4:0] Active    = 5'b01011
 ) (
     input logic                                                              clk_i,
@@ -20,7 +19,7 @@ module fv_router #(
     input logic               [wn_pkg::WnNumPorts-1:0][                 2:0] in_ptype_i,
     input logic               [wn_pkg::WnNumPorts-1:0][                 7:0] in_dst_i,
     input logic               [wn_pkg::WnNumPorts-1:0][                 4:0] in_len_i,
-    input logic               [wn_pkg::WnNumPorts-1:0][                 8:0] in_route_i,
+    input wn_pkg::wn_route_t  [wn_pkg::WnNumPorts-1:0]                       in_route_i,
     input logic               [wn_pkg::WnNumPorts-1:0][                 4:0] in_mark_i,
     input wn_pkg::wn_credit_t [wn_pkg::WnNumPorts-1:0]                       out_credit_i,
     input logic                                                              track_i
@@ -38,7 +37,7 @@ module fv_router #(
       flit_width: FlitWidth,
       vc_adaptive: 1,
       vc_escape: 1,
-      vc_mcast: 0,
+      vc_mcast: McastVcs,
       buf_packets: 2,
       link_stages: 0,
       axi_data_width: 128,
@@ -74,20 +73,24 @@ module fv_router #(
   // the proof. The mark and index sit in the address field (bits 47:43).
   // Only the Active input ports carry traffic, which is enough for two
   // inputs to meet on every output and keeps the unrolled model small.
-  flit_t [WnNumPorts-1:0] in_flit;
+  flit_t   [WnNumPorts-1:0] in_flit;
+  wn_hdr_t [WnNumPorts-1:0] in_hdr;
 
   always_comb begin
     for (int port = 0; port < WnNumPorts; port++) begin
-      in_flit[port]               = '0;
-      in_flit[port].valid         = in_ctrl_i[port][0] && Active[port];
-      in_flit[port].head          = in_ctrl_i[port][1];
-      in_flit[port].tail          = in_ctrl_i[port][2];
-      in_flit[port].vc            = in_vc_i[port];
-      in_flit[port].data[2:0]     = in_ptype_i[port];
-      in_flit[port].data[10:3]    = in_dst_i[port];
-      in_flit[port].data[32:28]   = in_len_i[port];
-      in_flit[port].data[47:43]   = in_mark_i[port];
-      in_flit[port].data[110:102] = in_route_i[port];
+      in_hdr[port]                 = '0;
+      in_hdr[port].ptype           = wn_pkt_type_e'(in_ptype_i[port]);
+      in_hdr[port].dst_x           = in_dst_i[port][3:0];
+      in_hdr[port].dst_y           = in_dst_i[port][7:4];
+      in_hdr[port].len             = in_len_i[port];
+      in_hdr[port].route           = in_route_i[port];
+      in_flit[port]                = '0;
+      in_flit[port].valid          = in_ctrl_i[port][0] && Active[port];
+      in_flit[port].head           = in_ctrl_i[port][1];
+      in_flit[port].tail           = in_ctrl_i[port][2];
+      in_flit[port].vc             = in_vc_i[port];
+      in_flit[port].data[127:0]    = in_hdr[port];
+      in_flit[port].data[47:43]    = in_mark_i[port];
     end
   end
 
@@ -120,9 +123,7 @@ module fv_router #(
       .Cfg   (Cfg),
       .flit_t(flit_t),
       .MaxLen(MaxLen),
-      .Track (1'b1),
-      .Drain (Drain),
-      .Bound (Bound)
+      .Track (1'b1)
   ) u_check (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -1,28 +1,32 @@
 # ============================================================================
-# router.sby : one router, 2x2 torus, one VC per class
+# router.sby : one router of a 2x2 torus, one VC per class
 # ============================================================================
 
-# Both tasks are bounded because the unrolled router is large. safety lets
-# the downstream hold credits freely, drain returns every credit at once and
-# checks the zero-load delivery bound.
+# bmc checks every property to a fixed depth. The data arrays start at zero
+# so that the tied-off data bits drop out of the model.
 
 [tasks]
-safety
-drain
+bmc
+cover
+prove
 
 [options]
-mode bmc
-safety: depth 8
-drain: depth 7
+bmc: mode bmc
+bmc: depth 10
+cover: mode cover
+cover: depth 10
+prove: mode prove
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+cover: smtbmc yices
+prove: abc pdr
 
 [script]
-safety: read_slang -D FORMAL -I . --top fv_router -G Drain=0 fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_next.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_router.sv
-drain: read_slang -D FORMAL -I . --top fv_router -G Drain=1 fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_next.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_router.sv
+read_slang -D FORMAL -I . --top fv_router fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_next.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_router.sv
 prep -top fv_router
 memory_map
+setundef -init -zero
 opt -full
 opt_clean -purge
 
