@@ -1,0 +1,219 @@
+// ============================================================================
+// fv_net.sv : formal harness of a 2x2 torus of routers
+// ============================================================================
+
+`include "wn_typedef.svh"
+
+module fv_net #(
+    parameter int unsigned MaxLen = 2
+) (
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    input logic [3:0][2:0]                         in_ctrl_i,
+    input logic [3:0][wn_pkg::WnVcBits-1:0]        in_vc_i,
+    input logic [3:0][2:0]                         in_ptype_i,
+    input logic [3:0][7:0]                         in_dst_i,
+    input logic [3:0][4:0]                         in_len_i,
+    input wn_pkg::wn_route_t [3:0]                 in_route_i,
+    input logic [3:0]                              in_minus_i,
+    input logic [3:0][1:0]                         in_map_i,
+    input logic [3:0][4:0]                         in_mark_i,
+    input wn_pkg::wn_credit_t [3:0]                eject_credit_i
+);
+
+  import wn_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Configuration
+  // --------------------------------------------------------------------------
+
+  localparam wn_cfg_t Cfg = '{
+      num_x: 2,
+      num_y: 2,
+      flit_width: 512,
+      vc_adaptive: 1,
+      vc_escape: 1,
+      vc_mcast: 1,
+      buf_packets: 2,
+      link_stages: 0,
+      axi_data_width: 128,
+      axi_id_width: 4,
+      axi_addr_width: 32,
+      local_addr_width: 16,
+      rob_read_slots: 32,
+      rob_write_slots: 32,
+      targ_outstanding: 4,
+      age_threshold: 12,
+      net_base: 64'h0,
+      tile_sync: 1'b1
+  };
+
+  localparam int unsigned Tiles = 4;
+  localparam int unsigned Ports = WnNumPorts;
+
+  `WN_TYPEDEF_FLIT(flit_t, 512)
+
+  function automatic int unsigned neighbour(input int unsigned tile, input int unsigned port);
+    int unsigned x;
+    int unsigned y;
+    x = tile % 2;
+    y = tile / 2;
+    if (port == 32'(WnPortEast) || port == 32'(WnPortWest)) x = 1 - x;
+    else y = 1 - y;
+    return y * 2 + x;
+  endfunction
+
+  function automatic int unsigned opposite(input int unsigned port);
+    case (port)
+      32'(WnPortEast):  return 32'(WnPortWest);
+      32'(WnPortWest):  return 32'(WnPortEast);
+      32'(WnPortNorth): return 32'(WnPortSouth);
+      default:          return 32'(WnPortNorth);
+    endcase
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Reset in the first cycle
+  // --------------------------------------------------------------------------
+
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) first_q <= 1'b0;
+
+  always_comb if (first_q) assume (!rst_ni);
+
+  // --------------------------------------------------------------------------
+  // Routers and links
+  // --------------------------------------------------------------------------
+
+  flit_t      [Tiles-1:0][Ports-1:0]                in_flit;
+  wn_credit_t [Tiles-1:0][Ports-1:0]                in_credit;
+  flit_t      [Tiles-1:0][Ports-1:0]                out_flit;
+  wn_credit_t [Tiles-1:0][Ports-1:0]                out_credit;
+  logic       [Tiles-1:0][Ports-1:0][WnCntBits-1:0] out_credits;
+  logic       [Tiles-1:0][Ports-1:0][WnCntBits-1:0] in_occupancy;
+  flit_t      [Tiles-1:0]                           inject;
+  wn_hdr_t    [Tiles-1:0]                           inject_hdr;
+
+  for (genvar tile = 0; tile < Tiles; tile++) begin : g_tile
+    localparam logic [WnCoordBits-1:0] TileX = WnCoordBits'(tile % 2);
+    localparam logic [WnCoordBits-1:0] TileY = WnCoordBits'(tile / 2);
+
+    wn_mc_t    mc;
+    wn_route_t mc_route;
+    logic      mcast;
+
+    // Injected header
+    // A multicast copy is a trunk of one row, as the source sends it in a
+    // torus of two rows: the plus copy for its own row, the minus copy for
+    // the other row one hop south.
+    assign mcast   = in_ptype_i[tile] == 3'(WnPktMcastWrite);
+    assign mc.kind = in_minus_i[tile] ? WnMcTrunkMinus : WnMcTrunkPlus;
+    assign mc.band = in_minus_i[tile] ? 4'd1 : 4'd0;
+    assign mc.rows = 5'd1;
+
+    wn_mc_route #(
+        .Cfg(Cfg)
+    ) u_mc_route (
+        .cur_x_i(TileX),
+        .cur_y_i(TileY),
+        .mc_i   (mc),
+        .map_i  (WnMcMapBits'(in_map_i[tile])),
+        .dst_x_i(TileX),
+        .dst_y_i(in_minus_i[tile] ? 4'(1 - tile / 2) : TileY),
+        .route_o(mc_route)
+    );
+
+    always_comb begin
+      inject_hdr[tile]       = '0;
+      inject_hdr[tile].ptype = wn_pkt_type_e'(in_ptype_i[tile]);
+      inject_hdr[tile].len   = in_len_i[tile];
+      if (mcast) begin
+        inject_hdr[tile].dst_x      = TileX;
+        inject_hdr[tile].dst_y      = in_minus_i[tile] ? 4'(1 - tile / 2) : TileY;
+        inject_hdr[tile].mc         = mc;
+        inject_hdr[tile].route      = mc_route;
+        inject_hdr[tile].resp_count = 9'($countones(in_map_i[tile]));
+      end else begin
+        inject_hdr[tile].dst_x = in_dst_i[tile][3:0];
+        inject_hdr[tile].dst_y = in_dst_i[tile][7:4];
+        inject_hdr[tile].route = in_route_i[tile];
+      end
+      inject[tile]             = '0;
+      inject[tile].valid       = in_ctrl_i[tile][0];
+      inject[tile].head        = in_ctrl_i[tile][1];
+      inject[tile].tail        = in_ctrl_i[tile][2];
+      inject[tile].vc          = in_vc_i[tile];
+      inject[tile].data[127:0] = inject_hdr[tile];
+      inject[tile].data[129:128] = mcast ? in_map_i[tile] : 2'b00;
+      inject[tile].data[47:43] = in_mark_i[tile];
+    end
+
+    // Link wires
+    assign in_flit[tile][WnPortLocal]    = inject[tile];
+    assign out_credit[tile][WnPortLocal] = eject_credit_i[tile];
+
+    for (genvar port = 1; port < Ports; port++) begin : g_port
+      assign in_flit[tile][port]    = out_flit[neighbour(tile, port)][opposite(port)];
+      assign out_credit[tile][port] = in_credit[neighbour(tile, port)][opposite(port)];
+    end
+
+    wn_router #(
+        .Cfg   (Cfg),
+        .flit_t(flit_t)
+    ) u_router (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .my_x_i        (TileX),
+        .my_y_i        (TileY),
+        .in_flit_i     (in_flit[tile]),
+        .in_credit_o   (in_credit[tile]),
+        .out_flit_o    (out_flit[tile]),
+        .out_credit_i  (out_credit[tile]),
+        .out_credits_o (out_credits[tile]),
+        .in_occupancy_o(in_occupancy[tile])
+    );
+
+    // Only the tile ports are assumed. The network ports are driven by the
+    // neighbours and their rules are checked.
+    fv_router_check #(
+        .Cfg      (Cfg),
+        .flit_t   (flit_t),
+        .MaxLen   (MaxLen),
+        .Track    (1'b1),
+        .AssumeIn (5'b00001),
+        .AssumeOut(5'b00001)
+    ) u_check (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .my_x_i        (TileX),
+        .my_y_i        (TileY),
+        .in_flit_i     (in_flit[tile]),
+        .in_credit_o   (in_credit[tile]),
+        .out_flit_o    (out_flit[tile]),
+        .out_credit_i  (out_credit[tile]),
+        .out_credits_o (out_credits[tile]),
+        .in_occupancy_o(in_occupancy[tile]),
+        .track_i       (1'b1)
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Network checker
+  // --------------------------------------------------------------------------
+
+  fv_net_check #(
+      .Cfg   (Cfg),
+      .flit_t(flit_t),
+      .MaxLen(MaxLen)
+  ) u_net_check (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_flit_i   (in_flit),
+      .in_credit_i (in_credit),
+      .out_flit_i  (out_flit),
+      .out_credits_i(out_credits),
+      .in_occupancy_i(in_occupancy)
+  );
+
+endmodule
