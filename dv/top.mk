@@ -9,12 +9,17 @@ PERF_CONFIG := perf8x8
 
 TOP_CPP := $(wildcard $(ROOT)/dv/model/*.cpp)
 TOP_HDR := $(wildcard $(ROOT)/dv/model/*.h)
+
+# Port checkers bound into every router of the network
+TOP_CHECKERS ?= $(ROOT)/dv/formal/fv_router_check.sv $(ROOT)/dv/formal/fv_bind_router.sv
+
 TOP_SV  := $(ROOT)/dv/tb/tb_dpi_pkg.sv \
            $(ROOT)/dv/tb/tb_credit_check.sv \
            $(ROOT)/dv/tb/tb_hs_check.sv \
            $(ROOT)/dv/tb/tb_inj_count.sv \
            $(ROOT)/dv/tb/tb_stall_monitor.sv \
-           $(ROOT)/dv/tb/tb_noc.sv
+           $(ROOT)/dv/tb/tb_noc.sv \
+           $(TOP_CHECKERS)
 TOP_RTL ?= -f $(ROOT)/rtl/sim_models.f -f $(ROOT)/rtl/wn_noc.f
 TOP_DEPS = $(TOP_CPP) $(TOP_HDR) $(TOP_SV) $(wildcard $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*.f)
 

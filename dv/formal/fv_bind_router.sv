@@ -2,8 +2,8 @@
 // fv_bind_router.sv : router checker bound into simulation builds
 // ============================================================================
 
-// The checker follows no packet in simulation, because the testbench cannot
-// mark one.
+// No packet carries a mark in simulation, so only the lone-packet follower
+// and the copy counts run there.
 bind wn_router fv_router_check #(
     .Cfg   (Cfg),
     .flit_t(flit_t)

@@ -4,12 +4,16 @@
 
 ROUTER_BUILD := $(BUILD)/router
 
+# Port checkers bound into every router of the testbench
+ROUTER_CHECKERS ?= dv/formal/fv_router_check.sv dv/formal/fv_bind_router.sv
+
 ROUTER_TB := dv/unit/mctree/tb_mctree_ref_pkg.sv \
              dv/router/tb_router_pkg.sv \
              dv/router/tb_inject.sv \
              dv/router/tb_receive.sv \
              dv/router/tb_monitor.sv \
-             dv/router/tb_router.sv
+             dv/router/tb_router.sv \
+             $(ROUTER_CHECKERS)
 
 ROUTER_RTL := rtl/wn_router.f rtl/sim_models.f \
               $(wildcard rtl/include/*.svh rtl/common/*.sv rtl/router/*.sv rtl/macro_models/*.sv)
