@@ -840,6 +840,20 @@ With *V* VCs per input the router guarantees the following:
    further branch waiting for a VC adds at most one such bound.
 3. A claimed VC admits nothing else, so it can take its claimant once the
    packets already admitted to it have drained, and rule 2 then applies.
+4. A packet whose header enters an idle router, while no other header enters
+   until it has left, sends each flit on every output of its set (the single
+   output of a unicast packet, every branch of a multicast packet) within
+   three cycles of the flit's arrival at the input port. An idle router holds
+   every credit of its outputs and the ejection buffer holds two maximum-size
+   packets, so the bound needs nothing from the neighbours. A router is idle
+   when every input buffer is empty, every output holds all its credits and
+   no flit or credit is on its ports.
+
+Rule 4 composes over a path. A packet injected into an idle network, while
+no other packet is injected, reaches every tile of its set within
+3 (*H* + 1) + ``link_stages`` *H* cycles of the injection of each flit, where
+*H* is the number of links it crosses. In a 2x2 torus without link stages
+that is 9 cycles.
 
 4.4 Stage-1 level budget
 ------------------------
