@@ -8,7 +8,9 @@ module fv_router #(
     parameter int unsigned       FlitWidth = 512,
     parameter int unsigned       MaxLen    = 2,
     parameter int unsigned       McastVcs  = 1,
-    parameter logic        [4:0] Active    = 5'b01011
+    parameter logic        [4:0] Active    = 5'b01011,
+    parameter int unsigned       CopyBits  = 16,
+    parameter int unsigned       TimeBits  = 8
 ) (
     input logic                                                              clk_i,
     input logic                                                              rst_ni,
@@ -123,7 +125,9 @@ module fv_router #(
       .Cfg   (Cfg),
       .flit_t(flit_t),
       .MaxLen(MaxLen),
-      .Track (1'b1)
+      .Track   (1'b1),
+      .CopyBits(CopyBits),
+      .TimeBits(TimeBits)
   ) u_check (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -18,6 +18,8 @@ module fv_router_check #(
     parameter int unsigned IndexLsb = 44,
     parameter int unsigned HopBound = 3,
     parameter int unsigned QuietCycles = 4,
+    parameter int unsigned CopyBits = 16,
+    parameter int unsigned TimeBits = 8,
     parameter logic [wn_pkg::WnNumPorts-1:0] AssumeIn = '1,
     parameter logic [wn_pkg::WnNumPorts-1:0] AssumeOut = '1
 ) (
@@ -43,8 +45,6 @@ module fv_router_check #(
   localparam int unsigned ResFlits = max_pkt(Cfg);
   localparam int unsigned SharedFlits = shared_flits(Cfg);
   localparam logic [2**WnVcBits-1:0] McMask = vc_mcast_mask(Cfg);
-  localparam int unsigned CopyBits = 16;
-  localparam int unsigned TimeBits = 8;
 
   typedef logic [WnCntBits-1:0] count_t;
   typedef logic [WnCoordBits-1:0] coord_t;

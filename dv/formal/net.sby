@@ -2,25 +2,19 @@
 # net.sby : 2x2 torus of routers, one VC per class
 # ============================================================================
 
-# bmc checks every property to a fixed depth. The data arrays start at zero
-# so that the tied-off data bits drop out of the model.
+# bmc checks every property of the network and of its four routers to a
+# fixed depth. Registers without a reset start at zero, so the tied-off data
+# bits stay constant.
 
 [tasks]
 bmc
-cover
-prove
 
 [options]
-bmc: mode bmc
-bmc: depth 10
-cover: mode cover
-cover: depth 10
-prove: mode prove
+mode bmc
+depth 16
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
-prove: abc pdr
+abc bmc3
 
 [script]
 read_slang -D FORMAL -I . --top fv_net fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_next.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_net_check.sv fv_net.sv

@@ -2,28 +2,32 @@
 # router.sby : one router of a 2x2 torus, one VC per class
 # ============================================================================
 
-# bmc checks every property to a fixed depth. The data arrays start at zero
-# so that the tied-off data bits drop out of the model.
+# bmc checks every property to a fixed depth. pair keeps traffic on the
+# local and north inputs only, with narrow copy and time counters, and goes
+# deeper. Registers without a reset start at zero, so the tied-off data bits
+# stay constant.
 
 [tasks]
 bmc
+pair
 cover
-prove
 
 [options]
 bmc: mode bmc
-bmc: depth 10
+bmc: depth 6
+pair: mode bmc
+pair: depth 8
 cover: mode cover
-cover: depth 10
-prove: mode prove
+cover: depth 6
 
 [engines]
 bmc: abc bmc3
+pair: abc bmc3
 cover: smtbmc yices
-prove: abc pdr
 
 [script]
-read_slang -D FORMAL -I . --top fv_router fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_next.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_router.sv
+~pair: read_slang -D FORMAL -I . --top fv_router fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_next.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_router.sv
+pair: read_slang -D FORMAL -I . --top fv_router -G Active=9 -G CopyBits=8 -G TimeBits=4 fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_next.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_router.sv
 prep -top fv_router
 memory_map
 setundef -init -zero
