@@ -1,15 +1,15 @@
 # ============================================================================
-# formal.mk : SymbiYosys proofs of the input buffer and router
+# formal.mk : SymbiYosys proofs of the buffer, router and 2x2 torus
 # ============================================================================
 
 FORMAL_DIR     := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 3600
+FORMAL_TIMEOUT ?= 7200
 
 # Jobs as file:task of the .sby files in dv/formal. The inbuf prove tasks are
 # the unbounded proofs that close. The inbuf_mc prove tasks are left out,
 # because abc pdr did not decide them. The other jobs are bounded and check
-# every property of their harness. The CI list holds the jobs that take a few
-# minutes each.
+# every property of their harness or group. The CI list holds the jobs that
+# take a few minutes each.
 FORMAL_CI_JOBS := inbuf:prove_s2_valid \
                   inbuf:prove_credit_vc \
                   inbuf:prove_credit_prompt \
@@ -19,8 +19,10 @@ FORMAL_CI_JOBS := inbuf:prove_s2_valid \
 
 FORMAL_JOBS := $(FORMAL_CI_JOBS) \
                inbuf:bmc \
-               router:safety \
-               router:drain
+               router:bmc \
+               router:pair \
+               router:cover \
+               net:bmc
 
 FORMAL_DEPS := $(wildcard $(ROOT)/dv/formal/*.sv $(ROOT)/dv/formal/*.sby $(ROOT)/rtl/*/*.sv \
                  $(ROOT)/rtl/include/*.svh)
