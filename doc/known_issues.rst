@@ -33,16 +33,23 @@ open; a release has all its features and no known data corruption or hang.
        figures move by about 200 ps with the mapping. Closing them needs fewer
        logic levels between the header summary and the admission outcome.
    * - 2
-     - The multicast release rule is proved on the input buffer only to depth 8,
-       and not at router level. The router proofs are bounded at depths 7 and 8,
-       have no multicast VCs, and the 2x2 network is not proved.
-     - Unbounded runs of abc pdr on the multicast harness did not close within 23
-       minutes, and deeper router runs did not finish in the time available. The
-       rule is also checked by assertions in every router simulation and by the
-       checkers bound into the input buffer test (``make formal-sim``). The
-       per-hop service bound of the microarchitecture, section 4.3, is
-       460 cycles at the default, so a bounded delivery proof would need
-       thousands of steps.
+     - The router and 2x2 network proofs are bounded and shallow. The router
+       jobs with a multicast pair reach depth 6, which covers the first hop of
+       one or two packets, and the 2x2 network job has not checked a step, so
+       the network properties are unproved there. The service bound of the
+       microarchitecture, section 4.3, rules 1 to 3, under load is not proved,
+       only rule 4 for a packet alone in an idle router. The multicast release
+       rule of the input buffer is proved to depth 8, not unbounded.
+     - Every input buffer of the smallest configuration with one VC per class
+       holds 35 flits, so the unrolled router has about 9,700 registers and
+       the network four times as many. Under the shared machine's load step 5
+       of the router took 22 minutes, and step 6 had not finished after 40.
+       The earlier router jobs without multicast VCs, to depths 7 and 8, were
+       replaced by these. Unbounded runs of abc pdr on the multicast input
+       buffer did not close within 23 minutes. The same router properties run
+       as assertions bound into every router test and top-level build
+       (Verification, section 7.4), where the lone-packet bound checks rule 4
+       at every router.
    * - 3
      - A held multicast branch keeps its packet in one region, so later copies
        that need the same multicast VC at that router wait until the tile accepts.

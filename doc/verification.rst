@@ -1155,13 +1155,12 @@ time only.
 
 ``make formal`` runs every SymbiYosys job listed in ``FORMAL_JOBS`` of
 ``dv/formal/formal.mk``, and ``make formal-ci`` runs the jobs that finish in
-a few minutes each (the inbuf prove jobs and both inbuf_mc jobs, but not the
-inbuf bmc). A failed, undecided or timed-out job fails either target. Each
-harness drives its unit from an environment that obeys the credit protocol and
-whole-packet admission. The jobs are listed below with the
-results and wall times of their last runs. The times were taken on a shared
-machine of 8 cores under a load average of 30 or more, so they are upper
-bounds.
+a few minutes each on one core. A failed, undecided or timed-out job fails
+either target. Each harness drives its unit from an environment that obeys
+the credit protocol and whole-packet admission. The jobs are listed below
+with the results and wall times of their last runs. The times were taken on a
+shared machine of 8 cores under a load average of 20 or more, so they are
+upper bounds.
 
 .. list-table::
    :header-rows: 1
@@ -1190,22 +1189,42 @@ bounds.
        region, and its header read in its arrival cycle
      - all reached by step 6
      - 4 s
-   * - router safety
-     - credit invariant on every port, framing per VC, minimal output for
-       every header, marked packet once and in order on one output and VC
-     - bounded, depth 8
-     - not timed
-   * - router drain
-     - a packet through an idle router leaves within 4 cycles of its header
-     - bounded, depth 7
-     - not timed
+   * - router bmc
+     - every property of section 7.2, traffic on three inputs
+     - bounded, depth 6
+     - 38 min
+   * - router pair
+     - every property of section 7.2, traffic on the local and north inputs
+     - bounded, depth 6
+     - 19 min
+   * - router cover
+     - a marked and a lone multicast packet of two or more branches leave
+       completely, and a marked multicast flit is freed while a branch is
+       still to send
+     - all reached by step 5
+     - 17 min
+   * - net bmc
+     - every property of section 7.3 and of the four routers
+     - not decided (see below)
+     - over 45 min
 
 The input buffer harness ``fv_inbuf`` has 3 unicast VCs, 8 slots, 128-bit
-flits and packets of 1 to 3 flits. The router harness is one router of a 2x2
-torus with 512-bit flits, which give the smallest buffers, one VC per class,
-no multicast VCs, 2 shared packets, packets of 1 to 2 flits and traffic on the
-local, east and north inputs. The bounded depths let one or two packets
-through, and the 2x2 network is not yet proved.
+flits and packets of 1 to 3 flits. The router and network harnesses are
+described in sections 7.2 and 7.3. The three network properties of the
+requirements are covered as follows:
+
+* no loss or duplication, by the copy counts and the followed packets of the
+  router (section 7.2), and on the network by its marked packet (section
+  7.3, not yet decided);
+* multicast release only after every branch, by ``f_mc_credit`` and
+  ``f_mc_free`` of the input buffer (section 7.1) and by the release checks of
+  the router;
+* delivery within the bound of the microarchitecture, section 4.3, rule 4, by
+  the lone-packet checks of the router, and on the network by its lone-packet
+  checks (not yet decided).
+
+The router and network proofs are bounded. Their depths and what they leave
+out are given in section 7.3 and in the known issues.
 
 7.1 Multicast input buffer
 --------------------------
@@ -1296,7 +1315,125 @@ run alone for 23 minutes, and all properties together for 17 minutes, and
 none was decided, so the rules are not proved unbounded and these jobs are
 left out of both targets.
 
-7.2 Checkers in simulation
+7.2 Router
+----------
+
+The harness ``fv_router`` is one router of a 2x2 torus with one VC per
+class (one adaptive VC, one escape pair and one multicast pair, five VCs per
+input), 512-bit flits and two shared packets, the smallest buffer the
+configuration allows (35 flits per input). Packets have 1 or 2 flits and
+traffic enters on the local, east and north inputs, which is enough for two
+inputs to meet on every output. Only the header fields that the router reads
+and the mark and index bits are free. Registers without a reset start at
+zero, so the tied-off data bits stay constant. A start from a random
+register state is left to the simulation runs.
+
+The checker ``fv_router_check`` keeps the environment at the ports:
+
+* a unicast header carries the escape route of the interface specification,
+  section 9.4, and arrives on a port one productive hop from its neighbour;
+* a multicast header uses a multicast VC and names any non-empty set of
+  outputs other than its input port;
+* a multicast header is sent only into a region whose flits have all been
+  credited back, and a unicast header only when its VC reservation and the
+  shared flits can take the whole packet;
+* a downstream port returns a credit only for a flit it holds, and may hold
+  credits for ever.
+
+The properties are listed below. Each is one expression, asserted in the
+proof and as a concurrent assertion in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Rule
+   * - ``f_out_credits``, ``f_in_credits``, ``f_in_credit_vc``
+     - credits plus flits on the link plus flits held downstream equal the
+       buffer size on every output, the same on every input against the
+       upstream count, and a credit names a VC that holds a flit
+   * - ``f_out_frame``, ``f_out_route``
+     - packets on each output VC are whole and in order of head, body and
+       tail, and every unicast header leaves on a minimal output
+   * - ``f_copies_dup``, ``f_copies_lost``
+     - a flit owes one copy for every output of its set (one for a unicast
+       flit, the branch count for a multicast flit). Copies never exceed what
+       is owed, and nothing is owed after the buffers have been empty and no
+       flit has entered for four cycles.
+   * - ``f_mc_release``
+     - every multicast credit of an input, weighted by the branch count of its
+       packet, is matched by as many multicast copies on the outputs by the
+       cycle after the credit
+   * - ``f_mark_order``, ``f_mark_lost``
+     - the marked packet (one at a time, under any load) leaves on every
+       branch, or on one candidate output for a unicast packet, with each flit
+       exactly once, in index order, framed and on one VC per output, and has
+       left completely once the router has drained
+   * - ``f_mark_release``
+     - a credit for flit *k* of a marked multicast packet is returned only
+       after every branch has read it, seen as flit *k* on every branch output
+       by the cycle after the credit
+   * - ``f_lone_order``, ``f_lone_release``, ``f_lone_bound``
+     - a packet whose header enters an idle router alone is followed until
+       another header enters. Its flits leave as for the marked packet, and
+       each flit leaves every output of its set within three cycles of its
+       arrival (microarchitecture, section 4.3, rule 4).
+
+The lone-packet checks need no mark, because every output flit while the
+packet is followed is one of its copies, so they also run in simulation.
+
+The router jobs run with every property. The three-input harness passed
+steps 0 to 5 (depth 6) in a run to depth 8 that was stopped during step 6,
+after 22 minutes in step 5 alone. The two-input harness passed the same steps
+in 19 minutes and had not finished step 6 after a further 40 minutes. The
+cover job reached both multicast packets leaving completely in step 4 and a
+freed flit with a branch still to send in step 5. By step 5 a header that
+entered in step 1 has left its first output and a second flit can follow, so
+these depths check the first hop of one or two packets and the bound of the
+header flit, but no reuse of a multicast region and no full buffer.
+
+7.3 2x2 network
+---------------
+
+The harness ``fv_net`` connects four routers of the configuration of section
+7.2 with links of no stages, as ``wn_noc`` does. Each tile injects unicast
+packets and multicast trunk copies as the source sends them in a torus of
+two rows (a plus copy for its own row, a minus copy for the other row, each
+with a non-empty map) and takes every flit from its ejection port, returning
+credits freely. Each router carries its own ``fv_router_check``, which
+assumes the rules of section 7.2 on the tile ports only and asserts them on
+every network port (``f_env_in``, ``f_env_out``), so the lookahead route,
+admission and framing of every hop are checked. ``fv_net_check`` adds the
+properties below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Rule
+   * - ``f_link_credits``
+     - on every one of the 16 links, the upstream credit count plus the flit
+       on the link plus the downstream buffer occupancy plus the credit on the
+       link equal the buffer size
+   * - ``f_net_order``, ``f_net_lost``
+     - the marked packet (one in the network at a time) is ejected at every
+       tile of its set and at no other, each flit exactly once and in order,
+       and has been ejected everywhere once the network has drained
+   * - ``f_net_lone_order``, ``f_net_lone_bound``
+     - a packet injected alone into an idle network is ejected as above, each
+       flit within 9 cycles of its injection (section 4.3 of the
+       microarchitecture, three cycles for each of up to three routers)
+
+The job ``net:bmc`` has not checked a step yet. Reading and flattening the
+four routers took 32 minutes under the machine's load, and a first run was
+stopped while the model was being prepared. A second run had not finished
+reading the routers after 16 minutes. A packet needs at least eight steps to
+cross one link and be ejected, so none of these properties is proved on the
+network.
+
+7.4 Checkers in simulation
 --------------------------
 
 ``make formal-sim`` builds the input buffer testbench (section 5) with
@@ -1305,10 +1442,29 @@ left out of both targets.
 and runs it. The last run of its six configurations passed, three of them with
 multicast VCs and between 2,565 and 5,488 multicast reads each. A build with
 ``a_mc_branch`` inverted in a copy of the checker failed at cycle 45, which
-shows that the bound checker runs. ``dv/formal/fv_bind_router.sv`` binds
-``fv_router_check`` into every ``wn_router`` in the same way. It was run
-earlier with the single-router tests without multicast VCs, and was not run
-with multicast VCs.
+shows that the bound checker runs.
+
+``dv/formal/fv_bind_router.sv`` binds ``fv_router_check`` into every
+``wn_router`` of the router testbench (``make test-router``) and of every
+top-level build, request and response networks alike. The environment rules
+become assertions on the neighbours, and every property of section 7.2 runs
+as a concurrent assertion except the marked-packet ones, because no
+testbench marks a packet. The lists ``ROUTER_CHECKERS`` and ``TOP_CHECKERS``
+hold the two files and can be emptied to build without them.
+
+With the checker bound, all 63 runs of ``make test-router`` passed, among
+them the multicast runs of every router configuration. Copies of the checker
+with the hop bound lowered to two cycles, and with the multicast release
+compared one cycle earlier, failed ``single:race``, ``single:mc_order`` and
+``single:mc_random``, which shows that the lone-packet bound and the release
+check are exercised and are tight.
+
+Of the top-level builds, only the 4x4 build was run with the checker. The 18 of its 27
+tests that were run all passed, among them ``mcast_directed``,
+``mcast_dateline``, ``saturate_mixed`` and ``random_uniform``. The rest of its
+list and the other builds were not run with it. A run of ``single`` router tests and of
+``make formal-sim`` after the registered read update of the input buffer
+passed as well, while the proofs above were run on the RTL before that change.
 
 8. Coverage
 ===========

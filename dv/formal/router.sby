@@ -3,9 +3,9 @@
 # ============================================================================
 
 # bmc checks every property to a fixed depth. pair keeps traffic on the
-# local and north inputs only, with narrow copy and time counters, and goes
-# deeper. Registers without a reset start at zero, so the tied-off data bits
-# stay constant.
+# local and north inputs only, with narrow copy and time counters, and runs
+# in half the time. Registers without a reset start at zero, so the tied-off
+# data bits stay constant.
 
 [tasks]
 bmc
@@ -16,7 +16,7 @@ cover
 bmc: mode bmc
 bmc: depth 6
 pair: mode bmc
-pair: depth 8
+pair: depth 6
 cover: mode cover
 cover: depth 6
 

@@ -50,7 +50,7 @@ registers) at the default configuration.
 | `make perf` | latency and throughput measurements |
 | `make model` | Murphi models of the ordering and admission rules (not part of CI) |
 | `make mutants` | deliberate one-line faults, each run against its catching test |
-| `make formal` | SymbiYosys proofs of the input buffer and router; `make formal-ci` runs the short ones |
+| `make formal` | SymbiYosys proofs of the input buffer, router and 2x2 torus; `make formal-ci` runs the short ones |
 | `make coverage` | line and branch coverage of the unit and router tests (not part of CI) |
 | `make synth` | synthesis of one tile at 450 MHz and 300 MHz |
 | `make pnr`, `make eq` | layout and equivalence, unit by unit (release only) |
