@@ -509,7 +509,6 @@ module fv_router_check #(
   // output flit in that time is one of its copies. It needs no mark and also
   // runs in simulation.
   localparam int unsigned Followers = 2;
-  localparam int unsigned IndexBits = WnLenBits;
 
   logic   [                 Followers-1:0] fol_start;
   logic   [                 Followers-1:0] fol_abandon;
