@@ -43,7 +43,7 @@ open; a release has all its features and no known data corruption or hang.
      - Every input buffer of the smallest configuration with one VC per class
        holds 35 flits, so the unrolled router has about 9,700 registers and
        the network four times as many. Under the shared machine's load step 5
-       of the router took 22 minutes, and step 6 had not finished after 40.
+       of the router took 22 minutes, and step 6 had not finished after 31.
        The earlier router jobs without multicast VCs, to depths 7 and 8, were
        replaced by these. Unbounded runs of abc pdr on the multicast input
        buffer did not close within 23 minutes. The same router properties run

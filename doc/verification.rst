@@ -1386,9 +1386,10 @@ packet is followed is one of its copies, so they also run in simulation.
 The router jobs run with every property. The three-input harness passed
 steps 0 to 5 (depth 6) in a run to depth 8 that was stopped during step 6,
 after 22 minutes in step 5 alone. The two-input harness passed the same steps
-in 19 minutes and had not finished step 6 after a further 40 minutes. The
+in 19 minutes and had not finished step 6 after a further 31 minutes. The
 cover job reached both multicast packets leaving completely in step 4 and a
-freed flit with a branch still to send in step 5. By step 5 a header that
+freed flit with a branch still to send in step 5, before and after the
+registered read update of the input buffer (14 minutes the second time). By step 5 a header that
 entered in step 1 has left its first output and a second flit can follow, so
 these depths check the first hop of one or two packets and the bound of the
 header flit, but no reuse of a multicast region and no full buffer.
@@ -1459,12 +1460,14 @@ compared one cycle earlier, failed ``single:race``, ``single:mc_order`` and
 ``single:mc_random``, which shows that the lone-packet bound and the release
 check are exercised and are tight.
 
-Of the top-level builds, only the 4x4 build was run with the checker. The 18 of its 27
-tests that were run all passed, among them ``mcast_directed``,
-``mcast_dateline``, ``saturate_mixed`` and ``random_uniform``. The rest of its
-list and the other builds were not run with it. A run of ``single`` router tests and of
-``make formal-sim`` after the registered read update of the input buffer
-passed as well, while the proofs above were run on the RTL before that change.
+Of the top-level builds, only the 4x4 build was run with the checker. The 21 of its 27
+tests that were run all passed, among them every multicast test but
+``mcast_hold``, ``saturate_mixed`` and ``random_uniform``. These ran before
+the registered read update. The rest of its
+list and the other builds were not run with it. After the registered read update of the input buffer, seven ``single``
+router tests (``random``, ``race``, ``reset`` and four multicast tests) and
+``make formal-sim`` passed with the checkers. The bmc jobs above were run on
+the RTL before that change, and only the router cover job after it.
 
 8. Coverage
 ===========
