@@ -1196,7 +1196,7 @@ upper bounds.
    * - router pair
      - every property of section 7.2, traffic on the local and north inputs
      - bounded, depth 6
-     - 19 min
+     - 13 min
    * - router cover
      - a marked and a lone multicast packet of two or more branches leave
        completely, and a marked multicast flit is freed while a branch is
@@ -1389,7 +1389,9 @@ after 22 minutes in step 5 alone. The two-input harness passed the same steps
 in 19 minutes and had not finished step 6 after a further 31 minutes. The
 cover job reached both multicast packets leaving completely in step 4 and a
 freed flit with a branch still to send in step 5, before and after the
-registered read update of the input buffer (14 minutes the second time). By step 5 a header that
+registered read update of the input buffer (14 minutes the second time). The
+two-input job was also rerun to depth 6 after that change and passed in 13
+minutes. By step 5 a header that
 entered in step 1 has left its first output and a second flit can follow, so
 these depths check the first hop of one or two packets and the bound of the
 header flit, but no reuse of a multicast region and no full buffer.
@@ -1460,14 +1462,14 @@ compared one cycle earlier, failed ``single:race``, ``single:mc_order`` and
 ``single:mc_random``, which shows that the lone-packet bound and the release
 check are exercised and are tight.
 
-Of the top-level builds, only the 4x4 build was run with the checker. The 21 of its 27
+Of the top-level builds, only the 4x4 build was run with the checker. The 23 of its 27
 tests that were run all passed, among them every multicast test but
-``mcast_hold``, ``saturate_mixed`` and ``random_uniform``. These ran before
+``mcast_hold``, two single-domain resets, ``saturate_mixed`` and ``random_uniform``. These ran before
 the registered read update. The rest of its
 list and the other builds were not run with it. After the registered read update of the input buffer, seven ``single``
 router tests (``random``, ``race``, ``reset`` and four multicast tests) and
-``make formal-sim`` passed with the checkers. The bmc jobs above were run on
-the RTL before that change, and only the router cover job after it.
+``make formal-sim`` passed with the checkers. Of the router jobs, the
+three-input bmc job was run only on the RTL before that change.
 
 8. Coverage
 ===========
