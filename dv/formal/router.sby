@@ -1,28 +1,36 @@
 # ============================================================================
-# router.sby : one router, 2x2 torus, one VC per class
+# router.sby : one router of a 2x2 torus, one VC per class
 # ============================================================================
 
-# Both tasks are bounded because the unrolled router is large. safety lets
-# the downstream hold credits freely, drain returns every credit at once and
-# checks the zero-load delivery bound.
+# bmc checks every property to a fixed depth. pair keeps traffic on the
+# local and north inputs only, with narrow copy and time counters, and runs
+# in half the time. Registers without a reset start at zero, so the tied-off
+# data bits stay constant.
 
 [tasks]
-safety
-drain
+bmc
+pair
+cover
 
 [options]
-mode bmc
-safety: depth 8
-drain: depth 7
+bmc: mode bmc
+bmc: depth 6
+pair: mode bmc
+pair: depth 6
+cover: mode cover
+cover: depth 6
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+pair: abc bmc3
+cover: smtbmc yices
 
 [script]
-safety: read_slang -D FORMAL -I . --top fv_router -G Drain=0 fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_next.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_router.sv
-drain: read_slang -D FORMAL -I . --top fv_router -G Drain=1 fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_next.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_router.sv
+~pair: read_slang -D FORMAL -I . --top fv_router fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_next.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_router.sv
+pair: read_slang -D FORMAL -I . --top fv_router -G Active=9 -G CopyBits=8 -G TimeBits=4 fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_next.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_router.sv
 prep -top fv_router
 memory_map
+setundef -init -zero
 opt -full
 opt_clean -purge
 

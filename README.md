@@ -50,7 +50,7 @@ registers) at the default configuration.
 | `make perf` | latency and throughput measurements |
 | `make model` | Murphi models of the ordering and admission rules (not part of CI) |
 | `make mutants` | deliberate one-line faults, each run against its catching test |
-| `make formal` | SymbiYosys proofs of the input buffer and router; `make formal-ci` runs the short ones |
+| `make formal` | SymbiYosys proofs of the input buffer, router and 2x2 torus; `make formal-ci` runs the short ones |
 | `make coverage` | line and branch coverage of the unit, router and 1x1 top-level tests, and the test plan's cover points per build |
 | `make synth` | synthesis of one tile at 450 MHz and 300 MHz |
 | `make pnr`, `make eq` | layout of the whole tile and equivalence of its routed netlist (release only) |
