@@ -1,6 +1,6 @@
-======================
+========================
 Waratah-NoC Known Issues
-======================
+========================
 
 1. Open items
 =============
@@ -99,16 +99,6 @@ open; a release has all its features and no known data corruption or hang.
        Keeping the classes apart in the VC queues would be the next step. The
        test is listed in ``TOP_KNOWN_FAIL``.
    * - 7
-     - Line and branch coverage and the Murphi models are make targets, but not
-       part of CI.
-     - ``make coverage`` now also builds the top-level harness (the 2x2 build
-       with 23 tests) with coverage counters, but its builds without
-       optimisation take more than half an hour on 8 cores, which CI cannot
-       afford. A partial run gave 99.4 % of lines and 97.8 % of branches with
-       every cover point of the test plan hit (Verification, section 8). The
-       multicast tree unit testbench does not build for coverage and is left
-       out.
-   * - 9
      - The whole tile does not pass ``make pnr``. Detailed routing was stopped
        after 27 minutes with 5,074 violations left, and after global routing
        the network clock misses setup at WC by 248 ps (102 ns in total) on
@@ -127,7 +117,7 @@ open; a release has all its features and no known data corruption or hang.
        netlist, and a unit-by-unit check needs units laid out alone. The tile
        clock meets setup, hold is met at BC, and the gate-level tests pass
        (Implementation, section 3.5).
-   * - 10
+   * - 8
      - CI takes longer than the aim of half an hour. It took 41 minutes on a
        clean clone on the 8-core machine, and needs an estimated 70 to 80
        minutes on two cores, which was not measured.
@@ -139,7 +129,7 @@ open; a release has all its features and no known data corruption or hang.
        processor second, and the 16x16 testbench build takes more than 12
        processor minutes. CI starts them first and runs every other check
        beside them (Verification, sections 3.5 and 9).
-   * - 11
+   * - 9
      - ``test-cdc-reset-cut`` fails in the build with one clock (cfg 2): after
        a tile reset cuts a response queued behind complete ones with the
        response credits used up, a new request passes the target guard after
@@ -149,7 +139,7 @@ open; a release has all its features and no known data corruption or hang.
        of this case. The target guard's order of error responses and new
        requests in this case is not yet analysed. The case runs in
        ``make test`` without failing it.
-   * - 12
+   * - 10
      - The target port test (``make test-targ``) reports a W gap in an
        early-started INCR burst of the ``tile_sync`` configurations when its
        random stream is changed, for example by binding a passive monitor into
@@ -157,7 +147,7 @@ open; a release has all its features and no known data corruption or hang.
      - Not yet analysed. Either an early W start can still run out of words
        when the payload was offered on time, or the pacing rule of the test is
        too strict.
-   * - 10
+   * - 11
      - ``reset_open_time`` fails on the 2x2 build. It repeats the stimulus of
        ``reset_response_crossing`` and times the port opening. After a tile
        reset of 6 network cycles, the initiator port of the reset tile accepts its
@@ -167,3 +157,23 @@ open; a release has all its features and no known data corruption or hang.
        and the test allows 41.1 ns.
      - The cause has not been traced. The test is listed in
        ``TOP_KNOWN_FAIL``.
+   * - 12
+     - ``test-cdc-reset`` and ``test-targ`` fail when they are built by
+       Verilator, as a coverage build would make them, and pass on the
+       simulator. The reset test stops after 24 passed checks and ends at its
+       200 us limit with none of its three configurations finished. The target
+       test reports eight W gaps that it does not allow, in its configurations
+       5 and 6.
+     - Not yet analysed. The two builds can start from different random
+       states for the same seed and schedule events differently, so either a
+       testbench assumption or a design fault can be behind it. Both tests
+       stay on the simulator, and the lines that only they reach are listed
+       in Verification, section 8.3.
+   * - 13
+     - The waived mutant M004 has no working equivalence proof. Its proof
+       script cuts only the registers without reset, so its miter keeps about
+       1,900 registers and does not finish, and a retry that cut every
+       register found a counterexample that has not been examined.
+     - M004 stays one of the two waived survivors (Verification, section 6)
+       until the counterexample is read and either a test is written for it
+       or the proof is repaired.

@@ -1871,7 +1871,7 @@ A build with counters costs many times the processor time of the simulator's
 build (section 8.5), so only the builds above carry them. The route and
 crossbar unit builds, the other configurations of ``test-rob`` and its
 multi-ack test reached no point that these miss. ``test-cdc-reset`` and
-``test-targ`` keep the simulator (Known Issues, item 11). The builds with
+``test-targ`` keep the simulator (Known Issues, item 12). The builds with
 counters compile their C++ at ``-O1``. Without optimization the 2x2 model ran
 the smoke test four times slower than the simulator, and ``-Os`` spent minutes
 on the task bodies of the multicast tree test.
@@ -1991,7 +1991,7 @@ report repeats them. The table below lists them.
 Every line and branch that the runs with counters did not reach was read. The
 table below gives each with its reason. The crossing paths of a reset in
 mid-packet are the scope of ``test-cdc-reset`` (section 5), which runs on the
-simulator because its Verilator build fails (Known Issues, item 11), so they
+simulator because its Verilator build fails (Known Issues, item 12), so they
 are not measured.
 
 .. list-table::

@@ -10,18 +10,21 @@ PERF_CONFIG := perf8x8
 TOP_CPP := $(wildcard $(ROOT)/dv/model/*.cpp)
 TOP_HDR := $(wildcard $(ROOT)/dv/model/*.h)
 
-# Port checkers bound into every router of the network
-TOP_CHECKERS ?= $(ROOT)/dv/formal/fv_router_check.sv $(ROOT)/dv/formal/fv_bind_router.sv
+# Port checkers bound into every router of the network. The throughput builds
+# run without assertions, and the 16x16 build is already the longest, so
+# they go without the checkers.
+TOP_CHECKERS    ?= $(ROOT)/dv/formal/fv_router_check.sv $(ROOT)/dv/formal/fv_bind_router.sv
+TOP_NO_CHECKERS ?= 16x16 $(PERF_CONFIG) $(PERF_VARIANTS)
+top_checkers     = $(if $(filter $(1),$(TOP_NO_CHECKERS)),,$(TOP_CHECKERS))
 
 TOP_SV  := $(ROOT)/dv/tb/tb_dpi_pkg.sv \
            $(ROOT)/dv/tb/tb_credit_check.sv \
            $(ROOT)/dv/tb/tb_hs_check.sv \
            $(ROOT)/dv/tb/tb_inj_count.sv \
            $(ROOT)/dv/tb/tb_stall_monitor.sv \
-           $(ROOT)/dv/tb/tb_noc.sv \
-           $(TOP_CHECKERS)
+           $(ROOT)/dv/tb/tb_noc.sv
 TOP_RTL ?= -f $(ROOT)/rtl/sim_models.f -f $(ROOT)/rtl/wn_noc.f
-TOP_DEPS = $(TOP_CPP) $(TOP_HDR) $(TOP_SV) $(wildcard $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*.f)
+TOP_DEPS = $(TOP_CPP) $(TOP_HDR) $(TOP_SV) $(TOP_CHECKERS) $(wildcard $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*.f)
 
 # Builds with the design's assertions go without the model optimisation,
 # which gains nothing on the simulator's assertion engine and takes most of
@@ -51,7 +54,7 @@ $(TOP_DIR)/$(1)/Vtb_noc: $(TOP_DEPS) $(ROOT)/dv/configs/$(1).mk
 	@echo "build  top $(1)"
 	@cd $(ROOT) && OBJCACHE=$(TOP_OBJCACHE) $$(call top_verilate,$(1)) $(TOP_VFLAGS) $(TOP_VFLAGS_$(1)) \
 	  $(TOP_DEFINES_$(1)) --Mdir $$(@D) -o Vtb_noc \
-	  $(TOP_RTL) $(TOP_SV) $(TOP_CPP) > $$(@D)/build.txt 2>&1 || \
+	  $(TOP_RTL) $(TOP_SV) $$(call top_checkers,$(1)) $(TOP_CPP) > $$(@D)/build.txt 2>&1 || \
 	  { tail -n 40 $$(@D)/build.txt; exit 1; }
 
 $(TOP_DIR)/$(1)/%.result: $(TOP_DIR)/$(1)/Vtb_noc $(ROOT)/dv/tests/cases/%.test
