@@ -21,10 +21,10 @@ COV_ROB_CONFIGS    ?= 2x2
 # Top-level builds whose run logs give the cover points of the test plan
 COV_PLAN_CONFIGS ?= 1x7 2x2 2x1 4x3 4x4 7x1
 
-# Unoptimized, the 2x2 model ran the smoke test four times slower than the
-# simulator, and -Os spent minutes on the task bodies of the multicast tree
-# test, so the C++ of these builds is compiled at -O1
-COV_OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+# The C++ of these builds, the Verilator runtime included, is compiled
+# without optimization. Their runs are short, so the compile dominates, and
+# the runtime otherwise goes in at -Os in every build.
+COV_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # test-cdc-reset and test-targ keep the simulator. Built by Verilator, one
 # case of the reset test hangs and the target test sees W gaps that it does
