@@ -12,8 +12,8 @@ COV_PLAN      := $(ROOT)/dv/coverage/cover_points.txt
 # Builds of make test that carry counters. Their runs serve both targets, and
 # every other build keeps the simulator. A build with counters costs many
 # times the processor time of the simulator's build, so only those below
-# carry them. The route, crossbar and other reorder buffer builds reached no
-# point that these miss.
+# carry them. The route, crossbar, input buffer and other reorder buffer
+# builds reached no point that these miss.
 COV_TOP_CONFIGS    ?= 1x1
 COV_ROUTER_CONFIGS ?= single
 COV_ROB_CONFIGS    ?= 2x2
@@ -29,7 +29,7 @@ COV_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # test-cdc-reset and test-targ keep the simulator. Built by Verilator, one
 # case of the reset test hangs and the target test sees W gaps that it does
 # not allow, which the simulator's runs never show (Known Issues).
-COV_UNIT_BUILDS := ram inbuf link qos csr mctree cdc targ_netrst \
+COV_UNIT_BUILDS := ram link qos csr mctree cdc targ_netrst \
                    $(addprefix rob_,$(COV_ROB_CONFIGS)) $(addprefix router_,$(COV_ROUTER_CONFIGS))
 
 # ----------------------------------------------------------------------------
@@ -56,10 +56,10 @@ endif
 # Runs that leave data
 # ----------------------------------------------------------------------------
 
-COV_UNIT_TESTS := test-ram test-inbuf test-link test-qos test-csr test-mctree test-cdc \
+COV_UNIT_TESTS := test-ram test-link test-qos test-csr test-mctree test-cdc \
                   test-targ-netrst test-rob test-router
 
-COV_UNIT_DATA := ram inbuf link qos csr mctree cdc targ_netrst_sync0 targ_netrst_sync1 \
+COV_UNIT_DATA := ram link qos csr mctree cdc targ_netrst_sync0 targ_netrst_sync1 \
                  $(foreach config,$(COV_ROB_CONFIGS),rob_$(config) rob_$(config)_perf) \
                  $(foreach run,$(ROUTER_RUNS),$(if $(filter $(word 1,$(subst :, ,$(run))), \
                    $(COV_ROUTER_CONFIGS)),router_$(subst :,_,$(run))))
