@@ -1376,7 +1376,7 @@ The builds with counters and their runs are listed below.
    * - Build
      - Runs
    * - unit testbenches
-     - ``test-ram``, ``test-inbuf``, ``test-link``, ``test-qos``,
+     - ``test-ram``, ``test-link``, ``test-qos``,
        ``test-csr``, ``test-mctree``, ``test-cdc``, ``test-targ-netrst`` in
        both clock modes, and ``test-rob`` on the 2x2 configuration with its
        throughput run
@@ -1386,13 +1386,13 @@ The builds with counters and their runs are listed below.
      - the 14 tests of the 1x1 build
 
 A build with counters costs many times the processor time of the simulator's
-build (section 8.5), so only the builds above carry them. The route and
-crossbar unit builds, the other configurations of ``test-rob`` and its
-multi-ack test reached no point that these miss. ``test-cdc-reset`` and
+build (section 8.5), so only the builds above carry them. The route,
+crossbar and input buffer unit builds, the other configurations of
+``test-rob`` and its multi-ack test reached no point that these miss. ``test-cdc-reset`` and
 ``test-targ`` keep the simulator (Known Issues, item 11). The builds with
-counters compile their C++ at ``-O1``. Without optimization the 2x2 model ran
-the smoke test four times slower than the simulator, and ``-Os`` spent minutes
-on the task bodies of the multicast tree test.
+counters compile their C++, the Verilator runtime included, without
+optimization, because their runs are short and the compile takes most of
+their processor time.
 
 The report gives lines and branches per file, per unit group and in total,
 every line and branch that was not hit, the exclusions, and the cover points of
@@ -1812,6 +1812,81 @@ adds about 2,340 processor seconds to CI, most of it in the C++ compiles of the
 Verilator builds, or about 20 minutes on a two-core machine. The multicast
 tree test alone takes 1,016 s, because of the size of its task bodies.
 
+The table above was measured with the C++ of these builds at ``-O1`` and the
+Verilator runtime at ``-Os``. Both are now compiled without optimization. The
+table below gives the processor times of the same targets after the change,
+measured one build at a time with ``/usr/bin/time`` at load averages of 17 to
+26, beside the figures above. The 1x1 build and its tests are given apart,
+because the tests run slower without optimization.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Build and its runs
+     - ``-O1`` (s)
+     - Without optimization (s)
+   * - ``test-ram``
+     - 23
+     - 27
+   * - ``test-inbuf``
+     - 92
+     - 3.3 on the simulator, without counters
+   * - ``test-link``
+     - 20
+     - 20
+   * - ``test-qos``
+     - 21
+     - 23
+   * - ``test-csr``
+     - 217
+     - 174
+   * - ``test-mctree``
+     - 1,016
+     - not measured
+   * - ``test-cdc``
+     - 292
+     - 270
+   * - ``test-targ-netrst``
+     - 83
+     - 103
+   * - ``test-rob-2x2``
+     - 65
+     - 76
+   * - router suite, single configuration (15 runs)
+     - 217
+     - 191
+   * - 1x1 top-level build
+     - 384
+     - 300
+   * - 1x1 top-level tests (14)
+     - 11.3
+     - 81
+   * - Total
+     - 2,441
+     - 2,282 with ``test-mctree`` at 1,016
+
+Built again at ``-O1`` beside the new builds, at the same load,
+``test-cdc`` took 344 and ``test-targ-netrst`` 111 processor seconds, against
+270 and 103 without optimization. The smaller builds changed by less than
+the spread between runs. The four files of the Verilator runtime, compiled
+alone, took 23.5 processor seconds at ``-Os`` and 16.0 s without optimization,
+which every build saves once. ``test-inbuf`` no longer carries counters,
+because the other builds with counters reached all of its points.
+
+``test-mctree`` was not timed again. Its build holds 170 MB of C++ in 171
+files (the 1x1 build 117 MB), because the test instantiates the route,
+crossbar and multicast modules once for each of its 31 configurations. Two of
+its files compiled alone took 6.1 and 5.4 processor seconds at ``-O1`` and 7.5
+and 3.9 s without optimization, so the optimization level does little for it.
+It keeps its counters. The other builds with counters miss two branches of
+``wn_mc_next.sv`` (lines 55 and 112) and five of ``wn_mc_split.sv`` (lines
+74, 127, 128, 176 and 196), which section 8.3 does not list, so only
+``test-mctree`` reaches them. With ``test-mctree`` at its earlier figure,
+coverage now adds about 2,180 processor seconds to CI. The totals of section
+8.1 and the cover points of section 8.4 were not measured again after these
+changes, because ``make coverage`` was not run to the end on them.
+
 9. Continuous integration
 =========================
 
@@ -1917,6 +1992,10 @@ chains are the perf8x8 build with one throughput run and the 16x16 build with
 its two tests, each 15 to 20 processor minutes. A full two-core run of
 ``.ci/run`` was not made, because the machine ran at load averages of 25 to 35
 throughout, and the figure is an estimate from the pieces above.
+
+The estimate holds no coverage. The builds with counters add about 36
+processor minutes (section 8.5), so CI with coverage takes an estimated 176
+processor minutes, or at least 88 minutes on two cores.
 
 The longest pieces that remain are the 16x16 build and the two throughput
 runs, each at least 11 processor minutes on one core, the whole router suite
