@@ -1867,8 +1867,8 @@ because the tests run slower without optimization.
      - 2,282 with ``test-mctree`` at 1,016
 
 Built again at ``-O1`` beside the new builds, at the same load,
-``test-cdc`` took 344 and ``test-targ-netrst`` 111 processor seconds, against
-270 and 103 without optimization. The smaller builds changed by less than
+``test-cdc``, ``test-targ-netrst`` and ``test-rob-2x2`` took 344, 111 and 102
+processor seconds, against 270, 103 and 76 without optimization. The smaller builds changed by less than
 the spread between runs. The four files of the Verilator runtime, compiled
 alone, took 23.5 processor seconds at ``-Os`` and 16.0 s without optimization,
 which every build saves once. ``test-inbuf`` no longer carries counters,
