@@ -96,8 +96,23 @@ reads, 3H + 12.5 for one-word writes and 3H + 17 for full 256-byte writes
 (36.5 at six hops), from `make perf` (the `8x8` `perf_latency` run). These are
 figures, not targets.
 
+## Verification
+
+The block has not been released. The figures below are those of the last
+runs of each target; `doc/verification.rst` gives the runs behind them.
+
+| Check | Figure | Make target |
+|---|---|---|
+| line and branch coverage of `rtl/` (unit, router and 1x1 top-level builds) | 98.4 % of lines, 98.3 % of branches, every cover point of the test plan hit | `make coverage` |
+| mutants (56 deliberate one-line faults) | 42 killed, 12 proved equivalent, 2 waived survivors | `make mutants`, `make mutants-equiv` |
+| input buffer proofs | unbounded for the stage-2 valid, head flag and credit properties; bounded to depth 12 for the rest, and to depth 8 with a multicast pair | `make formal-ci`, `make formal` |
+| router proofs with a multicast pair (no loss or duplication, release after every branch, lone-packet delivery bound) | bounded to depth 6 | `make formal` |
+| 2x2 network proof | not decided | `make formal` |
+
 ## Known issues
 
 Missed targets and known weaknesses are listed in `doc/known_issues.rst`. In
-short, the network clock is missed by the router's stage-1 paths, in the
-per-path report before repair and on the layout estimate.
+short, the network clock is missed by the router's stage-1 paths before
+repair, the whole tile does not yet route cleanly or meet 450 MHz after
+layout, the network proofs are shallow, and high priority gains less than the
+stated margin at saturation.
