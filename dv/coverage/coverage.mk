@@ -26,6 +26,10 @@ COV_PLAN_CONFIGS ?= 1x7 2x2 2x1 4x3 4x4 7x1
 # the runtime otherwise goes in at -Os in every build.
 COV_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
+# Without optimization the multicast tree run took over 4 processor minutes,
+# so that build keeps -O1
+COV_OPT_mctree := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+
 # test-cdc-reset and test-targ keep the simulator. Built by Verilator, one
 # case of the reset test hangs and the target test sees W gaps that it does
 # not allow, which the simulator's runs never show (Known Issues).
@@ -39,7 +43,7 @@ COV_UNIT_BUILDS := ram link qos csr mctree cdc targ_netrst \
 # $(1) build name, $(2) run name where the build has several runs. The
 # simulator counts no lines or branches, so these builds use Verilator.
 cov_unit      = $(and $(COVERAGE),$(filter $(1),$(COV_UNIT_BUILDS)))
-unit_verilate = $(if $(call cov_unit,$(1)),verilator $(COV_FLAGS) $(COV_OPT),$(SIM_VERILATE))
+unit_verilate = $(if $(call cov_unit,$(1)),verilator $(COV_FLAGS) $(or $(COV_OPT_$(1)),$(COV_OPT)),$(SIM_VERILATE))
 cov_data      = $(if $(call cov_unit,$(1)),+verilator+coverage+file+$(COV_DATA)/$(or $(2),$(1)).dat)
 
 cov_top      = $(and $(COVERAGE),$(filter $(1),$(COV_TOP_CONFIGS)))
