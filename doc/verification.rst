@@ -1392,7 +1392,7 @@ crossbar and input buffer unit builds, the other configurations of
 ``test-targ`` keep the simulator (Known Issues, item 11). The builds with
 counters compile their C++, the Verilator runtime included, without
 optimization, because their runs are short and the compile takes most of
-their processor time.
+their processor time. ``test-mctree`` keeps ``-O1``, because its run is long.
 
 The report gives lines and branches per file, per unit group and in total,
 every line and branch that was not hit, the exclusions, and the cover points of
@@ -1874,11 +1874,13 @@ alone, took 23.5 processor seconds at ``-Os`` and 16.0 s without optimization,
 which every build saves once. ``test-inbuf`` no longer carries counters,
 because the other builds with counters reached all of its points.
 
-``test-mctree`` was not timed again. Its build holds 170 MB of C++ in 171
+``test-mctree`` keeps ``-O1`` and was not timed again. Without optimization
+its build took 412 s of wall time at two jobs, and its run was stopped after
+more than 4 processor minutes (16 s on the simulator). Its build holds 170 MB of C++ in 171
 files (the 1x1 build 117 MB), because the test instantiates the route,
 crossbar and multicast modules once for each of its 31 configurations. Two of
 its files compiled alone took 6.1 and 5.4 processor seconds at ``-O1`` and 7.5
-and 3.9 s without optimization, so the optimization level does little for it.
+and 3.9 s without optimization, so the level does little for its compile.
 It keeps its counters. The other builds with counters miss two branches of
 ``wn_mc_next.sv`` (lines 55 and 112) and five of ``wn_mc_split.sv`` (lines
 74, 127, 128, 176 and 196), which section 8.3 does not list, so only
