@@ -177,3 +177,14 @@ open; a release has all its features and no known data corruption or hang.
      - M004 stays one of the two waived survivors (Verification, section 6)
        until the counterexample is read and either a test is written for it
        or the proof is repaired.
+   * - 14
+     - ``random_full`` fails its own cover check on the 3x5 build in CI. No
+       write receives SLVERR (cover point ``b_SLVERR`` hit 0 times in 80
+       transactions and 1,069 network cycles, seed 61). It passes on 4x4 and
+       on the default size.
+     - The test's resets fire when half of a phase's transactions have
+       completed, and on 3x5 no write was in flight at the target when they
+       did. It passed on 3x5 before the port priority choices were merged,
+       which changed the order of completions. The failure is in the test's
+       cover check, not in a data check. The test is listed in
+       ``TOP_KNOWN_FAIL``.

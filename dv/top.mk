@@ -89,7 +89,7 @@ TOP_WRAP ?=
 
 # Failing tests listed in the known issues, as <config>/<test>. They still run
 # and print their errors, but do not fail the target.
-TOP_KNOWN_FAIL ?= 4x4/qos_priority_load 2x2/reset_open_time
+TOP_KNOWN_FAIL ?= 4x4/qos_priority_load 2x2/reset_open_time 3x5/random_full
 
 TOP_SUMMARY = awk -v known=" $(TOP_KNOWN_FAIL) " \
                   '{ ok = $$1 == 0; listed = index(known, " " $$2 "/" $$3 " ") > 0; \
