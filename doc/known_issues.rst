@@ -183,8 +183,8 @@ open; a release has all its features and no known data corruption or hang.
        transactions and 1,069 network cycles, seed 61). It passes on 4x4 and
        on the default size.
      - The test's resets fire when half of a phase's transactions have
-       completed, and on 3x5 no write was in flight at the target when they
-       did. It passed on 3x5 before the port priority choices were merged,
-       which changed the order of completions. The failure is in the test's
-       cover check, not in a data check. The test is listed in
-       ``TOP_KNOWN_FAIL``.
+       completed, and on 3x5 none of them met a write that was answered with
+       SLVERR. The test passed on 3x5 when it joined that build's list, before
+       the other changes of this release were merged, and the cause of the
+       change has not been traced. The failure is in the test's cover check,
+       not in a data check. The test is listed in ``TOP_KNOWN_FAIL``.
