@@ -118,17 +118,19 @@ open; a release has all its features and no known data corruption or hang.
        clock meets setup, hold is met at BC, and the gate-level tests pass
        (Implementation, section 3.5).
    * - 8
-     - CI takes longer than the aim of half an hour. It took 41 minutes on a
-       clean clone on the 8-core machine, and needs an estimated 70 to 80
-       minutes on two cores, which was not measured.
-     - CI needs about 140 processor minutes. Most of it is top-level
-       simulation, which the simulator spends in its own model of the design.
-       Runs with assertions use its assertion engine, three to eight times
-       slower than runs without. ``perf_uniform`` and ``perf_transpose`` each
-       simulate about 23,000 cycles of the 8x8 network at 25 to 29 cycles per
-       processor second, and the 16x16 testbench build takes more than 12
-       processor minutes. CI starts them first and runs every other check
-       beside them (Verification, sections 3.5 and 9).
+     - CI does not fit a two-core machine. ``.ci/run`` took 46 minutes and 254
+       processor minutes on a clean clone on the 8-core machine, so it needs
+       at least 127 minutes on two cores against a limit of 90. A run pinned
+       to two cores was stopped after 51 minutes with most of the top-level
+       tests still to run (Verification, section 9).
+     - Most of the time is top-level simulation, which the simulator spends in
+       its own model of the design, three to eight times slower with the
+       assertion engine that every build with assertions uses. The two
+       throughput runs take 16 to 18 processor minutes each, the 16x16 build
+       more than 12 and its multicast test 13, and the coverage builds add
+       about 36, most of it the multicast tree test's build. The next cuts are
+       a smaller multicast tree coverage build, fewer duplicated top-level
+       runs across the small builds, and a shorter 16x16 multicast test.
    * - 9
      - ``test-cdc-reset-cut`` fails in the build with one clock (cfg 2): after
        a tile reset cuts a response queued behind complete ones with the

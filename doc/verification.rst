@@ -2466,20 +2466,23 @@ every build with assertions goes without it, and only perf8x8 and 16x16 keep
 it. A second build of 16x16 without it was stopped after 10 minutes at a load
 of 28, with 2.5 processor minutes spent and no result.
 
-CI took about 160 processor minutes before these changes (41 to 56 minutes
-on eight cores), against the half hour that the requirements aim at. The
-top-level builds now save about 17 processor minutes and the fewer DPI calls
-about 3 % of each throughput run, so CI takes an estimated 140 processor
-minutes. On two cores (``taskset -c 0,1``) that is at least 70 minutes,
-because no chain of dependent jobs comes close to half the total. The longest
-chains are the perf8x8 build with one throughput run and the 16x16 build with
-its two tests, each 15 to 20 processor minutes. A full two-core run of
-``.ci/run`` was not made, because the machine ran at load averages of 25 to 35
-throughout, and the figure is an estimate from the pieces above.
+The last ``.ci/run`` on a clean clone of main with an empty home folder took
+46 minutes on the 8-core machine, with the machine otherwise idle for most of
+the run, and 254 processor minutes (user and system time of the whole run).
+Every check passed except the summary of ``make test``, whose one unlisted
+failure (``random_full`` on 3x5) is now listed in ``TOP_KNOWN_FAIL`` and
+the known issues. The summary was run again on the same results with that
+list and passed. Of the run's 2,756 seconds, the two throughput runs took
+1,078 and 965 s and ``mcast_random_short`` on 16x16 about 13 minutes.
 
-The estimate holds no coverage. The builds with counters add about 36
-processor minutes (section 8.5), so CI with coverage takes an estimated 176
-processor minutes, or at least 88 minutes on two cores.
+A run pinned to two cores (``taskset -c 0,1 .ci/run``) on an earlier commit
+of the same work, without coverage's later cost cuts, was stopped after 51
+minutes. By then it had run lint, the elaboration check, the perf8x8 and
+16x16 builds, the two 16x16 tests, ``perf_latency``, ``perf_broadcast``, the
+six ``formal-ci`` jobs, every mutant and 15 of the 63 router runs, and the two
+throughput runs had just started. At 254 processor minutes the whole CI needs
+at least 127 minutes on two cores, so it does not fit the 90 minutes that a
+two-core machine allows (Known Issues, item 8).
 
 The longest pieces that remain are the 16x16 build and the two throughput
 runs, each at least 11 processor minutes on one core, the whole router suite

@@ -103,7 +103,7 @@ runs of each target; `doc/verification.rst` gives the runs behind them.
 
 | Check | Figure | Make target |
 |---|---|---|
-| line and branch coverage of `rtl/` (unit, router and 1x1 top-level builds) | 98.4 % of lines, 98.3 % of branches, every cover point of the test plan hit | `make coverage` |
+| line and branch coverage of `rtl/` (unit, router and 1x1 top-level builds) | 98.4 % of lines, 98.1 % of branches, every cover point of the test plan hit | `make coverage` |
 | mutants (56 deliberate one-line faults) | 42 killed, 12 proved equivalent, 2 waived survivors | `make mutants`, `make mutants-equiv` |
 | input buffer proofs | unbounded for the stage-2 valid, head flag and credit properties; bounded to depth 12 for the rest, and to depth 8 with a multicast pair | `make formal-ci`, `make formal` |
 | router proofs with a multicast pair (no loss or duplication, release after every branch, lone-packet delivery bound) | bounded to depth 6 | `make formal` |
