@@ -10,7 +10,6 @@ module wn_fifo #(
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
-    input  logic                  flush_i,
     input  logic                  in_valid_i,
     output logic                  in_ready_o,
     input  data_t                 in_data_i,
@@ -49,10 +48,6 @@ module wn_fifo #(
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       count_q  <= '0;
-    end else if (flush_i) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q  <= '0;
     end else begin
       if (push) wr_ptr_q <= next_ptr(wr_ptr_q);
       if (pop) rd_ptr_q <= next_ptr(rd_ptr_q);
@@ -75,7 +70,7 @@ module wn_fifo #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountBits'(Depth));
   if (HoldCheck) begin : g_hold_check
     a_in_hold :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
                      in_valid_i && !in_ready_o |=> in_valid_i);
   end
 `endif

@@ -74,16 +74,17 @@ module wn_matrix_arb #(
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_gnt_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt_o));
-  a_gnt_subset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_o & ~req_i) == '0);
-  a_gnt_some :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (|req_i) |-> (|gnt_o));
-  a_served_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(served_i));
-  a_served_granted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (served_i & ~gnt_o) == '0);
+  logic gnt_single;
+  logic served_single;
+
+  assign gnt_single    = $onehot0(gnt_o);
+  assign served_single = $onehot0(served_i);
+
+  // One grant among the requests, and one served grant
+  a_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (gnt_o & ~req_i) == '0 && (!(|req_i) || (|gnt_o)) &&
+                   (served_i & ~gnt_o) == '0 && gnt_single && served_single);
 `endif
 
 endmodule

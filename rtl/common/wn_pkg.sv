@@ -242,8 +242,14 @@ package wn_pkg;
     return cfg.num_x * cfg.num_y;
   endfunction
 
+  // Proofs may define WN_FORMAL_DATA_FLITS to shorten the longest packet, so
+  // that every buffer shrinks with it. No other build defines it.
   function automatic int unsigned data_flits_max(input wn_cfg_t cfg);
+`ifdef WN_FORMAL_DATA_FLITS
+    return `WN_FORMAL_DATA_FLITS;
+`else
     return (WnPktBytes * 8) / cfg.flit_width;
+`endif
   endfunction
 
   function automatic int unsigned max_pkt(input wn_cfg_t cfg);

@@ -203,12 +203,10 @@ module wn_ram_1r1w #(
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_raddr_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) re_i |-> 32'(raddr_i) < Depth);
-  a_waddr_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) we_i |-> 32'(waddr_i) < Depth);
-  a_no_collision :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) re_i && we_i |-> raddr_i != waddr_i);
+  a_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!re_i || 32'(raddr_i) < Depth) && (!we_i || 32'(waddr_i) < Depth) &&
+                   (!(re_i && we_i) || raddr_i != waddr_i));
 `endif
 
 endmodule

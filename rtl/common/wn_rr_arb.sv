@@ -53,12 +53,13 @@ module wn_rr_arb #(
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt_o));
-  a_subset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_o & ~req_i) == '0);
+  logic gnt_single;
+
+  assign gnt_single = $onehot0(gnt_o);
+
   a_grant :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (|req_i) |-> (|gnt_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (gnt_o & ~req_i) == '0 && (!(|req_i) || (|gnt_o)) && gnt_single);
 `endif
 
 endmodule
