@@ -23,6 +23,10 @@ module wn_inbuf #(
     output logic                 [            NumVcs-1:0]                         vc_head_o,
     output logic                 [            NumVcs-1:0]                         vc_tail_o,
     output wn_pkg::wn_hdr_info_t [            NumVcs-1:0]                         vc_info_o,
+    output logic                 [            NumVcs-1:0]                         vc_arrival_o,
+    output logic                 [            NumVcs-1:0]                         vc_stored_head_o,
+    output wn_pkg::wn_hdr_info_t [            NumVcs-1:0]                         vc_stored_info_o,
+    output wn_pkg::wn_hdr_info_t                                                  in_info_o,
     output logic                 [            NumVcs-1:0][wn_pkg::WnNumPorts-1:0] vc_branch_o,
     output logic                 [            NumVcs-1:0][wn_pkg::WnNumPorts-1:0] vc_pick_o,
     // Only multicast VCs read the held bits and the read branches
@@ -189,9 +193,15 @@ module wn_inbuf #(
     assign vc_head_o[vc] = view_head[vc];
     assign vc_tail_o[vc] = 1'b0;
     assign vc_info_o[vc] = view_info[vc];
+    assign vc_arrival_o[vc] = !view_valid_q[vc] && in_match[vc] && in_head_q;
+    assign vc_stored_head_o[vc] = view_valid_q[vc] && view_head_q[vc];
+    assign vc_stored_info_o[vc] = pkt_info_q[vc];
     assign vc_branch_o[vc] = '0;
     assign vc_pick_o[vc] = '0;
   end
+
+  // Header summary of the input register for VC allocation
+  assign in_info_o = in_info;
 
   // --------------------------------------------------------------------------
   // Free list
@@ -517,6 +527,15 @@ module wn_inbuf #(
     end
   end
 
+  // Stored summary and arrival flag of a multicast VC for VC allocation. A
+  // multicast header is never stored at the front without having waited,
+  // because it enters an empty region.
+  for (genvar vc = UcVcs; vc < NumVcs; vc++) begin : g_region_alloc
+    assign vc_arrival_o[vc]     = mc_head_in[vc];
+    assign vc_stored_head_o[vc] = 1'b0;
+    assign vc_stored_info_o[vc] = pkt_info_q[vc];
+  end
+
   // --------------------------------------------------------------------------
   // Data array
   // --------------------------------------------------------------------------
@@ -662,6 +681,8 @@ module wn_inbuf #(
   logic        [2**WnVcBits-1:0] out_open_q;
   logic        [2**WnVcBits-1:0] ready_wide;
   logic        [   WnVcBits-1:0] last_rd_vc_q;
+  logic                          freed_q;
+  logic                          armed_q;
 
   assign ready_wide = (2 ** WnVcBits)'(vc_ready_o);
 
@@ -691,90 +712,104 @@ module wn_inbuf #(
     end
   end
 
+  // Read of the cycle before, for its credit
   always_ff @(posedge clk_i) last_rd_vc_q <= rd_vc_i;
 
-  a_in_vc_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   in_flit_i.valid |-> 32'(in_flit_i.vc) < NumVcs);
-  a_rd_vc_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> 32'(rd_vc_i) < NumVcs);
-  a_rd_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> ready_wide[rd_vc_i]);
-  a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_unicast |-> free_count_q != '0);
-  a_slots :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) listed + 32'(free_count_q) == FreeDepth);
-  a_occupancy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   32'(occupancy_o) == listed - 32'(pend_any) + resident + 32'(in_valid_q));
-  a_occupancy_max :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(occupancy_o) <= Depth);
-  a_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) freed |=> credit_o.valid);
-  a_credit_vc :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   credit_o.valid |-> credit_o.vc == last_rd_vc_q);
-  a_no_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !freed |=> !credit_o.valid);
-  a_in_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   in_valid_q |-> in_head_q == !in_open_q[in_vc_q]);
-  a_out_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s2_valid_q && 32'(s2_vc_q) < UcVcs |-> s2_head_q == !out_open_q[s2_vc_q]);
-  a_offer_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(offer_i));
-  a_read_offered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> offer_i == NumVcs'(1) << rd_vc_i);
-  a_read_address :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   mc_read |-> ram_re && offer_slot == read_slot);
-  a_read_issued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i && !offer_bypass |-> ram_re);
-  a_read_not_written :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ram_re && ram_we |-> offer_slot != write_slot);
-  a_pend_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pend_q));
-
-  for (genvar vc = 0; vc < UcVcs; vc++) begin : g_vc_assert
-    a_front :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     front_valid_q[vc] == (count_q[vc] != '0));
-    a_second :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     second_valid_q[vc] == (count_q[vc] >= CountBits'(2)));
-    a_view_valid :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     view_valid_q[vc] == (pend_q[vc] ? second_valid_q[vc] : front_valid_q[vc]));
-    a_view_head :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     view_valid_q[vc] |-> view_head_q[vc] == view[vc].head);
-    a_second_linked :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     second_valid_q[vc] |-> link_q[FreeBits'(front_q[vc].slot)] == second_q[vc]);
-    a_pend_listed :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) pend_q[vc] |-> front_valid_q[vc]);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed_q <= 1'b0;
+      armed_q <= 1'b0;
+    end else begin
+      freed_q <= freed;
+      armed_q <= 1'b1;
+    end
   end
 
-  for (genvar vc = UcVcs; vc < NumVcs; vc++) begin : g_region_assert
-    logic [Ports-1:0] same_pos;
+  // Rules of every unicast VC, one bit each
+  logic [UcVcs-1:0] vc_front;
+  logic [UcVcs-1:0] vc_second;
+  logic [UcVcs-1:0] vc_view_valid;
+  logic [UcVcs-1:0] vc_view_head;
+  logic [UcVcs-1:0] vc_second_linked;
+  logic [UcVcs-1:0] vc_pend_listed;
+
+  always_comb begin
+    for (int vc = 0; vc < UcVcs; vc++) begin
+      vc_front[vc] = front_valid_q[vc] == (count_q[vc] != '0);
+      vc_second[vc] = second_valid_q[vc] == (count_q[vc] >= CountBits'(2));
+      vc_view_valid[vc] = view_valid_q[vc] == (pend_q[vc] ? second_valid_q[vc] : front_valid_q[vc]);
+      vc_view_head[vc] = !view_valid_q[vc] || view_head_q[vc] == view[vc].head;
+      vc_second_linked[vc] = !second_valid_q[vc] ||
+          link_q[FreeBits'(front_q[vc].slot)] == second_q[vc];
+      vc_pend_listed[vc] = !pend_q[vc] || front_valid_q[vc];
+    end
+  end
+
+  logic offer_single;
+  logic pend_single;
+
+  assign offer_single = $onehot0(offer_i);
+  assign pend_single  = $onehot0(pend_q);
+
+  a_input :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!in_flit_i.valid || 32'(in_flit_i.vc) < NumVcs) &&
+                   (!in_unicast || free_count_q != '0));
+
+  // Read request and the buffer access it makes
+  a_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!rd_valid_i || (32'(rd_vc_i) < NumVcs && ready_wide[rd_vc_i] &&
+                                    offer_i == NumVcs'(1) << rd_vc_i &&
+                                    (offer_bypass || ram_re))) &&
+                   (!mc_read || (ram_re && offer_slot == read_slot)) &&
+                   (!(ram_re && ram_we) || offer_slot != write_slot) && offer_single &&
+                   pend_single);
+
+  // Slot and flit counts, and one credit for each freed flit on the next
+  // cycle and for its VC
+  a_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   listed + 32'(free_count_q) == FreeDepth &&
+                   32'(occupancy_o) == listed - 32'(pend_any) + resident + 32'(in_valid_q) &&
+                   32'(occupancy_o) <= Depth && (!armed_q || credit_o.valid == freed_q) &&
+                   (!credit_o.valid || credit_o.vc == last_rd_vc_q));
+
+  a_framing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!in_valid_q || in_head_q == !in_open_q[in_vc_q]) &&
+                   (!(s2_valid_q && 32'(s2_vc_q) < UcVcs) || s2_head_q == !out_open_q[s2_vc_q]));
+
+  a_vc_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   &{vc_front, vc_second, vc_view_valid, vc_view_head, vc_second_linked,
+                     vc_pend_listed});
+
+  // Every reader is a live branch whose flit is there, at one shared cursor
+  if (McVcs > 0) begin : g_region_check
+    logic [NumVcs-1:0] read_branches;
+    logic [NumVcs-1:0] header_into_empty;
+    logic [NumVcs-1:0] bound;
+    logic [ Ports-1:0] same_pos;
 
     always_comb begin
-      for (int o = 0; o < Ports; o++) same_pos[o] = mc_cursor[vc][o] == mc_read_pos[vc];
+      same_pos          = '0;
+      read_branches     = '1;
+      header_into_empty = '1;
+      bound             = '1;
+      for (int vc = UcVcs; vc < NumVcs; vc++) begin
+        for (int o = 0; o < Ports; o++) same_pos[o] = mc_cursor[vc][o] == mc_read_pos[vc];
+        read_branches[vc] = !rd_match[vc] || (rd_branch_i != '0 &&
+            (rd_branch_i & ~vc_branch_o[vc]) == '0 && (rd_branch_i & ~mc_avail[vc]) == '0 &&
+            (rd_branch_i & ~same_pos) == '0);
+        header_into_empty[vc] = !mc_head_in[vc] || mc_live[vc] == '0;
+        bound[vc] = !in_match[vc] || 32'(mc_stored[vc]) < MaxPkt;
+      end
     end
 
-    // Every reader is a live branch whose flit is there, at one shared cursor
-    a_read_branches :
+    a_region :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     rd_match[vc] |-> rd_branch_i != '0 &&
-                     (rd_branch_i & ~vc_branch_o[vc]) == '0 &&
-                     (rd_branch_i & ~mc_avail[vc]) == '0 && (rd_branch_i & ~same_pos) == '0);
-    a_header_into_empty :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) mc_head_in[vc] |-> mc_live[vc] == '0);
-    a_region_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     in_match[vc] |-> 32'(mc_stored[vc]) < MaxPkt);
+                     &{read_branches, header_into_empty, bound});
   end
 `endif
 

@@ -369,6 +369,7 @@ module wn_outport
   logic [WnCntBits-1:0] admit_len;
   logic [   NumVcs-1:0] admit_fits;
   logic [ WnVcBits-1:0] release_vc;
+  logic [   NumVcs-1:0] release_hit_q;
 
   always_comb begin
     admit_vc   = '0;
@@ -389,72 +390,51 @@ module wn_outport
     end
   end
 
-  a_admit_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(admit_i));
-  a_admit_vc_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   admit_any |-> admit_vc < WnVcBits'(NumVcs));
-  a_admit_len :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   admit_any |-> admit_len != '0 && admit_len <= MaxFit);
-  a_admit_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) admit_any |-> |(admit_hit & admit_fits));
-  a_admit_not_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) admit_any |-> !(|(admit_hit & busy_q)));
-  a_release_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(release_i));
-  a_release_vc_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   |release_i |-> release_vc < WnVcBits'(NumVcs));
-  a_release_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   |release_i |-> |(release_hit & (busy_q | admit_hit)));
-  a_release_clears :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) |release_hit |=> !(|($past(
-      release_hit
-  ) & busy_q)));
-  a_release_one_flit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   |(admit_hit & release_hit) |-> admit_len == WnCntBits'(1));
-  logic [NumVcs-1:0] charged_any;
+  logic admit_single;
+  logic release_single;
 
-  always_comb begin
-    for (int v = 0; v < NumVcs; v++) charged_any[v] = (charged_q[v] != '0);
+  assign admit_single   = $onehot0(admit_i);
+  assign release_single = $onehot0(release_i);
+
+  // Released VCs of the cycle before
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) release_hit_q <= '0;
+    else release_hit_q <= release_hit;
   end
 
-  a_credit_charged :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   credit_valid_q |-> |(credit_hit_q & charged_any));
-  a_count_floor :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) send_i |-> count_q != '0);
-  a_count_ceiling :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) credits_o <= Total);
-  a_shared_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) shared_used_q <= Shared);
-
   // Charged flits cover every flit sent and not yet returned
+  logic [   NumVcs-1:0] charged_any;
+  logic [   NumVcs-1:0] charge_bound;
   logic [WnCntBits+3:0] charged_sum;
 
   always_comb begin
     charged_sum = '0;
     for (int v = 0; v < NumVcs; v++) begin
-      charged_sum = charged_sum + (WnCntBits + 4)'(charged_q[v]);
+      charged_any[v]  = charged_q[v] != '0;
+      charge_bound[v] = charged_q[v] <= (McMask[v] ? Res : Res + Shared);
+      charged_sum     = charged_sum + (WnCntBits + 4)'(charged_q[v]);
     end
   end
 
-  a_charged_covers :
+  a_admit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (WnCntBits + 4)'(Total - count_q) <= charged_sum);
+                   (!admit_any || (admit_vc < WnVcBits'(NumVcs) && admit_len != '0 &&
+                                   admit_len <= MaxFit && |(admit_hit & admit_fits) &&
+                                   !(|(admit_hit & busy_q)))) && admit_single);
 
-  for (genvar v = 0; v < NumVcs; v++) begin : g_vc_check
-    if (McMask[v]) begin : g_mc
-      a_mc_reservation_only :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) charged_q[v] <= Res);
-    end else begin : g_uc
-      a_charge_bound :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) charged_q[v] <= Res + Shared);
-    end
-  end
+  // A released VC is busy or admitted now and free on the next cycle
+  a_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!(|release_i) || (release_vc < WnVcBits'(NumVcs) &&
+                                      |(release_hit & (busy_q | admit_hit)))) &&
+                   (!(|(admit_hit & release_hit)) || admit_len == WnCntBits'(1)) &&
+                   !(|(release_hit_q & busy_q)) && release_single);
+
+  a_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!credit_valid_q || |(credit_hit_q & charged_any)) &&
+                   (!send_i || count_q != '0) && credits_o <= Total && shared_used_q <= Shared &&
+                   (WnCntBits + 4)'(Total - count_q) <= charged_sum && &charge_bound);
 `endif
 
 endmodule

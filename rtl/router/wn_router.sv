@@ -31,7 +31,6 @@ module wn_router
   localparam int unsigned NumVcs = num_vcs(Cfg);
   localparam int unsigned MaxPkt = max_pkt(Cfg);
   localparam int unsigned RankBits = clog2_min1(Ports);
-  localparam logic [WnAgeBits-1:0] AgeLimit = WnAgeBits'(Cfg.age_threshold);
   localparam logic [WnAgeBits-1:0] AgeMax = '1;
   localparam logic [2**WnVcBits-1:0] McMask = vc_mcast_mask(Cfg);
 
@@ -45,6 +44,10 @@ module wn_router
   logic         [Ports-1:0][NumVcs-1:0]            vc_head;
   logic         [Ports-1:0][NumVcs-1:0]            vc_tail;
   wn_hdr_info_t [Ports-1:0][NumVcs-1:0]            vc_info;
+  logic         [Ports-1:0][NumVcs-1:0]            vc_arrival;
+  logic         [Ports-1:0][NumVcs-1:0]            vc_stored_head;
+  wn_hdr_info_t [Ports-1:0][NumVcs-1:0]            vc_stored_info;
+  wn_hdr_info_t [Ports-1:0]                        in_info;
   logic         [Ports-1:0][NumVcs-1:0][Ports-1:0] vc_branch;
   logic         [Ports-1:0][NumVcs-1:0][Ports-1:0] vc_pick;
   logic         [Ports-1:0][NumVcs-1:0]            offer;
@@ -64,23 +67,27 @@ module wn_router
         .NumVcs(NumVcs),
         .Depth (buf_depth(Cfg))
     ) u_inbuf (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_flit_i  (in_flit_i[i]),
-        .credit_o   (in_credit_o[i]),
-        .vc_ready_o (vc_ready[i]),
-        .vc_head_o  (vc_head[i]),
-        .vc_tail_o  (vc_tail[i]),
-        .vc_info_o  (vc_info[i]),
-        .vc_branch_o(vc_branch[i]),
-        .vc_pick_o  (vc_pick[i]),
-        .vc_held_i  (held_q[i]),
-        .offer_i    (offer[i]),
-        .rd_valid_i (rd_valid[i]),
-        .rd_vc_i    (rd_vc[i]),
-        .rd_branch_i(rd_branch[i]),
-        .s2_flit_o  (s2_flit[i]),
-        .occupancy_o(in_occupancy_o[i])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .in_flit_i       (in_flit_i[i]),
+        .credit_o        (in_credit_o[i]),
+        .vc_ready_o      (vc_ready[i]),
+        .vc_head_o       (vc_head[i]),
+        .vc_tail_o       (vc_tail[i]),
+        .vc_info_o       (vc_info[i]),
+        .vc_arrival_o    (vc_arrival[i]),
+        .vc_stored_head_o(vc_stored_head[i]),
+        .vc_stored_info_o(vc_stored_info[i]),
+        .in_info_o       (in_info[i]),
+        .vc_branch_o     (vc_branch[i]),
+        .vc_pick_o       (vc_pick[i]),
+        .vc_held_i       (held_q[i]),
+        .offer_i         (offer[i]),
+        .rd_valid_i      (rd_valid[i]),
+        .rd_vc_i         (rd_vc[i]),
+        .rd_branch_i     (rd_branch[i]),
+        .s2_flit_o       (s2_flit[i]),
+        .occupancy_o     (in_occupancy_o[i])
     );
   end
 
@@ -189,14 +196,12 @@ module wn_router
   logic [Ports-1:0][NumVcs-1:0]                ns_req;
   logic [Ports-1:0][NumVcs-1:0][    Ports-1:0] ns_ports;
   logic [Ports-1:0][NumVcs-1:0][    Ports-1:0] va_branch;
-  logic [Ports-1:0][NumVcs-1:0]                high;
 
   // A multicast branch without a VC asks for one, and the branches that hold
   // theirs read at the lowest ready cursor (vc_pick)
   always_comb begin
     for (int i = 0; i < Ports; i++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        high[i][v] = vc_info[i][v].qos_high || (age_q[i][v] >= AgeLimit);
         if (McMask[v]) begin
           va_branch[i][v] = vc_branch[i][v] & ~held_q[i][v];
           is_tail[i][v]   = vc_tail[i][v];
@@ -245,27 +250,31 @@ module wn_router
   wn_vcalloc #(
       .Cfg(Cfg)
   ) u_vcalloc (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .hdr_req_i   (hdr_req),
-      .branch_i    (va_branch),
-      .info_i      (vc_info),
-      .high_i      (high),
-      .age_i       (age_q),
-      .can_max_i   (can_max),
-      .can_one_i   (can_one),
-      .free_i      (free),
-      .cand_o      (va_cand),
-      .spec_valid_o(spec_valid),
-      .spec_port_o (spec_port),
-      .gnt_o       (va_gnt),
-      .top_o       (va_top),
-      .admit_o     (admit),
-      .admit_vc_o  (admit_vc),
-      .req_vc_o    (req_vc),
-      .req_len_o   (req_len),
-      .req_high_o  (spec_high),
-      .order_o     (va_order)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .hdr_req_i    (hdr_req),
+      .branch_i     (va_branch),
+      .stored_info_i(vc_stored_info),
+      .arrival_i    (vc_arrival),
+      .stored_head_i(vc_stored_head),
+      .in_info_i    (in_info),
+      .held_i       (held_q),
+      .age_i        (age_q),
+      .can_max_i    (can_max),
+      .can_one_i    (can_one),
+      .free_i       (free),
+      .read_i       (rd_sel),
+      .cand_o       (va_cand),
+      .spec_valid_o (spec_valid),
+      .spec_port_o  (spec_port),
+      .gnt_o        (va_gnt),
+      .top_o        (va_top),
+      .admit_o      (admit),
+      .admit_vc_o   (admit_vc),
+      .req_vc_o     (req_vc),
+      .req_len_o    (req_len),
+      .req_high_o   (spec_high),
+      .order_o      (va_order)
   );
 
   // --------------------------------------------------------------------------
@@ -473,65 +482,84 @@ module wn_router
     else $fatal(1, "wn_router: configuration out of range");
   end
 
-  for (genvar o = 0; o < Ports; o++) begin : g_out_check
-    a_xbar_onehot :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(s2_sel_q[o]));
-    a_s2_flit_valid :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q[o] |-> xbar_flit[o].valid);
-    a_one_admit :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) admit[o] |-> $onehot(va_gnt[o]));
-    a_out_vc_range :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     out_flit_o[o].valid |-> out_flit_o[o].vc < vc_t'(NumVcs));
+  // Rules of every output, input and VC, one bit each
+  logic [Ports-1:0]                        xbar_onehot;
+  logic [Ports-1:0]                        s2_flit_valid;
+  logic [Ports-1:0]                        one_admit;
+  logic [Ports-1:0]                        out_vc_range;
+  logic [Ports-1:0]                        one_read;
+  logic [Ports-1:0]                        read_ready;
+  logic [Ports-1:0][ Ports-1:0]            spec_top_admits;
+  logic [Ports-1:0][ Ports-1:0]            spec_out_vc;
+  logic [Ports-1:0][NumVcs-1:0]            read_holds_vc;
+  logic [Ports-1:0][NumVcs-1:0]            spec_without_vc;
+  logic [Ports-1:0][NumVcs-1:0]            admit_unicast_once;
+  logic [Ports-1:0][NumVcs-1:0]            unicast_single;
+  logic [Ports-1:0][NumVcs-1:0]            branch_held;
+  logic [Ports-1:0][NumVcs-1:0]            branch_granted;
+  logic [Ports-1:0][NumVcs-1:0]            pick_held;
+  logic [Ports-1:0][NumVcs-1:0][Ports-1:0] admit_unheld;
+  logic [Ports-1:0][NumVcs-1:0][Ports-1:0] admit_live;
+
+  always_comb begin
+    for (int o = 0; o < Ports; o++) begin
+      xbar_onehot[o]   = $onehot0(s2_sel_q[o]);
+      s2_flit_valid[o] = !s2_valid_q[o] || xbar_flit[o].valid;
+      one_admit[o]     = !admit[o] || $onehot(va_gnt[o]);
+      out_vc_range[o]  = !out_flit_o[o].valid || out_flit_o[o].vc < vc_t'(NumVcs);
+    end
+
+    for (int i = 0; i < Ports; i++) begin
+      one_read[i]   = $onehot0(rd_sel[i]);
+      read_ready[i] = !rd_valid[i] || |(rd_sel[i] & vc_ready[i]);
+      for (int o = 0; o < Ports; o++) begin
+        spec_top_admits[i][o] = !spec_valid[i] || va_top[o][i] == va_gnt[o][i];
+        spec_out_vc[i][o]     = !(xfer[o][i] && rd_spec[i]) || offer_out_vc[o][i] == admit_vc[o];
+      end
+
+      for (int v = 0; v < NumVcs; v++) begin
+        read_holds_vc[i][v] = !(rd_sel[i][v] && !rd_spec[i]) ||
+            (rd_branch[i] & ~held_q[i][v]) == '0;
+        spec_without_vc[i][v] = !(rd_sel[i][v] && rd_spec[i]) ||
+            (rd_branch[i] & held_q[i][v]) == '0;
+        admit_unicast_once[i][v] = McMask[v] || !(va_won[i] && va_cand[i][v]) || held_q[i][v] == '0;
+        unicast_single[i][v] = vc_info[i][v].mcast || !vc_ready[i][v] || $onehot0(held_q[i][v]);
+        branch_held[i][v] = !McMask[v] || (held_q[i][v] & ~vc_branch[i][v]) == '0;
+        branch_granted[i][v] = !McMask[v] || !(va_won[i] && va_cand[i][v]) || vc_info[i][v].mcast;
+        pick_held[i][v] = !McMask[v] || (vc_pick[i][v] & ~held_q[i][v]) == '0;
+        for (int o = 0; o < Ports; o++) begin
+          admit_unheld[i][v][o] = !(va_gnt[o][i] && va_cand[i][v]) || !held_q[i][v][o];
+          admit_live[i][v][o] = !McMask[v] || !(va_gnt[o][i] && va_cand[i][v]) ||
+              vc_branch[i][v][o];
+        end
+      end
+    end
   end
 
-  for (genvar i = 0; i < Ports; i++) begin : g_in_check
-    a_one_read :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rd_sel[i]));
-    for (genvar o = 0; o < Ports; o++) begin : g_spec_check
-      a_spec_top_admits :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       spec_valid[i] |-> va_top[o][i] == va_gnt[o][i]);
-      a_spec_out_vc :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       xfer[o][i] && rd_spec[i] |-> offer_out_vc[o][i] == admit_vc[o]);
-    end
-    a_read_ready :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     rd_valid[i] |-> |(rd_sel[i] & vc_ready[i]));
-    a_s2_read :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid[i] |=> s2_flit[i].valid);
-    a_framing :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     rd_valid[i] |=> s2_flit[i].tail == $past(
-        |(rd_sel[i] & is_tail[i])
-    ) && s2_flit[i].head == $past(
-        |(rd_sel[i] & vc_head[i])
-    ));
+  // Read of the cycle before, for the stage-2 flit
+  logic [Ports-1:0] rd_valid_q;
+  logic [Ports-1:0] rd_tail_q;
+  logic [Ports-1:0] rd_head_q;
+  logic [Ports-1:0] s2_read;
 
-    for (genvar v = 0; v < NumVcs; v++) begin : g_vc_check
-      a_read_holds_vc :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       rd_sel[i][v] && !rd_spec[i] |-> (rd_branch[i] & ~held_q[i][v]) == '0);
-      a_spec_without_vc :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       rd_sel[i][v] && rd_spec[i] |-> (rd_branch[i] & held_q[i][v]) == '0);
-      a_unicast_single :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       !vc_info[i][v].mcast && vc_ready[i][v] |-> $onehot0(
-          held_q[i][v]
-      ));
-      if (McMask[v]) begin : g_mc
-        a_branch_held :
-        assert property (@(posedge clk_i) disable iff (!rst_ni)
-                         (held_q[i][v] & ~vc_branch[i][v]) == '0);
-        a_branch_granted :
-        assert property (@(posedge clk_i) disable iff (!rst_ni)
-                         va_won[i] && va_cand[i][v] |-> vc_info[i][v].mcast);
-        a_pick_held :
-        assert property (@(posedge clk_i) disable iff (!rst_ni)
-                         (vc_pick[i][v] & ~held_q[i][v]) == '0);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= '0;
+      rd_tail_q  <= '0;
+      rd_head_q  <= '0;
+    end else begin
+      for (int i = 0; i < Ports; i++) begin
+        rd_valid_q[i] <= rd_valid[i];
+        rd_tail_q[i]  <= |(rd_sel[i] & is_tail[i]);
+        rd_head_q[i]  <= |(rd_sel[i] & vc_head[i]);
       end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < Ports; i++) begin
+      s2_read[i] = !rd_valid_q[i] || (s2_flit[i].valid && s2_flit[i].tail == rd_tail_q[i] &&
+                                      s2_flit[i].head == rd_head_q[i]);
     end
   end
 
@@ -539,6 +567,7 @@ module wn_router
   // the admission of a packet until its tail wins the switch
   logic [Ports-1:1][NumVcs-1:0] vc_owned;
   logic                         eject_owned;
+  logic [Ports-1:0]             busy_owned;
 
   always_comb begin
     vc_owned    = '0;
@@ -555,14 +584,25 @@ module wn_router
     end
   end
 
-  a_eject_busy_owned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) u_eject_port.busy_q[0] == eject_owned);
+  assign busy_owned[WnPortLocal] = u_eject_port.busy_q[0] == eject_owned;
 
   for (genvar o = 1; o < Ports; o++) begin : g_busy_check
-    a_busy_owned :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     g_out[o].u_outport.busy_q == vc_owned[o]);
+    assign busy_owned[o] = g_out[o].u_outport.busy_q == vc_owned[o];
   end
+
+  // Output rules, then reads, then the downstream VCs that input VCs hold
+  a_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   &{xbar_onehot, s2_flit_valid, one_admit, out_vc_range});
+  a_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   &{one_read, read_ready, spec_top_admits, spec_out_vc, s2_read});
+  a_vc_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   &{read_holds_vc, spec_without_vc, admit_unicast_once, unicast_single,
+                     branch_held, branch_granted, pick_held, admit_unheld, admit_live});
+  a_busy_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &busy_owned);
 `endif
 
 endmodule

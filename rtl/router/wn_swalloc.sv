@@ -190,24 +190,30 @@ module wn_swalloc
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  for (genvar o = 0; o < Ports; o++) begin : g_out_check
-    a_xfer_onehot :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(xfer_o[o]));
-  end
+  // Rules of every output, input and VC, one bit each
+  logic [Ports-1:0]             xfer_onehot;
+  logic [Ports-1:0]             read_chosen;
+  logic [Ports-1:0]             spec_ports;
+  logic [Ports-1:0][NumVcs-1:0] reads_capped;
 
-  for (genvar i = 0; i < Ports; i++) begin : g_in_check
-    a_rd_onehot :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_o[i] |-> $onehot(rd_sel_o[i]));
-    a_spec_ports :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) spec_valid_i[i] |-> spec_port_i[i] != '0);
-    a_xfer_chosen :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     rd_valid_o[i] |-> (won[i] & ~chosen_ports[i]) == '0);
-    for (genvar v = 0; v < NumVcs; v++) begin : g_vc_check
-      a_reads_capped :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) reads_q[i][v] < WnLenBits'(MaxPkt));
+  always_comb begin
+    for (int o = 0; o < Ports; o++) xfer_onehot[o] = $onehot0(xfer_o[o]);
+    for (int i = 0; i < Ports; i++) begin
+      read_chosen[i] = !rd_valid_o[i] ||
+          ($onehot(rd_sel_o[i]) && (won[i] & ~chosen_ports[i]) == '0);
+      spec_ports[i] = !spec_valid_i[i] || spec_port_i[i] != '0;
+      for (int v = 0; v < NumVcs; v++) reads_capped[i][v] = reads_q[i][v] < WnLenBits'(MaxPkt);
     end
   end
+
+  a_xfer_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &xfer_onehot);
+  a_read_chosen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &read_chosen);
+  a_spec_ports :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &spec_ports);
+  a_reads_capped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &reads_capped);
 `endif
 
 endmodule
