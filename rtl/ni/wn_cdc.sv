@@ -626,23 +626,17 @@ module wn_cdc
     else $fatal(1, "wn_cdc: configuration out of range");
   end
 
-  a_req_ej_credit :
+  a_noc_credits :
   assert property (@(posedge clk_noc_i) disable iff (!rst_noc_ni)
                    req_ej_occupancy_o <= WnCntBits'(eject_depth(
       Cfg
-  )));
-  a_mc_credits :
-  assert property (@(posedge clk_tile_i) disable iff (!link_tile_n)
-                   mc_credits_q <= McCountBits'(McCredits));
-  a_mc_take :
-  assert property (@(posedge clk_tile_i) disable iff (!link_tile_n) mc_take |-> mc_room_o);
-  a_mc_return :
-  assert property (@(posedge clk_noc_i) disable iff (!rst_noc_ni) mc_leave |-> mc_held_q != '0);
-  a_rsp_inj_credits :
-  assert property (@(posedge clk_noc_i) disable iff (!rst_noc_ni)
-                   rsp_inj_credits_o <= WnCntBits'(buf_depth(
+  )) && (!mc_leave || mc_held_q != '0) && rsp_inj_credits_o <= WnCntBits'(buf_depth(
       RspCfg
   )));
+
+  a_mc_credits :
+  assert property (@(posedge clk_tile_i) disable iff (!link_tile_n)
+                   mc_credits_q <= McCountBits'(McCredits) && (!mc_take || mc_room_o));
 `endif
 
 endmodule

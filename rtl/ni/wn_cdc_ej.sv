@@ -125,14 +125,10 @@ module wn_cdc_ej
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_never_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flit_i.valid |-> in_ready);
-  a_occupancy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) occupancy_q <= WnCntBits'(Depth));
-  a_single_vc :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flit_i.valid |-> flit_i.vc == '0);
-  a_held_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) WnCntBits'(held) <= occupancy_q);
+  a_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!flit_i.valid || (in_ready && flit_i.vc == '0)) &&
+                   occupancy_q <= WnCntBits'(Depth) && WnCntBits'(held) <= occupancy_q);
 `endif
 
 endmodule

@@ -231,26 +231,28 @@ module wn_cdc_ini_guard
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_pad_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_fire && !req_head_o && !pad |-> req_last_i == (req_left_q == LeftBits'(1)));
-  a_body_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_fire && !req_head_o |-> req_open_q);
-  a_head_closed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_fire && req_head_o |-> !req_open_q);
-  a_rsp_framing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rsp_valid_i |-> rsp_head_i == !rsp_body_q);
-  for (genvar e = 0; e < NumEpochs; e++) begin : g_count_check
-    a_no_underflow :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     rsp_fire && rsp_head_i && rsp_hdr.tag.epoch == WnEpochBits'(e) |->
-                     count_q[e] != '0);
-    a_no_overflow :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     req_fire && req_head_o && epoch_q == WnEpochBits'(e) |->
-                     {1'b0, count_q[e]} + (CountBits + 1)'(req_hdr.resp_count) < (CountBits + 1)'(2 ** CountBits));
+  logic [NumEpochs-1:0] no_underflow;
+  logic [NumEpochs-1:0] no_overflow;
+
+  always_comb begin
+    for (int e = 0; e < NumEpochs; e++) begin
+      no_underflow[e] = !(rsp_fire && rsp_head_i && rsp_hdr.tag.epoch == WnEpochBits'(e)) ||
+          count_q[e] != '0;
+      no_overflow[e] = !(req_fire && req_head_o && epoch_q == WnEpochBits'(e)) ||
+          {1'b0, count_q[e]} + (CountBits + 1)'(req_hdr.resp_count) <
+          (CountBits + 1)'(2 ** CountBits);
+    end
   end
+
+  a_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!(req_fire && !req_head_o && !pad) ||
+                    req_last_i == (req_left_q == LeftBits'(1))) &&
+                   (!req_fire || req_head_o != req_open_q) && &no_overflow);
+
+  a_rsp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!rsp_valid_i || rsp_head_i == !rsp_body_q) && &no_underflow);
 `endif
 
 endmodule

@@ -266,6 +266,18 @@ module wn_cdc_inj
   // dropped with their entry.
   assign entry_done    = body_send && (body_tail || (piece_q == PieceBits'(Pieces - 1)));
 
+  // Piece of the entry for the next body flit
+  logic [     FlitBytes-1:0] piece_be;
+  logic [Cfg.flit_width-1:0] piece_data;
+
+  if (Pieces == 1) begin : g_one_piece
+    assign piece_be   = body_entry_be;
+    assign piece_data = body_entry;
+  end else begin : g_pieces
+    assign piece_be   = body_entry_be[FlitBytes*piece_q+:FlitBytes];
+    assign piece_data = body_entry[Cfg.flit_width*piece_q+:Cfg.flit_width];
+  end
+
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
       q_data_ready[q] = entry_done && ((q == QueueMc) == body_mc_q);
@@ -285,8 +297,8 @@ module wn_cdc_inj
       flit_d.valid = 1'b1;
       flit_d.tail  = body_tail;
       flit_d.vc    = body_vc_q;
-      flit_d.be    = body_entry_be[FlitBytes*piece_q+:FlitBytes];
-      flit_d.data  = body_entry[Cfg.flit_width*piece_q+:Cfg.flit_width];
+      flit_d.be    = piece_be;
+      flit_d.data  = piece_data;
     end
   end
 
@@ -347,17 +359,14 @@ module wn_cdc_inj
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_body_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) body_q && !CutThrough |-> body_valid);
-  a_one_flit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(stage_send && body_send));
-  a_credits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) credits_o <= WnCntBits'(buf_depth(Cfg)));
-  a_admit_len :
+  a_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   admit |-> admit_len != '0 && admit_len <= WnLenBits'(max_pkt(
+                   (!(body_q && !CutThrough) || body_valid) && !(stage_send && body_send) &&
+                   credits_o <= WnCntBits'(buf_depth(
       Cfg
-  )));
+  )) && (!admit || (admit_len != '0 && admit_len <= WnLenBits'(max_pkt(
+      Cfg
+  )))));
 `endif
 
 endmodule

@@ -174,26 +174,17 @@ module wn_cdc_inj_queue
     else $fatal(1, "wn_cdc_inj_queue: HdrDepth must be a power of two");
   end
 
-  a_committed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) committed_q <= hdr_count_q);
-  a_one_open :
+  a_counts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   hdr_count_q <= committed_q + HdrCountBits'(1));
-  a_data_after_hdr :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) data_in |-> open_q);
-  a_flush_unstarted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i && open_q |-> !open_sent_q);
-  a_open_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !open_sent_q |-> open_entries_q <= data_count);
+                   committed_q <= hdr_count_q && hdr_count_q <= committed_q + HdrCountBits'(1) &&
+                   data_count <= DataCountBits'(DataDepth + 1) && (!data_in || open_q) &&
+                   (!(flush_i && open_q) || !open_sent_q) &&
+                   (open_sent_q || open_entries_q <= data_count));
   a_hdr_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    hdr_valid_o && !hdr_ready_i && !flush_i |=> hdr_valid_o && $stable(
       hdr_o
   ));
-  a_data_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   data_count <= DataCountBits'(DataDepth + 1));
 `endif
 
 endmodule

@@ -122,16 +122,11 @@ module wn_cdc_ramfifo #(
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_stored_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stored_q <= CountBits'(Depth));
-  a_no_same_row :
+  a_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   write_ram && load_ram |-> wr_ptr_q != rd_ptr_q);
-  a_drop_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_i |-> !push);
-  a_drop_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   drop_i |-> drop_count_i <= stored_q || drop_count_i == count_o);
+                   stored_q <= CountBits'(Depth) &&
+                   (!(write_ram && load_ram) || wr_ptr_q != rd_ptr_q) &&
+                   (!drop_i || (!push && (drop_count_i <= stored_q || drop_count_i == count_o))));
   a_front_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    out_valid_o && !out_ready_i && !drop_all |=> out_valid_o && $stable(

@@ -338,16 +338,12 @@ module wn_cdc_targ_guard
     else $fatal(1, "wn_cdc_targ_guard: at least two slots");
   end
 
-  a_match_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tile_fire && rsp_head_i |-> $onehot(
+  a_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(tile_fire && rsp_head_i) || $onehot(
       match
-  ));
-  a_retire_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> kept_q[retire_slot]);
-  a_kept_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (kept_q | pending_q) == (kept_q ^ pending_q));
-  a_state_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ((kept_q | pending_q) & ~busy_q) == '0);
+  )) && (!retire || kept_q[retire_slot]) && (kept_q | pending_q) == (kept_q ^ pending_q) &&
+      ((kept_q | pending_q) & ~busy_q) == '0);
+
   a_err_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    err_valid_q && !err_fire |=> err_valid_q && $stable(

@@ -472,24 +472,29 @@ module wn_csr
 
 `ifndef SYNTHESIS
   logic apb_wait;
+  logic apb_setup_q;
 
   assign apb_wait = apb_req_i.psel && apb_req_i.penable && !apb_resp_o.pready;
 
-  a_addr_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_wait |=> $stable(apb_req_i.paddr));
-  a_write_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_wait |=> $stable(apb_req_i.pwrite));
-  a_setup_first :
+  // Setup phase of the cycle before
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) apb_setup_q <= 1'b0;
+    else apb_setup_q <= apb_req_i.psel && !apb_req_i.penable;
+  end
+
+  a_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   apb_req_i.psel && !apb_req_i.penable |=> apb_req_i.psel && apb_req_i.penable);
-  a_err_kind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   err_event_i[0].valid |-> err_event_i[0].kind != '0);
-  a_err_kind_rob :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   err_event_i[1].valid |-> err_event_i[1].kind != '0);
-  a_irq :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == |(err_status_q & irq_en_q));
+                   (!apb_setup_q || (apb_req_i.psel && apb_req_i.penable)) &&
+                   (!err_event_i[0].valid || err_event_i[0].kind != '0) &&
+                   (!err_event_i[1].valid || err_event_i[1].kind != '0) &&
+                   irq_o == |(err_status_q & irq_en_q));
+
+  a_apb_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_wait |=> $stable(
+      apb_req_i.paddr
+  ) && $stable(
+      apb_req_i.pwrite
+  ));
 `endif
 
 endmodule

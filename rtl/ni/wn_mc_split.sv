@@ -264,22 +264,26 @@ module wn_mc_split
     else $fatal(1, "wn_mc_split: configuration out of range");
   end
 
+  logic last_sent_q;
+
+  // Last copy taken in the cycle before
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) last_sent_q <= 1'b0;
+    else last_sent_q <= copy_valid_o && copy_ready_i && copy_last_o;
+  end
+
+  a_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!copy_valid_o || (copy_count_o != '0 && copy_map_o != '0)) &&
+                   (!last_sent_q || !busy_o) &&
+                   (!have_band || (band_mc.rows >= 5'd1 && band_mc.rows <= 5'(MapRows))) &&
+                   (!start || (set_i & ~TileMask) == '0));
+
   a_copy_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    copy_valid_o && !copy_ready_i |=> copy_valid_o && $stable(
       {copy_mc_o, copy_map_o, copy_count_o, copy_dst_y_o, copy_route_o, copy_last_o}
   ));
-  a_copy_nonempty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   copy_valid_o |-> copy_count_o != '0 && copy_map_o != '0);
-  a_last_ends :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   copy_valid_o && copy_ready_i && copy_last_o |=> !busy_o);
-  a_band_fits :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   have_band |-> band_mc.rows >= 5'd1 && band_mc.rows <= 5'(MapRows));
-  a_set_in_torus :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> (set_i & ~TileMask) == '0);
 `endif
 
 endmodule

@@ -343,22 +343,21 @@ module wn_ni_init
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_high_run :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) high_run_q <= RunBits'(WnQosHighRun));
-  a_low_served :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || hold_q)
-                   classes_differ && low_due |-> pick_write != wr_hdr.qos_high);
+  // The low class is not checked while a header is held
+  a_flow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   high_run_q <= RunBits'(WnQosHighRun) &&
+                   (hold_q || !(classes_differ && low_due) || pick_write != wr_hdr.qos_high) &&
+                   ((net_ready_i && net_up_i) || (!axi_resp_o.aw_ready && !axi_resp_o.w_ready &&
+                                                  !axi_resp_o.ar_ready)));
   c_low_due :
   cover property (@(posedge clk_i) disable iff (!rst_ni) classes_differ && low_due && hdr_fire);
+
   a_hdr_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !net_up_i)
                    req_hdr_valid_o && !req_hdr_ready_i |=> req_hdr_valid_o && $stable(
       req_hdr_o
   ));
-  a_closed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !net_ready_i || !net_up_i |-> !axi_resp_o.aw_ready && !axi_resp_o.w_ready &&
-                   !axi_resp_o.ar_ready);
   a_b_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    axi_resp_o.b_valid && !axi_req_i.b_ready |=> axi_resp_o.b_valid &&

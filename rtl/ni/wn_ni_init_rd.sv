@@ -85,7 +85,6 @@ module wn_ni_init_rd
   ) u_ar_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .in_valid_i (ar_valid_i && open && !ar_bypass),
       .in_ready_o (ar_fifo_ready),
       .in_data_i  (ar_in),
@@ -306,39 +305,39 @@ module wn_ni_init_rd
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_ar_hold :
+  // Legal AXI bursts only: INCR within 4 KB, WRAP of 2 to 16 aligned beats
+  logic [12:0] ar_incr_end;
+  logic        ar_hold_q;
+
+  assign ar_incr_end = {1'b0, ar_next.addr[11:0] & ~12'((13'd1 << ar_next.size) - 13'd1)} +
+      13'((14'(ar_next.len) + 14'd1) << ar_next.size);
+
+  // Stalled read address of the cycle before
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ar_hold_q <= 1'b0;
+    else ar_hold_q <= ar_valid_i && !ar_ready_o && net_ready_i;
+  end
+
+  a_ar_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ar_valid_i && !ar_ready_o && net_ready_i |=> ar_valid_i);
+                   (!ar_hold_q || ar_valid_i) &&
+                   (!ar_load || ((32'd1 << ar_next.size) <= Cfg.axi_data_width / 8 &&
+                                 ar_next.burst != 2'b11 &&
+                                 (ar_next.burst != WnBurstIncr || ar_incr_end <= 13'd4096) &&
+                                 (ar_next.burst != WnBurstWrap ||
+                                  (ar_next.len inside {8'd1, 8'd3, 8'd7, 8'd15} &&
+                                   (ar_next.addr[6:0] & 7'((8'd1 << ar_next.size) - 8'd1)) == '0)))));
+
+  a_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !active_q || (pkt_beats != '0 && pkt_beats <= left_q &&
+                                 (local_q || (pkt_bytes != '0 && pkt_bytes <= 9'd256))));
+
   a_pkt_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !net_up_i)
                    pkt_valid_o && !pkt_ready_i |=> pkt_valid_o && $stable(
       hdr_o
   ));
-  a_beats :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active_q |-> pkt_beats != '0 && pkt_beats <= left_q);
-  a_bytes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   active_q && !local_q |-> pkt_bytes != '0 && pkt_bytes <= 9'd256);
-  // Legal AXI bursts only: INCR within 4 KB, WRAP of 2 to 16 aligned beats
-  logic [12:0] ar_incr_end;
-
-  assign ar_incr_end = {1'b0, ar_next.addr[11:0] & ~12'((13'd1 << ar_next.size) - 13'd1)} +
-      13'((14'(ar_next.len) + 14'd1) << ar_next.size);
-
-  a_ar_size :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ar_load |-> (32'd1 << ar_next.size) <= Cfg.axi_data_width / 8);
-  a_ar_4k :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ar_load && ar_next.burst == WnBurstIncr |-> ar_incr_end <= 13'd4096);
-  a_ar_wrap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ar_load && ar_next.burst == WnBurstWrap |->
-                   ar_next.len inside {8'd1, 8'd3, 8'd7, 8'd15} &&
-                   (ar_next.addr[6:0] & 7'((8'd1 << ar_next.size) - 8'd1)) == '0);
-  a_ar_burst :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_load |-> ar_next.burst != 2'b11);
 `endif
 
 endmodule

@@ -120,7 +120,6 @@ module wn_ni_init_wr
   ) u_aw_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .in_valid_i (aw_valid_i && open && !aw_bypass),
       .in_ready_o (aw_fifo_ready),
       .in_data_i  (aw_in),
@@ -721,29 +720,50 @@ module wn_ni_init_wr
 `ifndef SYNTHESIS
   // Legal AXI bursts only: INCR within 4 KB, WRAP of 2 to 16 aligned beats
   logic [12:0] aw_incr_end;
+  logic        aw_hold_q;
 
   assign aw_incr_end = {1'b0, aw_next.addr[11:0] & ~12'((13'd1 << aw_next.size) - 13'd1)} +
       13'((14'(aw_next.len) + 14'd1) << aw_next.size);
 
-  a_aw_size :
+  // Stalled write address of the cycle before
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) aw_hold_q <= 1'b0;
+    else aw_hold_q <= aw_valid_i && !aw_ready_o && net_ready_i;
+  end
+
+  a_aw_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   aw_load |-> (32'd1 << aw_next.size) <= Cfg.axi_data_width / 8);
-  a_aw_4k :
+                   (!aw_hold_q || aw_valid_i) &&
+                   (!aw_load || ((32'd1 << aw_next.size) <= Cfg.axi_data_width / 8 &&
+                                 aw_next.burst != 2'b11 &&
+                                 (aw_next.burst != WnBurstIncr || aw_incr_end <= 13'd4096) &&
+                                 (aw_next.burst != WnBurstWrap ||
+                                  (aw_next.len inside {8'd1, 8'd3, 8'd7, 8'd15} &&
+                                   (aw_next.addr[6:0] & 7'((8'd1 << aw_next.size) - 8'd1)) == '0)))));
+
+  a_w_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   aw_load && aw_next.burst == WnBurstIncr |-> aw_incr_end <= 13'd4096);
-  a_aw_wrap :
+                   !w_fire || (w_last_i == (beat_last && pkt_last) &&
+                               (local_q || (byte_count <= 9'(WordBytes) &&
+                                            (32'(first_byte) + 32'(byte_count)) <=
+                                            32'(pkt_words) * WordBytes &&
+                                            !full_q[fill_buf_q]))));
+
+  // Send and drain pointers never run ahead of the fill pointer, a header leaves
+  // only once every beat of its packet is in, and the split only works for the
+  // buffer being sent
+  a_buffers :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   aw_load && aw_next.burst == WnBurstWrap |->
-                   aw_next.len inside {8'd1, 8'd3, 8'd7, 8'd15} &&
-                   (aw_next.addr[6:0] & 7'((8'd1 << aw_next.size) - 8'd1)) == '0);
-  a_aw_burst :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_load |-> aw_next.burst != 2'b11);
-  a_aw_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   aw_valid_i && !aw_ready_o && net_ready_i |=> aw_valid_i);
-  a_w_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   w_fire |-> w_last_i == (beat_last && pkt_last));
+                   (full_q[send_buf_q] || (send_buf_q == fill_buf_q)) &&
+                   (full_q[drain_buf_q] || (drain_buf_q == fill_buf_q)) &&
+                   (!send_fire || full_q[send_buf_q] || (w_fire && beat_last)) &&
+                   (!send_early || (!full_q[send_buf_q] && !sent_q[send_buf_q])) &&
+                   (net_up_i || (!pkt_valid_o && !data_valid_o)) &&
+                   (!split_busy || (full_q[send_buf_q] && meta_q[send_buf_q].mcast)) &&
+                   (!(alloc_valid_o && send_mcast) || first_copy) &&
+                   (!drain_pending || replay_q <= copies_q[drain_buf_q] ||
+                    replay_q == CopyBits'(1)));
+
   a_pkt_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !net_up_i)
                    pkt_valid_o && !pkt_ready_i |=> pkt_valid_o && $stable(
@@ -760,40 +780,6 @@ module wn_ni_init_wr
   ) && $stable(
       last_o
   ));
-  a_beat_span :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   w_fire && !local_q |-> byte_count <= 9'(WordBytes) &&
-                   (32'(first_byte) + 32'(byte_count)) <= 32'(pkt_words) * WordBytes);
-  a_fill_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   w_fire && !local_q |-> !full_q[fill_buf_q]);
-  // Send and drain pointers never run ahead of the fill pointer
-  a_send_behind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   full_q[send_buf_q] || (send_buf_q == fill_buf_q));
-  // A header leaves only once every beat of its packet is in
-  a_send_whole :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   send_fire |-> full_q[send_buf_q] || (w_fire && beat_last));
-  a_send_early_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   send_early |-> !full_q[send_buf_q] && !sent_q[send_buf_q]);
-  a_drain_behind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   full_q[drain_buf_q] || (drain_buf_q == fill_buf_q));
-  a_net_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !net_up_i |-> !pkt_valid_o && !data_valid_o);
-  // The split only ever works for the buffer being sent
-  a_split_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   split_busy |-> full_q[send_buf_q] && meta_q[send_buf_q].mcast);
-  a_one_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   alloc_valid_o && send_mcast |-> first_copy);
-  a_replay_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   drain_pending |-> replay_q <= copies_q[drain_buf_q] || replay_q == CopyBits'(1));
 `endif
 
 endmodule

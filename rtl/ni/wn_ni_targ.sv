@@ -176,7 +176,6 @@ module wn_ni_targ
   ) u_aw (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .in_valid_i (req_fire && req_write),
       .in_ready_o (aw_room),
       .in_data_i  (ax_new),
@@ -192,7 +191,6 @@ module wn_ni_targ
   ) u_ar (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .in_valid_i (req_fire && !req_write),
       .in_ready_o (ar_room),
       .in_data_i  (ax_new),
@@ -350,7 +348,6 @@ module wn_ni_targ
   ) u_b_done (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .in_valid_i (axi_resp_i.b_valid && running_q),
       .in_ready_o (b_in_ready),
       .in_data_i  (b_done),
@@ -554,6 +551,26 @@ module wn_ni_targ
     else $fatal(1, "wn_ni_targ: targ_outstanding above the ID space");
   end
 
+  a_axi_resp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!axi_resp_i.b_valid || (b_in_ready && busy_q[IdBits'(axi_resp_i.b.id)] &&
+                                            ctx_q[IdBits'(axi_resp_i.b.id)].write)) &&
+                   (!axi_resp_i.r_valid || (busy_q[IdBits'(axi_resp_i.r.id)] &&
+                                            !ctx_q[IdBits'(axi_resp_i.r.id)].write)));
+
+  a_flow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!req_hdr_valid_i || req_hdr.ptype inside {WnPktReadReq, WnPktWriteReq,
+                                                              WnPktMcastWrite}) &&
+                   (!(rsp_hdr_valid_o && rsp_hdr_ready_i && net_up_i) || !lost_q[rsp_id_q]) &&
+                   high_run_q <= RunBits'(WnQosHighRun) &&
+                   (!(classes_differ && low_due && state_q == EmitIdle) ||
+                    (wr_done_high ? pick_read : pick_write)) &&
+                   (!release_id || busy_q[release_index]));
+  c_low_due :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  classes_differ && low_due && state_q == EmitIdle);
+
   a_aw_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    aw_valid && !axi_resp_i.aw_ready |=> aw_valid && $stable(
@@ -564,39 +581,11 @@ module wn_ni_targ
                    ar_valid && !axi_resp_i.ar_ready |=> ar_valid && $stable(
       ar
   ));
-  a_b_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_resp_i.b_valid |-> b_in_ready);
-  a_b_id :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   axi_resp_i.b_valid |-> busy_q[IdBits'(axi_resp_i.b.id)] &&
-                   ctx_q[IdBits'(axi_resp_i.b.id)].write);
-  a_r_id :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   axi_resp_i.r_valid |-> busy_q[IdBits'(axi_resp_i.r.id)] &&
-                   !ctx_q[IdBits'(axi_resp_i.r.id)].write);
-  a_req_type :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_hdr_valid_i |-> req_hdr.ptype inside {WnPktReadReq, WnPktWriteReq,
-                                                             WnPktMcastWrite});
   a_rsp_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rsp_hdr_valid_o && !rsp_hdr_ready_i && net_up_i |=> rsp_hdr_valid_o && $stable(
       rsp_hdr_o
   ));
-  a_lost_dropped :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rsp_hdr_valid_o && rsp_hdr_ready_i && net_up_i |-> !lost_q[rsp_id_q]);
-  a_high_run :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) high_run_q <= RunBits'(WnQosHighRun));
-  a_low_served :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   classes_differ && low_due && state_q == EmitIdle |->
-                   (wr_done_high ? pick_read : pick_write));
-  c_low_due :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-                  classes_differ && low_due && state_q == EmitIdle);
-  a_release_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) release_id |-> busy_q[release_index]);
 `endif
 
 endmodule

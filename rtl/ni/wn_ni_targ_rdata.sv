@@ -318,7 +318,6 @@ module wn_ni_targ_rdata
   ) u_done (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .in_valid_i (r2_last_q),
       .in_ready_o (done_in_ready),
       .in_data_i  (done_in),
@@ -421,7 +420,6 @@ module wn_ni_targ_rdata
   ) u_chunks (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .in_valid_i (e_push),
       .in_ready_o (e_push_ready),
       .in_data_i  (e_push_chunk),
@@ -464,16 +462,11 @@ module wn_ni_targ_rdata
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_r_id :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> int'(r_id_i) < NumIds);
-  a_done_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r2_last_q |-> done_in_ready);
-  a_emit_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_i |-> !e_active_q);
-  a_emit_words :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_i |-> emit_words != '0);
-  a_chunk_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) e_push |-> e_push_ready);
+  a_flow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!r_valid_i || int'(r_id_i) < NumIds) && (!r2_last_q || done_in_ready) &&
+                   (!emit_i || (!e_active_q && emit_words != '0)) && (!e_push || e_push_ready));
+
   a_out_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    out_valid_o && !out_ready_i |=> out_valid_o && $stable(

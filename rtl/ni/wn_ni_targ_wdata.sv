@@ -126,20 +126,34 @@ module wn_ni_targ_wdata
     end
   end
 
-  slot_geom_t alloc_slot;
+  slot_geom_t                alloc_slot;
+  burst_geom_t               alloc_geom;
+  logic        [OffBits-1:0] alloc_base;
+  logic        [        5:0] alloc_words;
+  logic                      alloc_early;
+  logic        [        5:0] alloc_threshold;
 
-  assign alloc_slot.geom = geom_of(alloc_hdr_i);
-  assign alloc_slot.base = payload_base(alloc_slot.geom, FlitBytes);
-  assign alloc_slot.words = payload_words(alloc_hdr_i.len - 1'b1, FlitShift, WordShift);
+  assign alloc_geom = geom_of(alloc_hdr_i);
+  assign alloc_base = payload_base(alloc_geom, FlitBytes);
+  assign alloc_words = payload_words(alloc_hdr_i.len - 1'b1, FlitShift, WordShift);
 
   // With one clock the payload rate is known, so an INCR burst of one word
   // per beat may start its W beats once the words still missing, at one per
   // WordRate cycles, cannot fall behind the beats. Other bursts wait for the
   // whole payload.
-  assign alloc_slot.early = Cfg.tile_sync && (alloc_slot.geom.burst == WnBurstIncr) &&
-      (alloc_slot.geom.size == 3'(WordShift)) &&
-      (9'(alloc_slot.geom.beats) + 9'd1 == 9'(alloc_slot.words));
-  assign alloc_slot.threshold = alloc_slot.words - (alloc_slot.words >> RateShift);
+  assign alloc_early = Cfg.tile_sync && (alloc_geom.burst == WnBurstIncr) &&
+      (alloc_geom.size == 3'(WordShift)) && (9'(alloc_geom.beats) + 9'd1 == 9'(alloc_words));
+  assign alloc_threshold = alloc_words - (alloc_words >> RateShift);
+
+  // Each field is computed on its own, so that no field of the struct is
+  // read back to drive another
+  assign alloc_slot = '{
+          geom: alloc_geom,
+          base: alloc_base,
+          words: alloc_words,
+          early: alloc_early,
+          threshold: alloc_threshold
+      };
 
   always_ff @(posedge clk_i) begin
     if (alloc_i) slot_q[alloc_ptr_q] <= alloc_slot;
@@ -417,7 +431,6 @@ module wn_ni_targ_wdata
   ) u_w (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .in_valid_i (read_q || direct),
       .in_ready_o (w_room),
       .in_data_i  (w_in),
@@ -436,11 +449,24 @@ module wn_ni_targ_wdata
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_alloc_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> slot_free_o);
-  a_last_count :
+  a_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   take |-> last_i == (word_q + 1'b1 == fill_q.words));
+                   (!alloc_i || slot_free_o) &&
+                   (!take || last_i == (word_q + 1'b1 == fill_q.words)) &&
+                   (!(take || extra_q) || fill_q == slot_q[fill_ptr_q]) &&
+                   (used_q == '0 || (chunk_index_q == fill_first + (ChunkBits + 1)'(word_q) &&
+                                     (missing_q == '0) == (word_q >= fill_q.threshold) &&
+                                     drain == slot_q[drain_ptr_q])));
+
+  a_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!read_q || w_room) &&
+                   (!aw_done_i || (used_q != '0 && !aw_sent_q[aw_ptr_q])) &&
+                   (!(aw_sent_q[drain_ptr_q] && !full_q[drain_ptr_q]) ||
+                    fill_ptr_q == drain_ptr_q) &&
+                   (!(issue && !full_q[drain_ptr_q]) || drain.early) &&
+                   (!direct || (w_room && !read_q)));
+
   a_w_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    w_valid_o && !w_ready_i |=> w_valid_o && $stable(
@@ -448,31 +474,6 @@ module wn_ni_targ_wdata
   ) && $stable(
       w_strb_o
   ));
-  a_fill_copy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (take || extra_q) |-> fill_q == slot_q[fill_ptr_q]);
-  a_chunk_index :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   used_q != '0 |-> chunk_index_q == fill_first + (ChunkBits + 1)'(word_q));
-  a_missing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   used_q != '0 |-> (missing_q == '0) == (word_q >= fill_q.threshold));
-  a_drain_copy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   used_q != '0 |-> drain == slot_q[drain_ptr_q]);
-  a_w_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_q |-> w_room);
-  a_aw_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   aw_done_i |-> used_q != '0 && !aw_sent_q[aw_ptr_q]);
-  a_fill_drain :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   aw_sent_q[drain_ptr_q] && !full_q[drain_ptr_q] |-> fill_ptr_q == drain_ptr_q);
-  a_early_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   issue && !full_q[drain_ptr_q] |-> drain.early);
-  a_direct_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) direct |-> w_room && !read_q);
 `endif
 
 endmodule

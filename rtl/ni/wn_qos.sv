@@ -73,10 +73,9 @@ module wn_qos
 `ifndef SYNTHESIS
   localparam count_t Floor = -count_t'(MaxPkt << FracBits);
 
-  a_head_allowed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flit_i && head_i |-> allow_o);
-  a_floor :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q > Floor);
+  a_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!(flit_i && head_i) || allow_o) && count_q > Floor);
   a_cap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $stable(cfg_i) |-> count_q <= count_cap);
 `endif

@@ -196,12 +196,11 @@ module wn_rob
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_hdr_type :
+  a_hdr :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rsp_hdr_valid_i |-> rsp_hdr_i.ptype inside {WnPktReadResp, WnPktWriteAck});
-  a_hdr_dir :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rsp_hdr_valid_i |-> rsp_hdr_i.tag.is_write == !hdr_is_read);
+                   !rsp_hdr_valid_i || (rsp_hdr_i.ptype inside {WnPktReadResp, WnPktWriteAck} &&
+                                        rsp_hdr_i.tag.is_write == !hdr_is_read));
+
   a_hdr_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
                    rsp_hdr_valid_i && !rsp_hdr_ready_o |=> rsp_hdr_valid_i && $stable(

@@ -180,17 +180,14 @@ module wn_rob_list
     end
   end
 
-  a_one_head_tail :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) &head_count_ok);
-  a_pick_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid_q |-> !valid_q[pick_q]);
-  a_retire_head :
+  a_list :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   retire_valid_i |-> valid_q[retire_slot_i] && head_q[retire_slot_i]);
-  a_head_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (head_q & ~valid_q) == '0);
-  a_one_tail_match :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_fire |-> $onehot0(tail_match));
+                   &head_count_ok && (head_q & ~valid_q) == '0 &&
+                   (!pick_valid_q || !valid_q[pick_q]) &&
+                   (!retire_valid_i || (valid_q[retire_slot_i] && head_q[retire_slot_i])) &&
+                   (!alloc_fire || $onehot0(
+      tail_match
+  )));
 `endif
 
 endmodule

@@ -105,17 +105,12 @@ module wn_rob_pick
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_take_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> valid_q);
-  a_hot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   valid_q |-> hot_q == (RobSlots'(1) << pick_slot_o));
   // A picked slot stays complete until it has streamed
-  a_held :
+  a_pick :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   valid_q |-> valid_i[pick_slot_o] && complete_i[pick_slot_o]);
-  a_apart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (hot_q & stream_hot_i) == '0);
+                   (!take_i || valid_q) && (hot_q & stream_hot_i) == '0 &&
+                   (!valid_q || (hot_q == (RobSlots'(1) << pick_slot_o) &&
+                                 valid_i[pick_slot_o] && complete_i[pick_slot_o])));
 `endif
 
 endmodule

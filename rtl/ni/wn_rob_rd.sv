@@ -519,7 +519,6 @@ module wn_rob_rd
   ) u_r_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .in_valid_i (pipe_valid_q),
       .in_ready_o (fifo_ready),
       .in_data_i  (push_beat),
@@ -539,32 +538,30 @@ module wn_rob_rd
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_hdr_slot :
+  logic hdr_okay;
+
+  assign hdr_okay = resp_clean(hdr_resp_i) == WnRespOkay;
+
+  a_hdr :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   hdr_fire |-> valid[hdr_slot_i] && !done_q[hdr_slot_i] && !local_q[hdr_slot_i]);
-  a_hdr_data :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hdr_fire && resp_clean(
-      hdr_resp_i
-  ) == WnRespOkay |-> hdr_len_i > WnLenBits'(1));
-  a_data_last :
+                   !hdr_fire || (valid[hdr_slot_i] && !done_q[hdr_slot_i] && !local_q[hdr_slot_i] &&
+                                 (!hdr_okay || hdr_len_i > WnLenBits'(1)) &&
+                                 (!hdr_data || 32'(hdr_base >> LaneBits) +
+                                  32'(hdr_block_words) <= SlotWords)));
+
+  a_stream :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   data_fire |-> data_last_i == (ctx_q.left == CountBits'(1)));
-  a_fifo_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_valid_q |-> fifo_ready);
-  a_block_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   hdr_fire && hdr_data |->
-                   32'(hdr_base >> LaneBits) + 32'(hdr_block_words) <= SlotWords);
+                   (!data_fire || data_last_i == (ctx_q.left == CountBits'(1))) &&
+                   (!pipe_valid_q || fifo_ready) &&
+                   (!stream_active_q || (valid[stream_slot_q] && head[stream_slot_q] &&
+                                         complete_q[stream_slot_q])) &&
+                   (!r_valid_o || r_resp_o != WnRespExokay));
+
   a_r_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    r_valid_o && !r_ready_i |=> r_valid_o && $stable(
       out_beat
   ));
-  a_stream_head :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   stream_active_q |-> valid[stream_slot_q] && head[stream_slot_q] && complete_q[stream_slot_q]);
-  a_r_okay :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_o |-> r_resp_o != WnRespExokay);
 `endif
 
 endmodule

@@ -206,17 +206,15 @@ module wn_rob_wr
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_ack_slot :
+  // A burst's packets sit next to each other in their ID list
+  a_acks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ack_valid_i |-> valid[ack_slot_i] && !complete_q[ack_slot_i]);
-  a_flush_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> !ack_valid_i);
-  a_ack_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ack_valid_i |-> ack_count <= expected_q[ack_slot_i]);
-  a_alloc_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   alloc_fire && !alloc_i.local_resp |-> alloc_i.expected != '0);
+                   (!ack_valid_i || (!flush_i && valid[ack_slot_i] && !complete_q[ack_slot_i] &&
+                                     ack_count <= expected_q[ack_slot_i])) &&
+                   (!(alloc_fire && !alloc_i.local_resp) || alloc_i.expected != '0) &&
+                   (!b_valid_o || b_resp_o != WnRespExokay) &&
+                   (!(retire && !last_q[retire_slot]) || !tail[retire_slot]));
+
   a_b_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    b_valid_o && !b_ready_i |=> b_valid_o && $stable(
@@ -224,12 +222,6 @@ module wn_rob_wr
   ) && $stable(
       b_resp_o
   ));
-  a_b_okay :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_o |-> b_resp_o != WnRespExokay);
-  // A burst's packets sit next to each other in their ID list
-  a_carry_next :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   retire && !last_q[retire_slot] |-> !tail[retire_slot]);
 `endif
 
 endmodule
