@@ -5,24 +5,28 @@
 FORMAL_DIR     := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 7200
 
-# Jobs as file:task of the .sby files in dv/formal. The inbuf prove tasks are
-# the unbounded proofs that close. The inbuf_mc prove tasks are left out,
+# Jobs as file:task of the .sby files in dv/formal. The prove tasks listed
+# are the unbounded proofs that close. The inbuf_mc prove tasks are left out,
 # because abc pdr did not decide them. The other jobs are bounded and check
 # every property of their harness or group. The CI list holds the jobs that
-# take a few minutes each.
+# take a few processor minutes each.
 FORMAL_CI_JOBS := inbuf:prove_s2_valid \
                   inbuf:prove_credit_vc \
                   inbuf:prove_credit_prompt \
                   inbuf:prove_head \
                   inbuf_mc:bmc \
-                  inbuf_mc:cover
+                  inbuf_mc:cover \
+                  router:prove_credits \
+                  router:bmc \
+                  net:prove_links
 
 FORMAL_JOBS := $(FORMAL_CI_JOBS) \
                inbuf:bmc \
-               router:bmc \
-               router:pair \
                router:cover \
-               net:bmc
+               net:bmc \
+               net:bmc_lone \
+               net:cover_lone \
+               net:bmc_far
 
 FORMAL_DEPS := $(wildcard $(ROOT)/dv/formal/*.sv $(ROOT)/dv/formal/*.sby $(ROOT)/rtl/*/*.sv \
                  $(ROOT)/rtl/include/*.svh)

@@ -5,20 +5,23 @@
 `include "wn_typedef.svh"
 
 module fv_net #(
-    parameter int unsigned MaxLen = 2
+    parameter int unsigned       FlitWidth = 128,
+    parameter int unsigned       MaxLen    = 2,
+    parameter bit                LoneOnly  = 1'b0,
+    parameter logic        [3:0] Sources   = 4'b1111
 ) (
-    input logic                                    clk_i,
-    input logic                                    rst_ni,
-    input logic [3:0][2:0]                         in_ctrl_i,
-    input logic [3:0][wn_pkg::WnVcBits-1:0]        in_vc_i,
-    input logic [3:0][2:0]                         in_ptype_i,
-    input logic [3:0][7:0]                         in_dst_i,
-    input logic [3:0][4:0]                         in_len_i,
-    input wn_pkg::wn_route_t [3:0]                 in_route_i,
-    input logic [3:0]                              in_minus_i,
-    input logic [3:0][1:0]                         in_map_i,
-    input logic [3:0][4:0]                         in_mark_i,
-    input wn_pkg::wn_credit_t [3:0]                eject_credit_i
+    input logic                                           clk_i,
+    input logic                                           rst_ni,
+    input logic               [3:0][                 2:0] in_ctrl_i,
+    input logic               [3:0][wn_pkg::WnVcBits-1:0] in_vc_i,
+    input logic               [3:0][                 2:0] in_ptype_i,
+    input logic               [3:0][                 7:0] in_dst_i,
+    input logic               [3:0][                 4:0] in_len_i,
+    input wn_pkg::wn_route_t  [3:0]                       in_route_i,
+    input logic               [3:0]                       in_minus_i,
+    input logic               [3:0][                 1:0] in_map_i,
+    input logic               [3:0][                 4:0] in_mark_i,
+    input wn_pkg::wn_credit_t [3:0]                       eject_credit_i
 );
 
   import wn_pkg::*;
@@ -30,7 +33,7 @@ module fv_net #(
   localparam wn_cfg_t Cfg = '{
       num_x: 2,
       num_y: 2,
-      flit_width: 512,
+      flit_width: FlitWidth,
       vc_adaptive: 1,
       vc_escape: 1,
       vc_mcast: 1,
@@ -51,7 +54,9 @@ module fv_net #(
   localparam int unsigned Tiles = 4;
   localparam int unsigned Ports = WnNumPorts;
 
-  `WN_TYPEDEF_FLIT(flit_t, 512)
+  `WN_TYPEDEF_FLIT(flit_t, FlitWidth)
+
+  localparam int unsigned WordWidth = FlitWidth + FlitWidth / 8;
 
   function automatic int unsigned neighbour(input int unsigned tile, input int unsigned port);
     int unsigned x;
@@ -99,9 +104,10 @@ module fv_net #(
     localparam logic [WnCoordBits-1:0] TileX = WnCoordBits'(tile % 2);
     localparam logic [WnCoordBits-1:0] TileY = WnCoordBits'(tile / 2);
 
-    wn_mc_t    mc;
-    wn_route_t mc_route;
-    logic      mcast;
+    wn_mc_t                    mc;
+    wn_route_t                 mc_route;
+    logic                      mcast;
+    logic      [WordWidth-1:0] word;
 
     // Injected header
     // A multicast copy is a trunk of one row, as the source sends it in a
@@ -139,14 +145,17 @@ module fv_net #(
         inject_hdr[tile].dst_y = in_dst_i[tile][7:4];
         inject_hdr[tile].route = in_route_i[tile];
       end
-      inject[tile]             = '0;
-      inject[tile].valid       = in_ctrl_i[tile][0];
-      inject[tile].head        = in_ctrl_i[tile][1];
-      inject[tile].tail        = in_ctrl_i[tile][2];
-      inject[tile].vc          = in_vc_i[tile];
-      inject[tile].data[127:0] = inject_hdr[tile];
-      inject[tile].data[129:128] = mcast ? in_map_i[tile] : 2'b00;
-      inject[tile].data[47:43] = in_mark_i[tile];
+      // The map follows the header, in the byte enables of a 128-bit flit
+      word                                 = '0;
+      word[WnHdrBits-1:0]                  = inject_hdr[tile];
+      word[WnHdrBits+:2]                   = mcast ? in_map_i[tile] : 2'b00;
+      word[47:43]                          = in_mark_i[tile];
+      inject[tile]                         = '0;
+      inject[tile].valid                   = in_ctrl_i[tile][0] && Sources[tile];
+      inject[tile].head                    = in_ctrl_i[tile][1];
+      inject[tile].tail                    = in_ctrl_i[tile][2];
+      inject[tile].vc                      = in_vc_i[tile];
+      {inject[tile].be, inject[tile].data} = word;
     end
 
     // Link wires
@@ -205,14 +214,15 @@ module fv_net #(
   fv_net_check #(
       .Cfg   (Cfg),
       .flit_t(flit_t),
-      .MaxLen(MaxLen)
+      .MaxLen  (MaxLen),
+      .LoneOnly(LoneOnly)
   ) u_net_check (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .in_flit_i   (in_flit),
-      .in_credit_i (in_credit),
-      .out_flit_i  (out_flit),
-      .out_credits_i(out_credits),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .in_flit_i     (in_flit),
+      .in_credit_i   (in_credit),
+      .out_flit_i    (out_flit),
+      .out_credits_i (out_credits),
       .in_occupancy_i(in_occupancy)
   );
 

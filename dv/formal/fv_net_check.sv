@@ -16,7 +16,8 @@ module fv_net_check #(
     parameter int unsigned MarkBit = 43,
     parameter int unsigned IndexLsb = 44,
     parameter int unsigned QuietCycles = 4,
-    parameter int unsigned NetBound = 9
+    parameter int unsigned NetBound = 9,
+    parameter bit LoneOnly = 1'b0
 ) (
     input logic                                                                       clk_i,
     input logic                                                                       rst_ni,
@@ -48,6 +49,12 @@ module fv_net_check #(
     if (port == 32'(WnPortEast) || port == 32'(WnPortWest)) x = 1 - x;
     else y = 1 - y;
     return y * 2 + x;
+  endfunction
+
+  function automatic logic [1:0] map_of(input flit_t flit);
+    logic [Cfg.flit_width+Cfg.flit_width/8-1:0] word;
+    word = {flit.be, flit.data};
+    return word[WnHdrBits+:2];
   endfunction
 
   function automatic int unsigned opposite(input int unsigned port);
@@ -86,9 +93,12 @@ module fv_net_check #(
       localparam int unsigned Down = neighbour(tile, port);
       localparam int unsigned Back = opposite(port);
 
+      // Summed in the counters' own width, as the router checks do, so that
+      // the rule is inductive without a range rule on each counter.
       assign p_link_credits[tile][port] =
-          32'(out_credits_i[tile][port]) + 32'(out_flit_i[tile][port].valid) +
-          32'(in_occupancy_i[Down][Back]) + 32'(in_credit_i[Down][Back].valid) == Depth;
+          count_t'(out_credits_i[tile][port]) + count_t'(out_flit_i[tile][port].valid) +
+          count_t'(in_occupancy_i[Down][Back]) + count_t'(in_credit_i[Down][Back].valid) ==
+          count_t'(Depth);
     end
   end
 
@@ -107,8 +117,10 @@ module fv_net_check #(
     for (int tile = 0; tile < Tiles; tile++) begin
       for (int port = 0; port < Ports; port++) begin
         if (in_flit_i[tile][port].valid || in_occupancy_i[tile][port] != '0) quiet = 1'b0;
-        if (in_flit_i[tile][port].valid || out_flit_i[tile][port].valid ||
-            in_credit_i[tile][port].valid || in_occupancy_i[tile][port] != '0 ||
+        // The injected header itself is left out, and a flit entering on a
+        // link shows as the neighbour's output.
+        if (out_flit_i[tile][port].valid || in_credit_i[tile][port].valid ||
+            in_occupancy_i[tile][port] != '0 ||
             32'(out_credits_i[tile][port]) != (port == 0 ? EjectDepth : Depth))
           net_idle = 1'b0;
       end
@@ -142,7 +154,7 @@ module fv_net_check #(
       inject_head[tile] = in_flit_i[tile][0].valid && in_flit_i[tile][0].head;
       inject_mark[tile] = inject_head[tile] && in_flit_i[tile][0].data[MarkBit];
       start_dest[tile]  = dest_tiles(tile, hdr_of(in_flit_i[tile][0].data[WnHdrBits-1:0]),
-                                     in_flit_i[tile][0].data[WnHdrBits+:2]);
+                                     map_of(in_flit_i[tile][0]));
       if (inject_head[tile]) begin
         inject_count += 3'd1;
         start_tile = 2'(tile);
@@ -169,6 +181,7 @@ module fv_net_check #(
   logic [Followers-1:0] p_fol_lost;
   logic [Followers-1:0] p_fol_bound;
   logic [Followers-1:0] fol_mc_done;
+  logic [Followers-1:0] fol_far_done;
   time_t                now_q;
 
   assign fol_start[0]   = |inject_mark && !fol_busy[0];
@@ -273,6 +286,8 @@ module fv_net_check #(
     assign p_fol_bound[fol] = &wait_ok;
     assign p_fol_lost[fol]  = !(busy_q && entered_q == len_q && drained);
     assign fol_mc_done[fol] = busy_q && mcast_q && $countones(dest_q) >= 2 && &done;
+    // The diagonal tile is two links away in a 2x2 torus
+    assign fol_far_done[fol] = busy_q && dest_q[tile_q ^ 2'd3] && &done;
   end
 
   // --------------------------------------------------------------------------
@@ -287,7 +302,7 @@ module fv_net_check #(
     for (int tile = 0; tile < Tiles; tile++) begin
       env_map[tile] = !inject_head[tile] ||
                       hdr_of(in_flit_i[tile][0].data[WnHdrBits-1:0]).ptype != WnPktMcastWrite ||
-                      in_flit_i[tile][0].data[WnHdrBits+:2] != '0;
+                      map_of(in_flit_i[tile][0]) != '0;
     end
   end
 
@@ -295,6 +310,9 @@ module fv_net_check #(
     assume (&env_map);
     assume ($countones(inject_mark) <= 1);
     assume (!(fol_busy[0] && |inject_mark));
+    // Traffic of lone packets only: a header is injected only alone into an
+    // idle network, after the lone packet before it has been ejected.
+    if (LoneOnly) assume (inject_count == '0 || fol_start[1]);
     if (rst_ni) begin
       f_link_credits : assert (&p_link_credits);
       f_net_order : assert (p_fol_order[0]);
@@ -303,6 +321,7 @@ module fv_net_check #(
       f_net_lone_bound : assert (p_fol_bound[1]);
       c_net_mcast : cover (fol_mc_done[0]);
       c_net_lone_mcast : cover (fol_mc_done[1]);
+      c_net_lone_far : cover (fol_far_done[1]);
     end
   end
 

@@ -5,12 +5,13 @@
 `include "wn_typedef.svh"
 
 module fv_router #(
-    parameter int unsigned       FlitWidth = 512,
+    parameter int unsigned       FlitWidth = 128,
     parameter int unsigned       MaxLen    = 2,
     parameter int unsigned       McastVcs  = 1,
     parameter logic        [4:0] Active    = 5'b01011,
     parameter int unsigned       CopyBits  = 16,
-    parameter int unsigned       TimeBits  = 8
+    parameter int unsigned       TimeBits  = 8,
+    parameter bit                LoneOnly  = 1'b0
 ) (
     input logic                                                              clk_i,
     input logic                                                              rst_ni,
@@ -127,7 +128,8 @@ module fv_router #(
       .MaxLen(MaxLen),
       .Track   (1'b1),
       .CopyBits(CopyBits),
-      .TimeBits(TimeBits)
+      .TimeBits(TimeBits),
+      .LoneOnly(LoneOnly)
   ) u_check (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -21,7 +21,8 @@ module fv_router_check #(
     parameter int unsigned CopyBits = 16,
     parameter int unsigned TimeBits = 8,
     parameter logic [wn_pkg::WnNumPorts-1:0] AssumeIn = '1,
-    parameter logic [wn_pkg::WnNumPorts-1:0] AssumeOut = '1
+    parameter logic [wn_pkg::WnNumPorts-1:0] AssumeOut = '1,
+    parameter bit LoneOnly = 1'b0
 ) (
     input logic                                                                clk_i,
     input logic                                                                rst_ni,
@@ -346,12 +347,49 @@ module fv_router_check #(
     end
   end
 
+  // Upstream count of each VC against its busy flag
+  logic [NumPorts-1:0] p_up_left;
+
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      p_up_left[port] = 1'b1;
+      for (int vc = 0; vc < NumVcs; vc++) begin
+        if (up_busy_q[port][vc] != (up_left_q[port][vc] != '0)) p_up_left[port] = 1'b0;
+      end
+    end
+  end
+
+  // Multicast region reuse
+  logic [NumPorts-1:0][NumVcs-1:0] mc_used_q;
+  logic                            mc_reuse;
+
+  always_comb begin
+    mc_reuse = 1'b0;
+    for (int port = 0; port < NumPorts; port++) begin
+      if (in_flit_i[port].valid && in_flit_i[port].head && in_mcast[port] &&
+          32'(in_flit_i[port].vc) < NumVcs && mc_used_q[port][in_flit_i[port].vc])
+        mc_reuse = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mc_used_q <= '0;
+    end else begin
+      for (int port = 0; port < NumPorts; port++) begin
+        if (in_flit_i[port].valid && in_flit_i[port].head && in_mcast[port] &&
+            32'(in_flit_i[port].vc) < NumVcs)
+          mc_used_q[port][in_flit_i[port].vc] <= 1'b1;
+      end
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Downstream model per output port
   // --------------------------------------------------------------------------
 
   count_t  [NumPorts-1:0][NumVcs-1:0]                dn_held_q;
-  count_t  [NumPorts-1:0]                            dn_total;
+  count_t  [NumPorts-1:0]                            dn_total_q;
   logic    [NumPorts-1:0][NumVcs-1:0]                out_busy_q;
   logic    [NumPorts-1:0][NumVcs-1:0][WnLenBits-1:0] out_left_q;
   logic    [NumPorts-1:0][NumVcs-1:0]                out_mc_q;
@@ -384,11 +422,6 @@ module fv_router_check #(
     assign out_mcast[port] = flit.head ? out_hdr[port].ptype == WnPktMcastWrite
                                        : out_mc_q[port][flit.vc];
 
-    always_comb begin
-      dn_total[port] = '0;
-      for (int vc = 0; vc < NumVcs; vc++) dn_total[port] += dn_held_q[port][vc];
-    end
-
     assign credit_ok = !credit.valid ||
                        (32'(credit.vc) < PortVcs && dn_held_q[port][credit.vc] != '0);
     assign env_out[port] = rst_ni ? credit_ok : !credit.valid;
@@ -396,10 +429,14 @@ module fv_router_check #(
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         dn_held_q[port]  <= '0;
+        dn_total_q[port] <= '0;
         out_busy_q[port] <= '0;
         out_left_q[port] <= '0;
         out_mc_q[port]   <= '0;
       end else begin
+        // The total is kept apart from the VC counts, so that the credit
+        // rule below is inductive without a rule on the VC numbers.
+        dn_total_q[port] <= dn_total_q[port] + count_t'(flit.valid) - count_t'(credit.valid);
         for (int vc = 0; vc < NumVcs; vc++) begin
           dn_held_q[port][vc] <= dn_held_q[port][vc]
               + count_t'(flit.valid && 32'(flit.vc) == vc)
@@ -416,7 +453,7 @@ module fv_router_check #(
 
     // Checks on this port
     assign p_out_credits[port]  = !Used || count_t'(out_credits_o[port]) + count_t'(flit.valid)
-                                  + dn_total[port] == PortDepth;
+                                  + dn_total_q[port] == PortDepth;
     assign p_in_credits[port]   = up_credits_q[port] + up_unsent[port]
                                   + count_t'(in_occupancy_o[port])
                                   + count_t'(in_credit_o[port].valid) == count_t'(Depth);
@@ -711,6 +748,9 @@ module fv_router_check #(
     assume (env_coord);
     assume (&(env_in | ~AssumeIn));
     assume (&(env_out | ~AssumeOut));
+    // Traffic of lone packets only: a header enters only alone into an idle
+    // router, after the lone packet before it has left.
+    if (LoneOnly) assume (headers_in == '0 || (lone_header && !fol_busy_q[1]));
     if (rst_ni) begin
       f_env_in : assert (&(env_in | AssumeIn));
       f_env_out : assert (&(env_out | AssumeOut));
@@ -737,6 +777,7 @@ module fv_router_check #(
       f_out_credits : assert (&p_out_credits);
       f_in_credits : assert (&p_in_credits);
       f_in_credit_vc : assert (&p_in_credit_vc);
+      f_up_left : assert (&p_up_left);
       f_out_frame : assert (&p_out_frame);
       f_out_route : assert (&p_out_route);
       f_copies_dup : assert (p_copies_dup);
@@ -756,44 +797,36 @@ module fv_router_check #(
       c_mark_mcast : cover (fol_mc_done[0]);
       c_mark_freed : cover (fol_mc_ahead[0]);
       c_lone_mcast : cover (fol_mc_done[1]);
+      c_mc_reuse : cover (mc_reuse);
     end
   end
 `else
-  for (genvar port = 0; port < NumPorts; port++) begin : g_sva
-    a_out_credits :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) p_out_credits[port]);
-    a_in_credits :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) p_in_credits[port]);
-    a_in_credit_vc :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_credit_o[port].valid |-> p_in_credit_vc[port]);
-    a_out_frame :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_flit_o[port].valid |-> p_out_frame[port]);
-    a_out_route :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_flit_o[port].valid && out_flit_o[port].head |-> p_out_route[port]);
-  end
-  a_copies_dup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) p_copies_dup);
-  a_copies_lost :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) p_copies_lost);
+  // Each vector holds the rule of every port, and each vector bit is true
+  // where its flit or credit is absent
+  a_out_credits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &p_out_credits);
+  a_in_credits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &p_in_credits);
+  a_in_credit_vc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &p_in_credit_vc);
+  a_out_frame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &p_out_frame);
+  a_out_route :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &p_out_route);
+  a_up_left :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &p_up_left);
+  a_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p_copies_dup && p_copies_lost);
   a_mc_release :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p_mc_release);
   if (Track) begin : g_mark
-    a_mark_order :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) p_fol_order[0]);
-    a_mark_release :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) p_fol_release[0]);
-    a_mark_lost :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) p_fol_lost[0]);
+    a_mark :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     p_fol_order[0] && p_fol_release[0] && p_fol_lost[0]);
   end
-  a_lone_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fol_busy_q[1] |-> p_fol_order[1]);
-  a_lone_release :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fol_busy_q[1] |-> p_fol_release[1]);
-  a_lone_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fol_busy_q[1] |-> p_fol_bound[1]);
+  a_lone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fol_busy_q[1] |-> p_fol_order[1] && p_fol_release[1] && p_fol_bound[1]);
 `endif
 
 endmodule

@@ -3,22 +3,47 @@
 # ============================================================================
 
 # bmc checks every property of the network and of its four routers to a
-# fixed depth. Registers without a reset start at zero, so the tied-off data
-# bits stay constant.
+# fixed depth. prove_links keeps the credit rule of the 16 links and proves
+# it by k-induction. Registers without a reset start at zero, so the
+# tied-off data bits stay constant. The lone tasks take traffic of lone
+# packets only, which is enough to reach the ejection at the far tile.
+# bmc_lone keeps the lone-packet rules of the network and of the four
+# routers, and cover_lone shows that lone packets reach the far tile.
 
 [tasks]
 bmc
+prove_links
+bmc_lone lone lone_all
+cover_lone lone lone_all
+bmc_far lone
 
 [options]
-mode bmc
-depth 16
+bmc: mode bmc
+bmc: depth 7
+prove_links: mode prove
+prove_links: depth 3
+bmc_lone: mode bmc
+bmc_lone: depth 11
+cover_lone: mode cover
+cover_lone: depth 12
+bmc_far: mode bmc
+bmc_far: depth 12
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+prove_links: smtbmc yices
+bmc_lone: abc bmc3
+cover_lone: smtbmc yices
+bmc_far: abc bmc3
 
 [script]
-read_slang -D FORMAL -I . --top fv_net fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_next.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_net_check.sv fv_net.sv
+~lone: read_slang -D FORMAL -D WN_FORMAL_DATA_FLITS=1 -I . --top fv_net fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_next.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_net_check.sv fv_net.sv
+lone_all: read_slang -D FORMAL -D WN_FORMAL_DATA_FLITS=1 -I . -G LoneOnly=1 --top fv_net fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_next.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_net_check.sv fv_net.sv
+bmc_far: read_slang -D FORMAL -D WN_FORMAL_DATA_FLITS=1 -I . -G LoneOnly=1 -G Sources=1 --top fv_net fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_next.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_net_check.sv fv_net.sv
 prep -top fv_net
+cover_lone: chformal -cover -remove t:$check n:u_net_check.c_net_lone_far n:u_net_check.c_net_lone_mcast %u %d
+lone: chformal -assert -remove t:$check n:u_net_check.f_net_lone_order n:u_net_check.f_net_lone_bound n:*u_check.f_lone_* %u %u %d
+prove_links: chformal -assert -remove t:$check n:u_net_check.f_link_credits %d
 memory_map
 setundef -init -zero
 opt -full

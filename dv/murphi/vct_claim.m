@@ -155,13 +155,15 @@ ruleset choice : 0..2; start : boolean do
     end;
     flit_valid := sent;
 
-    -- ageing and the claim
+    -- Ageing and the claim. A waiting header decides its claim in the cycle
+    -- from the admit flag of that cycle, as its registered target is
+    -- checked, so the claim follows a full cycle one edge late.
     if big = Waiting then
       assert age < AGE_LIMIT "full-size packet starved";
-      age := age + 1;
-      if CLAIM & age >= CLAIM_AGE & !fits(MAX_PKT) then
+      if CLAIM & age >= CLAIM_AGE & !can_max then
         claimed := true;
       end;
+      age := age + 1;
     end;
     if start then
       big := Waiting;
