@@ -7,8 +7,8 @@ EQUIV_BUILD := $(BUILD)/mutants/equiv
 EQUIV_JOBS  ?= $(JOBS)
 
 # Rows proved by induction on a miter, and rows proved by eqy
-EQUIV_SBY := M009 M021 M022 M036 M050 M054 M058
-EQUIV_EQY := M030 M041 M048 M055 M059
+EQUIV_SBY := M004 M009 M021 M022 M036 M041 M048 M050 M054 M058 M059
+EQUIV_EQY := M030 M055
 
 EQUIV_TARGETS := $(addprefix mutants-equiv-,$(EQUIV_SBY) $(EQUIV_EQY))
 
