@@ -200,7 +200,9 @@ module tb_cdc_reset;
     bit         req_mc_hold = 1'b0;
     bit         rsp_credit_hold = 1'b0;
 
-    // Request credits can be held back to model a congested local input
+    // Request credits can be held back to model a congested local input. The
+    // holds are written with nonblocking assignments, so that this process
+    // sees each change at a known edge whatever the order of processes.
     always @(posedge clk_noc) begin
       if (req_inj_flit.valid && req_mc_hold && req_inj_flit.vc >= vc_mcast_id(Cfg, 0, 0)) begin
         req_mc_owed.push_back('{valid: 1'b1, vc: req_inj_flit.vc});
@@ -329,6 +331,9 @@ module tb_cdc_reset;
       if (rsp_ej_credit.valid) rsp_ej_credits++;
     end
 
+    // Flits are driven with blocking writes at the falling edge, where the
+    // credit count is also stable. A nonblocking clear followed by the next
+    // flit in the same time step loses the flit in Verilator 5.052.
     task automatic eject(input bit response, input wn_pkt_hdr_t hdr, input int stop_after);
       int len;
       len = hdr.hdr.len;
@@ -343,18 +348,24 @@ module tb_cdc_reset;
           flit.be   = '1;
           flit.data = {(Cfg.flit_width / 8) {8'(k)}};
         end
-        while ((response ? rsp_ej_credits : req_ej_credits) == 0) @(posedge clk_noc);
+
+        @(negedge clk_noc);
+        if (response) rsp_ej_flit = '0;
+        else req_ej_flit = '0;
+        while ((response ? rsp_ej_credits : req_ej_credits) == 0) @(negedge clk_noc);
+
         if (response) begin
           rsp_ej_credits--;
-          rsp_ej_flit <= flit;
+          rsp_ej_flit = flit;
         end else begin
           req_ej_credits--;
-          req_ej_flit <= flit;
+          req_ej_flit = flit;
         end
-        @(posedge clk_noc);
-        if (response) rsp_ej_flit <= '0;
-        else req_ej_flit <= '0;
       end
+
+      @(negedge clk_noc);
+      if (response) rsp_ej_flit = '0;
+      else req_ej_flit = '0;
     endtask
 
 
@@ -429,8 +440,8 @@ module tb_cdc_reset;
       // ----------------------------------------------------------------------
 
       req_inj_log.delete();
-      req_mc_hold = 1'b1;
-      count       = 0;
+      req_mc_hold <= 1'b1;
+      count = 0;
       forever begin
         waited = 0;
         do begin
@@ -452,7 +463,7 @@ module tb_cdc_reset;
       check(req_inj_log.size() != 0 && req_inj_log[$].head && req_inj_log[$].tail && flit_hdr(
             req_inj_log[$]).ptype == WnPktReadReq, $sformatf(
             "cfg %0d read passes the held copies", c));
-      req_mc_hold = 1'b0;
+      req_mc_hold <= 1'b0;
       noc_cycles(40 + 4 * FullLen);
       seen_before = 0;
       foreach (req_inj_log[k]) if (req_inj_log[k].head) seen_before++;
@@ -478,7 +489,7 @@ module tb_cdc_reset;
       // ----------------------------------------------------------------------
 
       req_inj_log.delete();
-      req_credit_hold = 1'b1;
+      req_credit_hold <= 1'b1;
       old_writes      = 0;
       while (old_writes < 16 && req_inj_log.size() == old_writes * FullLen) begin
         send_request(make_hdr(WnPktWriteReq, FullLen, 1, 8'(8'h60 + old_writes)), FullWords);
@@ -493,7 +504,7 @@ module tb_cdc_reset;
         send_request(make_hdr(WnPktWriteReq, FullLen, 1, 8'h75), FullWords);
       join_none
       noc_cycles(20);
-      req_credit_hold = 1'b0;
+      req_credit_hold <= 1'b0;
       noc_cycles(100 + 4 * FullLen);
       count       = 0;
       seen_before = 0;
@@ -819,7 +830,7 @@ module tb_cdc_reset;
       // ----------------------------------------------------------------------
 
       req_inj_log.delete();
-      req_credit_hold = 1'b1;
+      req_credit_hold <= 1'b1;
       fork
         // Enough packets to fill the router's input buffer behind the held
         // credits and then the crossing
@@ -837,7 +848,7 @@ module tb_cdc_reset;
           noc_reset(6);
         end
       join
-      req_credit_hold = 1'b0;
+      req_credit_hold <= 1'b0;
       req_inj_log.delete();
 
       // The cut packet is forgotten, so the next ones are taken and stay whole
@@ -898,7 +909,7 @@ module tb_cdc_reset;
       // injection queue is full and its answer stalls. Header-only answers
       // stall whole. Full answers (+cut_stalled) stall in mid-packet, so the
       // reset below also cuts a packet behind complete ones.
-      rsp_credit_hold = 1'b1;
+      rsp_credit_hold <= 1'b1;
       count           = 0;
       waited          = 0;
       while (waited < 300 && count < 400) begin
@@ -912,9 +923,15 @@ module tb_cdc_reset;
         fork
           send_response(hdr, cut_stalled ? FullWords : 0);
         join_none
+
+        // The count is raised in a statement of its own, because Verilator
+        // 5.052 mishandles the temporary of an increment inside an expression
+        // in a generate loop. Here it came out one or two bits wide, so the
+        // stall was never seen, or the build stopped with an internal error.
         while (targ_rsp_hdr_valid || targ_rsp_data_valid || waited == 0) begin
           noc_cycles(1);
-          if (++waited >= 300) break;
+          waited++;
+          if (waited >= 300) break;
         end
         count++;
       end
@@ -929,33 +946,38 @@ module tb_cdc_reset;
       watch_pass     = 1'b0;
       tile_reset(30);
       noc_cycles(40);
-      watch_pass = 1'b1;
+      watch_pass <= 1'b1;
       eject(1'b0, make_hdr(WnPktReadReq, 1, 1, 8'hd0), 99);
       noc_cycles(40);
 
       // One credit at a time, so that each error response waits for room
       waited = 0;
       while (targ_hdr_log.size() == 0 && waited < 600) begin
-        rsp_credit_hold = 1'b0;
+        rsp_credit_hold <= 1'b0;
         noc_cycles(1);
-        rsp_credit_hold = 1'b1;
+        rsp_credit_hold <= 1'b1;
         noc_cycles(19);
         waited++;
       end
-      rsp_credit_hold = 1'b0;
+      rsp_credit_hold <= 1'b0;
       noc_cycles(100);
       count = 0;
-      foreach (rsp_inj_log[i]) if (flit_hdr(rsp_inj_log[i]).resp == WnRespSlverr) count++;
+      // Body flits of the drained answers are payload, and their bytes can
+      // decode as a status field, so only headers are counted
+      foreach (rsp_inj_log[i]) begin
+        if (rsp_inj_log[i].head && flit_hdr(rsp_inj_log[i]).resp == WnRespSlverr) count++;
+      end
       check(targ_hdr_log.size() == 1 && targ_hdr_log[0].hdr.tag == 8'hd0, $sformatf(
             "cfg %0d request after stalled error responses", c));
-      check(count != 0 && errors_at_pass == count, $sformatf(
-            "cfg %0d request passed after %0d of %0d error responses", c, errors_at_pass, count));
+      check(count != 0 && errors_at_pass == count && guard_errors == count, $sformatf(
+            "cfg %0d request passed after %0d of %0d error responses, %0d built", c, errors_at_pass,
+            count, guard_errors));
       hdr           = make_hdr(WnPktReadResp, 1, 0, 8'hd0);
       hdr.hdr.dst_x = 4'd5;
       hdr.hdr.dst_y = 4'd6;
       send_response(hdr, 0);
       noc_cycles(20);
-      watch_pass = 1'b0;
+      watch_pass <= 1'b0;
       rsp_inj_log.delete();
       targ_hdr_log.delete();
       ini_hdr_log.delete();

@@ -20,13 +20,15 @@ module tb_ni_targ;
   localparam int NumPackets = 600;
   localparam int MemBytes = 65536;
 
-  int   passed = 0;
-  int   failed = 0;
-  int   cfgs_done = 0;
+  int passed = 0;
+  int failed = 0;
+  int cfgs_done = 0;
+
+  localparam time ClockPeriod = 10;
 
   logic clk = 1'b0;
 
-  always #5 clk = !clk;
+  always #(ClockPeriod / 2) clk = !clk;
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -269,27 +271,12 @@ module tb_ni_targ;
     // ------------------------------------------------------------------------
 
     // W beats may pause only in a write that starts early and whose words
-    // come more slowly than the network delivers them at zero load
+    // come more slowly than the network delivers them at zero load. The pace
+    // is taken where each word is handed over, from the ready that the port
+    // samples, so that it does not depend on the order of processes at the
+    // clock edge.
     localparam int WordRate = (W > F) ? W / F : 1;
     localparam int WordSize = $clog2(W);
-
-    request_c fill_order    [$];
-    int       cycle = 0;
-    int       fill_word = 0;
-    int       last_take = 0;
-
-    always @(posedge clk) begin
-      cycle <= cycle + 1;
-      if (rst_n && req_data_valid && req_data_ready && fill_order.size() != 0) begin
-        if (fill_word != 0 && cycle - last_take > WordRate) fill_order[0].paced = 1'b0;
-        last_take = cycle;
-        fill_word++;
-        if (req_last) begin
-          void'(fill_order.pop_front());
-          fill_word = 0;
-        end
-      end
-    end
 
     // ------------------------------------------------------------------------
     // Request stream
@@ -318,10 +305,7 @@ module tb_ni_targ;
             end
             req             = make_request(seq % 256);
             by_tag[seq%256] = req;
-            if (req.write) begin
-              words_queue.push_back(req);
-              fill_order.push_back(req);
-            end
+            if (req.write) words_queue.push_back(req);
             while ($urandom_range(
                 0, 3
             ) == 0) begin
@@ -339,12 +323,18 @@ module tb_ni_targ;
           forever begin
             request_c req;
             int       words;
+            bit       steady;
+            time      last_take;
             while (words_queue.size() == 0) begin
               req_data_valid <= 1'b0;
               @(posedge clk);
             end
-            req   = words_queue.pop_front();
-            words = (req.flits * F + W - 1) / W;
+            req    = words_queue.pop_front();
+            words  = (req.flits * F + W - 1) / W;
+
+            // One write in four keeps the network's pace throughout, so that
+            // every seed has early starts that must run without a gap
+            steady = TileSync[c] && ($urandom_range(0, 3) == 0);
             for (int m = 0; m < words; m++) begin
               logic [Cfg.axi_data_width-1:0] word;
               logic [                 W-1:0] be;
@@ -360,7 +350,7 @@ module tb_ni_targ;
                   @(posedge clk);
                 end
               end
-              while ($urandom_range(
+              while (!steady && $urandom_range(
                   0, 4
               ) == 0) begin
                 req_data_valid <= 1'b0;
@@ -371,6 +361,9 @@ module tb_ni_targ;
               req_be         <= be;
               req_last       <= (m == words - 1);
               do @(posedge clk); while (!req_data_ready);
+
+              if (m != 0 && $time - last_take > WordRate * ClockPeriod) req.paced = 1'b0;
+              last_take = $time;
             end
           end
         end

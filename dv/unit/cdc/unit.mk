@@ -44,12 +44,11 @@ test-cdc-reset:
 TEST_TARGETS += test-cdc-reset
 
 # A tile reset that cuts a response queued behind complete ones, with the
-# response credits held. Listed in the known issues: it still runs, but its
-# failure does not fail make test.
+# response credits held
 .PHONY: test-cdc-reset-cut
 test-cdc-reset-cut: test-cdc-reset
 	$(CDC_RESET_BUILD)/Vtb_cdc_reset +verilator+rand+reset+2 +verilator+seed+11 +cut_stalled \
-	  || echo "test-cdc-reset-cut: FAIL (known issue)"
+	  $(call cov_data,cdc_reset,cdc_reset_cut)
 
 TEST_TARGETS += test-cdc-reset-cut
 

@@ -235,18 +235,24 @@ module tb_csr;
     logic        m_err_write;
     logic [ 1:0] m_err_resp;
 
+    // The address and rectangle functions stay out of line, because the
+    // unrolled checks call them thousands of times, and inlined they made
+    // the C++ of the build with coverage counters over twice as large
     function automatic bit is_mc_word(input logic [11:0] addr);
+      /*verilator no_inline_task*/
       int offset = (int'(addr) - 'h400) % McStride;
       return addr >= 12'h400 && addr < 12'h800 &&
              (offset <= 'h14 || offset >= 'h20) && addr[1:0] == 2'b00;
     endfunction
 
     function automatic bit is_mapped(input logic [11:0] addr);
+      /*verilator no_inline_task*/
       foreach (GlobalRegs[i]) if (addr == GlobalRegs[i]) return 1;
       return is_mc_word(addr);
     endfunction
 
     function automatic bit is_rw(input logic [11:0] addr);
+      /*verilator no_inline_task*/
       return addr inside {RegIrqEn, RegQosCtrl, RegQosReq, RegQosRsp} || is_mc_word(addr);
     endfunction
 
@@ -349,10 +355,12 @@ module tb_csr;
     // A rectangle covers columns X0 to X1 and rows Y0 to Y1 of the torus,
     // wrapping past its edge where the first bound is above the second
     function automatic bit in_span(input int value, input int low, input int high);
+      /*verilator no_inline_task*/
       return (low <= high) ? (value >= low && value <= high) : (value >= low || value <= high);
     endfunction
 
     function automatic logic [WnMaxTiles-1:0] model_rect(input logic [31:0] rect);
+      /*verilator no_inline_task*/
       logic [WnMaxTiles-1:0] tiles;
       tiles = '0;
       for (int y = 0; y < Cfg.num_y; y++) begin

@@ -15,24 +15,31 @@ package tb_mctree_ref_pkg;
     int fit;
   } geom_t;
 
+  // Every function of this package stays out of line in Verilator builds,
+  // because inlined at each call they made the build with coverage counters
+  // half as large again
   function automatic int wrap(input int value, input int size);
+    /*verilator no_inline_task*/
     int result = value % size;
     return (result < 0) ? result + size : result;
   endfunction
 
   // Columns east of x in its half-row take offsets 1 to X/2, the west ones the rest
   function automatic bit east_of(input geom_t g, input int x, input int col);
+    /*verilator no_inline_task*/
     int offset = wrap(col - x, g.size_x);
     return offset >= 1 && offset <= g.size_x / 2;
   endfunction
 
   function automatic bit west_of(input geom_t g, input int x, input int col);
+    /*verilator no_inline_task*/
     return wrap(col - x, g.size_x) > g.size_x / 2;
   endfunction
 
   // True when stepping from cur towards stop in one direction crosses the
   // wraparound link of that direction (plus: k-1 to 0, minus: 0 to k-1)
   function automatic bit crosses(input int cur, input int stop, input int size, input bit plus);
+    /*verilator no_inline_task*/
     int pos = cur;
     for (int step = 0; step < size && pos != stop; step++) begin
       if (plus && pos == size - 1) return 1;
@@ -43,10 +50,12 @@ package tb_mctree_ref_pkg;
   endfunction
 
   function automatic int north_end(input geom_t g, input int ys);
+    /*verilator no_inline_task*/
     return wrap(ys + (g.size_y + 1) / 2 - 1, g.size_y);
   endfunction
 
   function automatic int south_end(input geom_t g, input int ys);
+    /*verilator no_inline_task*/
     return wrap(ys + (g.size_y + 1) / 2, g.size_y);
   endfunction
 
@@ -68,6 +77,7 @@ package tb_mctree_ref_pkg;
   typedef bit tile_set_t[WnMaxTiles];
 
   function automatic bit row_has(input geom_t g, input tile_set_t set, input int y);
+    /*verilator no_inline_task*/
     for (int x = 0; x < g.size_x; x++) if (set[y*g.size_x+x]) return 1;
     return 0;
   endfunction
@@ -75,6 +85,7 @@ package tb_mctree_ref_pkg;
   // Rows of one half in travel order, nearest first, with their hop counts
   function automatic void half_rows(input geom_t g, input int ys, input bit north,
                                     output int rows[$], output int hops[$]);
+    /*verilator no_inline_task*/
     int upper = (g.size_y + 1) / 2;
     rows = {};
     hops = {};
@@ -93,6 +104,7 @@ package tb_mctree_ref_pkg;
 
   function automatic void make_copies(input geom_t g, input tile_set_t set, input int xs,
                                       input int ys, output copy_t copies[$]);
+    /*verilator no_inline_task*/
     copies = {};
     foreach (copies[i]) copies[i].row_y = {};
     for (int pass = 0; pass < 2; pass++) begin
@@ -141,6 +153,7 @@ package tb_mctree_ref_pkg;
   // --------------------------------------------------------------------------
 
   function automatic string link_name(input int x, input int y, input int port);
+    /*verilator no_inline_task*/
     return $sformatf("%0d,%0d>%0d", x, y, port);
   endfunction
 
@@ -148,6 +161,7 @@ package tb_mctree_ref_pkg;
   // band branches to its farthest destination on either side.
   function automatic void copy_links(input geom_t g, input tile_set_t set, input int xs,
                                      input int ys, input copy_t copy, inout int links[string]);
+    /*verilator no_inline_task*/
     int y = ys;
     int far_hops = copy.band + copy.rows - 1;
     for (int h = 0; h < far_hops; h++) begin
@@ -189,11 +203,13 @@ package tb_mctree_ref_pkg;
   } mc_hdr_t;
 
   function automatic bit row_bit(input geom_t g, input mc_hdr_t h, input int row, input int x);
+    /*verilator no_inline_task*/
     return h.map[row*g.size_x+x];
   endfunction
 
   function automatic wn_route_t hop_route(input geom_t g, input int x, input int y,
                                           input mc_hdr_t h);
+    /*verilator no_inline_task*/
     wn_route_t r;
     bit        trunk = (h.mc.kind == WnMcTrunkPlus || h.mc.kind == WnMcTrunkMinus);
     r = '0;
@@ -233,6 +249,7 @@ package tb_mctree_ref_pkg;
   // Header as it leaves output port of the router at (x, y)
   function automatic mc_hdr_t hop_header(input geom_t g, input int x, input int y, input int port,
                                          input mc_hdr_t h);
+    /*verilator no_inline_task*/
     mc_hdr_t next = h;
     bit      trunk = (h.mc.kind == WnMcTrunkPlus || h.mc.kind == WnMcTrunkMinus);
     if (port == WnPortNorth || port == WnPortSouth) begin

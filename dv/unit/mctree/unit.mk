@@ -17,7 +17,11 @@ MCTREE_SRCS := $(ROOT)/rtl/common/wn_pkg.sv \
 MCTREE_LINT_SRCS := rtl/common/wn_pkg.sv rtl/top/wn_build_pkg.sv rtl/router/wn_mc_route.sv \
                     rtl/ni/wn_mc_split.sv dv/unit/mctree/tb_mc_split_lint.sv
 
-.PHONY: test-mctree lint-mctree
+# The build with coverage counters runs the 128-bit configurations alone,
+# in a folder of its own, beside the simulator's run of every configuration
+MCTREE_COV_DIR := $(BUILD)/unit/mctree_cov
+
+.PHONY: test-mctree test-mctree-cov lint-mctree
 lint-mctree:
 	$(foreach cfg,$(CONFIGS),\
 	  verilator --lint-only -Wall $(CFG_$(cfg)) $(INCLUDES) rtl/lint/verilator.vlt \
@@ -26,8 +30,14 @@ lint-mctree:
 
 test-mctree: lint-mctree
 	mkdir -p $(MCTREE_DIR)
-	$(call unit_verilate,mctree) $(VFLAGS) --binary --top-module tb_mctree --Mdir $(MCTREE_DIR) \
+	$(SIM_VERILATE) $(VFLAGS) --binary --top-module tb_mctree --Mdir $(MCTREE_DIR) \
 	  -o tb_mctree $(MCTREE_SRCS)
-	$(MCTREE_DIR)/tb_mctree +verilator+rand+reset+2 +verilator+seed+1 $(call cov_data,mctree)
+	$(MCTREE_DIR)/tb_mctree +verilator+rand+reset+2 +verilator+seed+1
+
+test-mctree-cov:
+	mkdir -p $(MCTREE_COV_DIR)
+	$(call unit_verilate,mctree_cov) $(VFLAGS) --binary --top-module tb_mctree \
+	  --Mdir $(MCTREE_COV_DIR) -o tb_mctree +define+TB_MCTREE_NARROW $(MCTREE_SRCS)
+	$(MCTREE_COV_DIR)/tb_mctree +verilator+rand+reset+2 +verilator+seed+1 $(call cov_data,mctree_cov)
 
 TEST_TARGETS += test-mctree

@@ -61,6 +61,9 @@ ROUTER_RUNS := single:race:1:0 \
                single:mc_random:2:150:x \
                single:mc_starve:1:0 \
                single:one_flit_train:1:0 \
+               single:admit_hold:1:0 \
+               single2:admit_hold:1:0 \
+               single2:claim:1:0 \
                single:mc_order:1:0 \
                single2:mc_block:1:0 \
                single2:mc_random:1:150 \
@@ -140,10 +143,13 @@ $(foreach cfg,$(ROUTER_CONFIGS),$(eval $(call ROUTER_BUILD_RULE,$(cfg))))
 # Runs
 # ----------------------------------------------------------------------------
 
+# The testbench's cycle limit ends a run that makes no progress. The
+# wall-clock limit only catches a simulator that stops advancing, and is
+# long, because a loaded two-core machine runs mc_stuck for over 600 s.
 define ROUTER_RUN_RULE
 $(call router_result,$(1)): $(ROUTER_BUILD)/$(call router_field,$(1),1)/built router-force
 	@cd $(ROUTER_BUILD)/$(call router_field,$(1),1) && \
-	  if [ -x Vtb_router ] && timeout 600 ./Vtb_router +test=$(call router_field,$(1),2) \
+	  if [ -x Vtb_router ] && timeout 3600 ./Vtb_router +test=$(call router_field,$(1),2) \
 	       +seed=$(call router_field,$(1),3) +packets=$(call router_field,$(1),4) \
 	       $(if $(call router_field,$(1),5),+verilator+rand+reset+2 +verilator+seed+$(call router_field,$(1),3)) \
 	       $$(call cov_data,router_$(call router_field,$(1),1),router_$(subst :,_,$(1))) \
