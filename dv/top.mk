@@ -75,8 +75,16 @@ $(foreach config,$(sort $(TOP_CONFIGS) $(PERF_CONFIG) $(PERF_VARIANTS)), \
 # CI set and performance runs
 # ----------------------------------------------------------------------------
 
-TOP_RESULTS  := $(foreach config,$(TOP_CONFIGS), \
+TOP_ALL      := $(foreach config,$(TOP_CONFIGS), \
                   $(foreach test,$(TOP_TESTS_$(config)),$(TOP_DIR)/$(config)/$(test).result))
+
+# Runs of a few processor minutes each, listed longest first and started
+# ahead of the others, so that a two-core run does not end on one of them
+TOP_LONG     := 4x4/mcast_hold 8x8/mcast_hold_short 8x8/mcast_random_short 8x8/random_full \
+                3x5/err_capture 8x8/mcast_broadcast 8x8/smoke 4x4/err_capture \
+                8x8/reorder 4x4/qos_starve 2x2/reset_long_hold
+TOP_FIRST    := $(foreach run,$(TOP_LONG),$(filter $(TOP_DIR)/$(run).result,$(TOP_ALL)))
+TOP_RESULTS  := $(TOP_FIRST) $(filter-out $(TOP_FIRST),$(TOP_ALL))
 PERF_CI      := $(TOP_DIR)/$(PERF_CONFIG)/perf_latency.result \
                 $(TOP_DIR)/$(PERF_CONFIG)/perf_uniform.result \
                 $(TOP_DIR)/$(PERF_CONFIG)/perf_transpose.result \
@@ -89,7 +97,7 @@ TOP_WRAP ?=
 
 # Failing tests listed in the known issues, as <config>/<test>. They still run
 # and print their errors, but do not fail the target.
-TOP_KNOWN_FAIL ?= 4x4/qos_priority_load 2x2/reset_open_time 3x5/random_full
+TOP_KNOWN_FAIL ?= 4x4/qos_priority_load
 
 TOP_SUMMARY = awk -v known=" $(TOP_KNOWN_FAIL) " \
                   '{ ok = $$1 == 0; listed = index(known, " " $$2 "/" $$3 " ") > 0; \

@@ -7,4 +7,6 @@
 TOP_DEFINES_16x16 := +define+TB_NUM_X=16 +define+TB_NUM_Y=16 +define+TB_AXI_DATA_WIDTH=256 \
                   +define+TB_TILE_SYNC=1
 TOP_VFLAGS_16x16  := -O2
-TOP_TESTS_16x16   := random_short
+# The unicast random traffic of this build runs inside mcast_random_wide, so
+# that the build pays for its reset, register checks and drain once
+TOP_TESTS_16x16   :=

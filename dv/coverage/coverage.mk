@@ -28,12 +28,9 @@ COV_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Without optimization the multicast tree run took over 4 processor minutes,
 # so that build keeps -O1
-COV_OPT_mctree := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+COV_OPT_mctree_cov := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
-# test-cdc-reset and test-targ keep the simulator. Built by Verilator, one
-# case of the reset test hangs and the target test sees W gaps that it does
-# not allow, which the simulator's runs never show (Known Issues).
-COV_UNIT_BUILDS := ram link qos csr mctree cdc targ_netrst \
+COV_UNIT_BUILDS := ram link qos csr mctree_cov cdc cdc_reset targ targ_netrst \
                    $(addprefix rob_,$(COV_ROB_CONFIGS)) $(addprefix router_,$(COV_ROUTER_CONFIGS))
 
 # ----------------------------------------------------------------------------
@@ -41,9 +38,12 @@ COV_UNIT_BUILDS := ram link qos csr mctree cdc targ_netrst \
 # ----------------------------------------------------------------------------
 
 # $(1) build name, $(2) run name where the build has several runs. The
-# simulator counts no lines or branches, so these builds use Verilator.
+# simulator counts no lines or branches, so these builds use Verilator. They
+# share the Verilator runtime's objects through ccache, which otherwise
+# every build compiles again (about 16 processor seconds each).
 cov_unit      = $(and $(COVERAGE),$(filter $(1),$(COV_UNIT_BUILDS)))
-unit_verilate = $(if $(call cov_unit,$(1)),verilator $(COV_FLAGS) $(or $(COV_OPT_$(1)),$(COV_OPT)),$(SIM_VERILATE))
+unit_verilate = $(if $(call cov_unit,$(1)),OBJCACHE=$(TOP_OBJCACHE) verilator $(COV_FLAGS) \
+                  $(or $(COV_OPT_$(1)),$(COV_OPT)),$(SIM_VERILATE))
 cov_data      = $(if $(call cov_unit,$(1)),+verilator+coverage+file+$(COV_DATA)/$(or $(2),$(1)).dat)
 
 cov_top      = $(and $(COVERAGE),$(filter $(1),$(COV_TOP_CONFIGS)))
@@ -60,10 +60,12 @@ endif
 # Runs that leave data
 # ----------------------------------------------------------------------------
 
-COV_UNIT_TESTS := test-ram test-link test-qos test-csr test-mctree test-cdc \
-                  test-targ-netrst test-rob test-router
+COV_UNIT_TESTS := test-ram test-link test-qos test-csr test-mctree-cov test-cdc \
+                  test-cdc-reset test-cdc-reset-cut test-targ test-targ-netrst test-rob \
+                  test-router
 
-COV_UNIT_DATA := ram link qos csr mctree cdc targ_netrst_sync0 targ_netrst_sync1 \
+COV_UNIT_DATA := ram link qos csr mctree_cov cdc cdc_reset cdc_reset_cut targ targ_netrst_sync0 \
+                 targ_netrst_sync1 \
                  $(foreach config,$(COV_ROB_CONFIGS),rob_$(config) rob_$(config)_perf) \
                  $(foreach run,$(ROUTER_RUNS),$(if $(filter $(word 1,$(subst :, ,$(run))), \
                    $(COV_ROUTER_CONFIGS)),router_$(subst :,_,$(run))))

@@ -314,7 +314,7 @@ void McastModel::report() {
   bool          judged = cfg.num_x == 8 && cfg.num_y == 8 && cfg.tile_sync && cfg.link_stages == 0;
   double        period = double(env.noc_period_ps);
   env.note("");
-  env.note("make perf : zero-load multicast, %dx%d, tile_sync %d, link_stages %d (network cycles)",
+  env.note("make perf : multicast latency, %dx%d, tile_sync %d, link_stages %d (network cycles)",
            cfg.num_x, cfg.num_y, int(cfg.tile_sync), cfg.link_stages);
   env.note("  %-5s %-6s %-7s %-7s %-11s %-10s %-7s %s", "src", "dests", "links", "model",
            "W->last W", "W->last AW", "target", judged ? "result" : "figure only");

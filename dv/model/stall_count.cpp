@@ -5,6 +5,7 @@
 #include "stall_count.h"
 
 #include <cstdint>
+#include <vector>
 
 #include "Vtb_noc__Dpi.h"
 #include "tb_env.h"
@@ -51,8 +52,9 @@ const char* const kSourceRows[] = {
     "no write packet ready",
     "reorder slots full",
     "hazard hold",
+    "multicast queue credit",
     "header channel or crossing full",
-    "other (network down, local answer)",
+    "other (split, net down, local answer)",
 };
 
 const int kSourceCauses = int(sizeof kSourceRows / sizeof *kSourceRows);
@@ -62,6 +64,8 @@ uint64_t noc_cycles  = 0;
 uint64_t tile_cycles = 0;
 uint64_t counts[kWheres][kCauses];
 uint64_t totals[kWheres];
+
+std::vector<uint64_t> ejected;
 
 uint64_t row_count(const Row& row, int where) {
   uint64_t sum = 0;
@@ -77,6 +81,8 @@ double share(uint64_t part, uint64_t whole) { return whole ? double(part) / doub
 }  // namespace
 
 void stall_window(bool open) { window_open = open; }
+
+uint64_t stall_ejected(int tile) { return size_t(tile) < ejected.size() ? ejected[tile] : 0; }
 
 void stall_clock(bool noc_edge, bool tile_edge) {
   if (!window_open) return;
@@ -159,6 +165,12 @@ void tb_stall_note(int where, int cause) {
   }
   tb::counts[where][cause]++;
   tb::totals[where]++;
+}
+
+void tb_stall_ejected(int tile) {
+  if (tile < 0) return;
+  if (size_t(tile) >= tb::ejected.size()) tb::ejected.resize(tile + 1, 0);
+  tb::ejected[tile]++;
 }
 
 void tb_stall_ports(int eject, int east, int west, int north, int south, int inject) {

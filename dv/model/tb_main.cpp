@@ -31,12 +31,21 @@ TestCase test;
 // before each edge, sees it at the fourth. The initiator port opens in the
 // first cycle after the later reset ends (tile_sync) or within 6 network and
 // 3 tile cycles, and is allowed the same two edges more.
+//
+// The epoch of the initiator guard has two bits, so a tile reset can reuse
+// the epoch of requests sent four resets earlier. While responses of that
+// epoch are still owed the port stays closed, and each of them leaves the
+// response router with the tile's current epoch. Such an opening is timed
+// from the last of them instead of from the reset.
 struct Opening {
   uint64_t release_ps = 0;
+  uint64_t owed_ps    = 0;
   bool     ports      = false;
   bool     registers  = false;
+  bool     closed     = false;
   int      port_steps = 0;
   int      reg_steps  = 0;
+  int      epoch      = 0;
 };
 
 std::vector<Opening> openings;
@@ -60,11 +69,29 @@ uint64_t port_bound_ps() {
   return env.cfg.tile_sync ? 4 * noc : 8 * noc + 7 * tile_period_ps;
 }
 
+// The guard advances its epoch when the tile enters reset and starts again
+// from zero in a network reset
+void note_tile_reset(int tile) {
+  Opening& open = openings[tile];
+  open.epoch    = (open.epoch + 1) % 4;
+  open.closed   = true;
+  open.owed_ps  = 0;
+}
+
+void note_net_reset() {
+  for (Opening& open : openings) {
+    open.epoch   = 0;
+    open.closed  = false;
+    open.owed_ps = 0;
+  }
+}
+
 // ----------------------------------------------------------------------------
 // Packing of wide DPI vectors
 // ----------------------------------------------------------------------------
 
 const int kBusWords = 16;
+const int kWarmStep = 500;
 
 Bytes bytes_of(const svBitVecVal* words, int count) {
   Bytes out(count);
@@ -122,6 +149,11 @@ void tb_init(int num_x, int num_y, int flit_width, int vc_adaptive, int vc_escap
 
 void tb_check_fail(const char* message) { env.error("%s", message); }
 
+void tb_rsp_epoch(int tile, int epoch) {
+  Opening& open = openings[tile];
+  if (open.closed && epoch == open.epoch) open.owed_ps = env.time_ps;
+}
+
 namespace {
 
 void ini_step(int tile, svBit rst_n, svBit aw_ready, svBit w_ready, svBit ar_ready,
@@ -148,16 +180,19 @@ void ini_step(int tile, svBit rst_n, svBit aw_ready, svBit w_ready, svBit ar_rea
   if (open.ports && rst_n && !reset_plan.noc_low()) {
     bool waiting = manager.out.aw.valid || manager.out.ar.valid;
     if (++open.port_steps >= 2 && waiting && (aw_ready || ar_ready)) {
-      uint64_t delay = env.time_ps - open.release_ps;
+      uint64_t delay = env.time_ps - std::max(open.release_ps, open.owed_ps);
       longest_port_ps = std::max(longest_port_ps, delay);
       env.cover("port_opening_measured");
+      if (open.owed_ps > open.release_ps) env.cover("port_opening_after_owed_responses");
       if (test.open_time && delay > port_bound_ps())
         env.error("tile %d initiator port opened %llu ps after the later reset input rose, "
                   "above the bound of %llu ps",
                   tile, (unsigned long long)delay, (unsigned long long)port_bound_ps());
-      open.ports = false;
+      open.ports  = false;
+      open.closed = false;
     } else if (open.port_steps >= 2 && !waiting) {
-      open.ports = false;
+      open.ports  = false;
+      open.closed = false;
     }
   }
   manager.step(rst_n, in);
@@ -422,46 +457,68 @@ void report_latency() {
   }
 }
 
-void report_throughput() {
+uint64_t ejected_at(const Throughput& run) {
+  uint64_t sum = 0;
+  for (int src : run.sources) sum += stall_ejected(src);
+  return sum;
+}
+
+void report_run(const Throughput& run) {
   const Config& cfg = env.cfg;
-  for (const Throughput& run : test.throughput) {
-    if (!run.ended) {
-      env.error("throughput window of pattern %s did not complete", run.pattern.c_str());
-      continue;
-    }
-    uint64_t packets = run.count_at_end - run.count_at_start;
-    uint64_t window  = run.window_end - run.warm_end;
-    if (run.pattern == "broadcast") {
-      // Every broadcast leaves one packet at each tile, the source included
-      double broadcasts = double(packets) / double(cfg.tiles());
-      env.note("");
-      env.note("make perf : sustained 256-byte broadcasts, %dx%d, %d sources (figure only)",
-               cfg.num_x, cfg.num_y, run.senders);
-      env.note("  %-8s %-8s %-11s %-18s %-16s %s", "sources", "window", "broadcasts",
-               "per source per kc", "flits/source/c", "delivered flits/tile/c");
-      env.note("  %-8d %-8llu %-11.1f %-18.2f %-16.3f %.3f", run.senders,
-               (unsigned long long)window, broadcasts,
-               1000.0 * broadcasts / run.senders / double(window),
-               broadcasts * cfg.max_pkt() / run.senders / double(window),
-               double(packets) * cfg.max_pkt() / double(cfg.tiles()) / double(window));
-      continue;
-    }
-    double   rate    = double(packets) * cfg.max_pkt() / double(cfg.tiles()) / double(window);
-    double   target  = run.pattern == "transpose" ? 0.45 : 0.6;
-    env.note("");
-    env.note("make perf : accepted throughput, %dx%d, 256-byte writes, pattern %s", cfg.num_x,
-             cfg.num_y, run.pattern.c_str());
-    env.note("  %-10s %-8s %-9s %-12s %-8s %s", "senders", "window", "packets",
-             "flits/tile/c", "target", "result");
-    bool known = std::count(test.known_miss.begin(), test.known_miss.end(), "throughput") > 0;
-    env.note("  %-10d %-8llu %-9llu %-12.3f %-8.2f %s", run.senders, (unsigned long long)window,
-             (unsigned long long)packets, rate, target,
-             rate >= target ? "met" : known ? "MISSED (known issue)" : "MISSED");
-    if (rate < target && !known)
-      env.error("throughput for %s is %.3f flits per tile per cycle, below the target %.2f",
-                run.pattern.c_str(), rate, target);
+  if (!run.ended) {
+    env.error("throughput window of pattern %s did not complete", run.pattern.c_str());
+    return;
   }
-  stall_report();
+  uint64_t packets = run.count_at_end - run.count_at_start;
+  uint64_t window  = run.window_end - run.warm_end;
+  if (run.pattern == "broadcast") {
+    // Every broadcast leaves one packet at each tile, the source included,
+    // and each of those returns one write ack to the source
+    double broadcasts = double(packets) / double(cfg.tiles());
+    double acks       = double(run.ejected_at_end - run.ejected_at_start);
+    env.note("");
+    env.note("make perf : sustained 256-byte broadcasts, %dx%d, %d sources (figure only)",
+             cfg.num_x, cfg.num_y, run.senders);
+    env.note("  %-8s %-8s %-11s %-18s %-16s %s", "sources", "window", "broadcasts",
+             "per source per kc", "flits/source/c", "delivered flits/tile/c");
+    env.note("  %-8d %-8llu %-11.1f %-18.2f %-16.3f %.3f", run.senders,
+             (unsigned long long)window, broadcasts,
+             1000.0 * broadcasts / run.senders / double(window),
+             broadcasts * cfg.max_pkt() / run.senders / double(window),
+             double(packets) * cfg.max_pkt() / double(cfg.tiles()) / double(window));
+    env.note("  %-29s %-18s %s", "write acks at the sources", "per source per c",
+             "acknowledged per source per kc");
+    env.note("  %-29.0f %-18.3f %.2f", acks, acks / run.senders / double(window),
+             1000.0 * acks / cfg.tiles() / run.senders / double(window));
+    return;
+  }
+  double rate   = double(packets) * cfg.max_pkt() / double(cfg.tiles()) / double(window);
+  double target = run.pattern == "transpose" ? 0.45 : 0.6;
+  env.note("");
+  env.note("make perf : accepted throughput, %dx%d, 256-byte writes, pattern %s", cfg.num_x,
+           cfg.num_y, run.pattern.c_str());
+  env.note("  %-10s %-8s %-9s %-12s %-8s %s", "senders", "window", "packets", "flits/tile/c",
+           "target", "result");
+  bool known = std::count(test.known_miss.begin(), test.known_miss.end(), "throughput") > 0;
+  env.note("  %-10d %-8llu %-9llu %-12.3f %-8.2f %s", run.senders, (unsigned long long)window,
+           (unsigned long long)packets, rate, target,
+           rate >= target ? "met" : known ? "MISSED (known issue)" : "MISSED");
+  if (rate < target && !known)
+    env.error("throughput for %s is %.3f flits per tile per cycle, below the target %.2f",
+              run.pattern.c_str(), rate, target);
+}
+
+// Windows are reported when the next one opens and at the end, so that each
+// gets stall causes of its own
+void report_throughput(bool final) {
+  bool any = false;
+  for (Throughput& run : test.throughput) {
+    if (run.reported || (!final && !run.ended)) continue;
+    report_run(run);
+    run.reported = true;
+    any          = true;
+  }
+  if (any) stall_report();
 }
 
 }  // namespace
@@ -558,29 +615,36 @@ int main(int argc, char** argv) {
   enum Stage { kStartup, kRun, kInReset, kFinal, kDrain, kDone } stage = kStartup;
   size_t   phase = 0, group = 0;
   uint64_t phase_start = 0, reset_end = 0, drain_end = 0, first_error_cycle = 0;
-  uint64_t phase_txns = 0, phase_done = 0;
+  uint64_t group_txns = 0, group_done = 0;
   uint64_t next_noc = noc_half, next_tile = tile_half;
+
+  auto count_group = [&]() {
+    group_txns = 0;
+    group_done = 0;
+    for (const auto& manager : bench.managers) {
+      group_done += manager->completed;
+      for (const auto& item : manager->pending) group_txns += item.kind == AxiManager::Item::kTxn;
+    }
+  };
 
   auto start_phase = [&]() {
     phase_start = env.noc_cycle;
     group       = 0;
     for (int tile = 0; tile < cfg.tiles(); ++tile) queue_register_checks(tile);
     test.run_group(test.phases[phase].groups[0]);
-    phase_txns = 0;
-    phase_done = 0;
-    for (const auto& manager : bench.managers) {
-      phase_done += manager->completed;
-      for (const auto& item : manager->pending) phase_txns += item.kind == AxiManager::Item::kTxn;
-    }
+    count_group();
     env.progress();
   };
 
+  // A reset given as a share waits for the phase's last group and counts the
+  // transactions of that group only, so the groups before it always complete
   auto reset_due = [&](const Phase& current) {
     if (!current.reset_share) return env.noc_cycle - phase_start >= current.reset_after;
+    if (group + 1 < current.groups.size()) return false;
     uint64_t done = 0;
     for (const auto& manager : bench.managers) done += manager->completed;
-    uint64_t goal = std::max<uint64_t>(1, phase_txns * uint64_t(current.reset_share) / 100);
-    return done - phase_done >= goal;
+    uint64_t goal = std::max<uint64_t>(1, group_txns * uint64_t(current.reset_share) / 100);
+    return done - group_done >= goal;
   };
 
   while (stage != kDone) {
@@ -595,7 +659,10 @@ int main(int argc, char** argv) {
       std::vector<bool> tile_was(cfg.tiles());
       for (int tile = 0; tile < cfg.tiles(); ++tile) tile_was[tile] = reset_plan.tile_low(tile);
       reset_plan.fire();
+      if (!net_was && reset_plan.noc_low()) note_net_reset();
       for (int tile = 0; tile < cfg.tiles(); ++tile) {
+        if (!tile_was[tile] && reset_plan.tile_low(tile) && !reset_plan.noc_low())
+          note_tile_reset(tile);
         bool net_end  = net_was && !reset_plan.noc_low() && !reset_plan.tile_low(tile);
         bool tile_end = tile_was[tile] && !reset_plan.tile_low(tile) && !reset_plan.noc_low();
         if (net_end || tile_end) note_release(tile);
@@ -639,15 +706,28 @@ int main(int argc, char** argv) {
     } else if (stage == kRun) {
       Phase& current = test.phases[phase];
       for (Throughput& run : test.throughput) {
+        // Rate of each step of the warm-up, which shows where it settles
+        uint64_t warmed = env.noc_cycle - run.warm_start;
+        if (!run.started && warmed > 0 && warmed % kWarmStep == 0) {
+          uint64_t count = bench.target_packets();
+          env.note("NOTE   warm-up cycles %llu to %llu: %.3f flits per tile per cycle",
+                   (unsigned long long)(warmed - kWarmStep), (unsigned long long)warmed,
+                   double(count - run.count_at_step) * env.cfg.max_pkt() /
+                       double(env.cfg.tiles()) / double(kWarmStep));
+          run.count_at_step = count;
+        }
         if (!run.started && env.noc_cycle >= run.warm_end) {
           run.started        = true;
-          run.count_at_start = bench.target_packets();
+          report_throughput(false);
+          run.count_at_start   = bench.target_packets();
+          run.ejected_at_start = ejected_at(run);
           stall_window(true);
           top->stall_window_i = 1;
         }
         if (!run.ended && env.noc_cycle >= run.window_end) {
           run.ended        = true;
-          run.count_at_end = bench.target_packets();
+          run.count_at_end   = bench.target_packets();
+          run.ejected_at_end = ejected_at(run);
           stall_window(false);
           top->stall_window_i = 0;
         }
@@ -657,6 +737,7 @@ int main(int argc, char** argv) {
         top->rst_noc_ni  = 0;
         top->rst_tile_ni = 0;
         top->eval();
+        note_net_reset();
         model.reset();
         for (auto& manager : bench.managers) manager->reset();
         for (auto& sram : bench.srams) sram->reset();
@@ -665,6 +746,7 @@ int main(int argc, char** argv) {
       } else if (bench.traffic_idle() && apb_idle() && reset_plan.idle()) {
         if (group + 1 < current.groups.size()) {
           test.run_group(current.groups[++group]);
+          count_group();
         } else if (!current.reset) {
           for (int tile = 0; tile < cfg.tiles(); ++tile) queue_error_checks(tile);
           stage = kFinal;
@@ -714,7 +796,7 @@ int main(int argc, char** argv) {
   // Final checks
   if (!env.errors) model.final_check();
   if (test.latency_run) report_latency();
-  if (!test.throughput.empty()) report_throughput();
+  if (!test.throughput.empty()) report_throughput(true);
   qos_final();
   mcast.late_known = std::count(test.known_miss.begin(), test.known_miss.end(), "broadcast") > 0;
   mcast.report();

@@ -495,6 +495,7 @@ void TestCase::run_group(const std::vector<Command>& group) {
       run.active     = true;
       run.pattern    = words[1];
       run.warm_start = env.noc_cycle;
+      run.count_at_step = bench.target_packets();
       run.warm_end   = env.noc_cycle + number(words[2]);
       run.window_end = run.warm_end + number(words[3]);
       uint64_t stop  = run.window_end;
@@ -502,6 +503,7 @@ void TestCase::run_group(const std::vector<Command>& group) {
         // throughput broadcast WARM WINDOW SRCS: 256-byte writes through entry 0
         for (int src : source_list(words.size() > 4 ? words[4] : "all")) {
           run.senders++;
+          run.sources.push_back(src);
           bench.managers[src]->stream = [this, src, stop]() -> TxnPtr {
             static std::vector<uint64_t> next_block(env.cfg.tiles(), 0);
             const Config&  cfg    = env.cfg;

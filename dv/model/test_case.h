@@ -53,9 +53,14 @@ struct Throughput {
   uint64_t    window_end = 0;
   uint64_t    count_at_start = 0;
   uint64_t    count_at_end   = 0;
+  uint64_t    count_at_step  = 0;
   bool        started    = false;
   bool        ended      = false;
+  bool        reported   = false;
   int         senders    = 0;
+  std::vector<int> sources;
+  uint64_t    ejected_at_start = 0;
+  uint64_t    ejected_at_end   = 0;
 };
 
 class TestCase {

@@ -112,7 +112,71 @@ module tb_router;
   // Single router with a model on every port
   // ==========================================================================
 
+  // Admissions of a header that did not leave in the same cycle, per input
+  longint unsigned admit_unread[WnNumPorts];
+
+  // Cycles in which a claimed VC could take its unicast claimant, and those
+  // of them in which the claimant did not ask
+  longint unsigned claim_cycles = 0;
+  longint unsigned claim_idle = 0;
+
   if (Single) begin : g_single
+
+    always @(posedge clk) begin
+      if (rst_n) begin
+        for (int p = 0; p < WnNumPorts; p++) begin
+          if (u_dut.va_won[p] && !u_dut.rd_spec[p]) admit_unread[p]++;
+        end
+      end
+    end
+
+    // A unicast claimant whose claim is older than one cycle must ask in every
+    // cycle in which its claimed VC can take it. The claim's first cycle is
+    // left out, because the target in use was registered before the claim.
+    logic [WnNumPorts-1:0]                 claim_seen;
+    logic [WnNumPorts-1:0][  WnVcBits-1:0] claim_seen_vc;
+    logic [WnNumPorts-1:0][WnPortBits-1:0] claim_seen_in;
+    logic [WnNumPorts-1:0][  WnVcBits-1:0] claim_seen_owner;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        claim_seen <= '0;
+      end else begin
+        for (int o = 0; o < WnNumPorts; o++) begin
+          int unsigned in;
+          int unsigned owner;
+          int unsigned vc;
+          bit          room;
+          in    = u_dut.u_vcalloc.claim_q[o].in;
+          owner = u_dut.u_vcalloc.claim_q[o].owner;
+          vc    = u_dut.u_vcalloc.claim_q[o].vc;
+          if (u_dut.u_vcalloc.claim_q[o].valid && claim_seen[o] && claim_seen_vc[o] == vc &&
+              claim_seen_in[o] == in && claim_seen_owner[o] == owner &&
+              !u_dut.u_vcalloc.stored_info_i[in][owner].mcast &&
+              u_dut.u_vcalloc.waiting[in][owner]) begin
+            room = (u_dut.u_vcalloc.stored_info_i[in][owner].len == 1) ?
+                u_dut.u_vcalloc.can_one_i[o][vc] : u_dut.u_vcalloc.can_max_i[o][vc];
+            if (room) begin
+              claim_cycles++;
+              if (!u_dut.u_vcalloc.eligible[in][owner]) begin
+                claim_idle++;
+                tb_error($sformatf(
+                         "claimant %0d.%0d idle while its claimed VC %0d of output %0d has room",
+                         in,
+                         owner,
+                         vc,
+                         o
+                         ));
+              end
+            end
+          end
+          claim_seen[o]       <= u_dut.u_vcalloc.claim_q[o].valid;
+          claim_seen_vc[o]    <= u_dut.u_vcalloc.claim_q[o].vc;
+          claim_seen_in[o]    <= u_dut.u_vcalloc.claim_q[o].in;
+          claim_seen_owner[o] <= WnVcBits'(u_dut.u_vcalloc.claim_q[o].owner);
+        end
+      end
+    end
 
     wn_router #(
         .Cfg   (Cfg),
@@ -876,6 +940,8 @@ module tb_router;
     seen  = db[big].t_head_out - db[big].t_head_in;
     $display("starvation at port %0d: full-size header waited %0d cycles, bound %0d, %0d queued",
              out_port, seen, bound, outstanding);
+    $display("claimed VC able to take its claimant in %0d cycles, claimant idle in %0d",
+             claim_cycles, claim_idle);
     if (!db[big].started || seen > bound) begin
       tb_error($sformatf(
                "starvation at port %0d: full-size packet admitted after %0d cycles, bound %0d",
@@ -886,6 +952,41 @@ module tb_router;
     end
     run_until_done(3000);
     drain_period[out_port] = 0;
+    check_quiet();
+  endtask
+
+  // Full-size packets against one-flit packets at a slow east output, in
+  // rounds of different drain patterns. With two escape pairs a claimant can
+  // see the other pair's VC of its parity open in one cycle and taken in the
+  // next, while its claimed VC can take it. The claimant monitor of the
+  // single router fails any cycle in which the claimant then does not ask.
+  task automatic test_claim(input int unsigned rounds);
+    longint unsigned cycles_before;
+    cycles_before = claim_cycles;
+    for (int unsigned r = 0; r < rounds; r++) begin
+      if (r % 3 == 2) begin
+        drain_period[PortE] = 0;
+        drain_pct[PortE]    = 30 + rnd_below(30);
+      end else begin
+        drain_period[PortE] = 2 + r % 3;
+      end
+      for (int unsigned k = 0; k < 150; k++) begin
+        void'(single_packet(PortL, DutX + 1, DutY, 1, 1'b0));
+        void'(single_packet(PortN, DutX + 1, DutY, (k % 7 == 3) ? MaxPkt : 1, 1'b0));
+        void'(single_packet(PortS, DutX + 1, DutY, 1, 1'b0));
+      end
+      idle(40);
+      for (int unsigned k = 0; k < 3; k++) begin
+        void'(single_packet(PortW, DutX + 1, DutY, MaxPkt, 1'b0));
+      end
+      run_until_done(5000);
+      drain_period[PortE] = 0;
+      drain_pct[PortE]    = 100;
+      idle(20);
+    end
+    $display("claim: claimed VC able to take its claimant in %0d cycles, claimant idle in %0d",
+             claim_cycles - cycles_before, claim_idle);
+    if (claim_cycles == cycles_before) tb_error("claim: no claimant was seen with room on its VC");
     check_quiet();
   endtask
 
@@ -918,6 +1019,43 @@ module tb_router;
     end
     run_until_done(3000);
     drain_period[PortL] = 0;
+    check_quiet();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Header admitted while its input reads another packet
+  // --------------------------------------------------------------------------
+
+  // Three inputs share the output towards (5,4), so the first west packet
+  // backs up in the west input buffer and keeps its reads. The west header
+  // behind it on another VC is then admitted east and waits with its VC
+  // until the input reads it. It must be admitted once and delivered once,
+  // which the router's assertions and the receivers check.
+  task automatic test_admit_hold();
+    int unsigned     first;
+    int unsigned     second;
+    longint unsigned start_count;
+
+    for (int unsigned i = 0; i < TbMaxBfm; i++) max_active[i] = 2;
+    start_count = admit_unread[PortW];
+    for (int unsigned k = 0; k < 12; k++) begin
+      void'(single_packet(PortL, 5, 4, MaxPkt, 1'b0));
+      void'(single_packet(PortE, 5, 4, MaxPkt, 1'b0));
+      first  = single_packet(PortW, 5, 4, MaxPkt, 1'b0);
+      second = single_packet(PortW, 6, 5, 1 + k % MaxPkt, k % 3 == 0);
+      wait_out(first, 500);
+      wait_out(second, 500);
+      if (!db[first].delivered || !db[second].delivered) begin
+        tb_error($sformatf("admit_hold: round %0d not delivered", k));
+      end
+      idle(5);
+    end
+    $display("admit_hold: %0d admissions of a west header that waited for the switch",
+             admit_unread[PortW] - start_count);
+    if (admit_unread[PortW] == start_count) begin
+      tb_error("admit_hold: no header was admitted while its input read another packet");
+    end
+    run_until_done(2000);
     check_quiet();
   endtask
 
@@ -1514,6 +1652,8 @@ module tb_router;
         "mc_random":      test_mc_random(packets);
         "mc_starve":      test_mc_starve();
         "one_flit_train": test_one_flit_train();
+        "admit_hold":     test_admit_hold();
+        "claim":          test_claim(12);
         "mc_order":       test_mc_order();
         default:          known_test = 1'b0;
       endcase

@@ -24,6 +24,12 @@ package tb_dpi_pkg;
 
   import "DPI-C" function void tb_check_fail(input string message);
 
+  // Reset epoch of a response header leaving a response router's local port
+  import "DPI-C" function void tb_rsp_epoch(
+    input int tile,
+    input int epoch
+  );
+
   // One tile clock edge of the initiator, target and register models:
   // sampled design outputs in, next inputs out
   import "DPI-C" function void tb_tile_step(
@@ -118,6 +124,9 @@ package tb_dpi_pkg;
     input int where,
     input int cause
   );
+
+  // Response flits handed to a tile inside a throughput window
+  import "DPI-C" function void tb_stall_ejected(input int tile);
 
   // Burst control fields packed into one word
   function automatic int ax_ctl(input logic [7:0] len, input logic [2:0] size,

@@ -571,6 +571,23 @@ module tb_noc (
   `undef TB_PORT_CHECK
 
   // --------------------------------------------------------------------------
+  // Response epochs at every ejection port
+  // --------------------------------------------------------------------------
+
+  // A flit stays one cycle in the output register, so each head is seen once
+  for (genvar i = 0; i < NumTiles; i++) begin : g_rsp_epoch
+    flit_t   flit;
+    wn_hdr_t hdr;
+
+    assign flit = u_dut.g_tile[i].u_tile.u_rsp_router.out_flit_o[0];
+    assign hdr  = hdr_of(flit.data[WnHdrBits-1:0]);
+
+    always @(posedge clk_noc_i) begin
+      if (rst_noc_ni && flit.valid && flit.head) tb_rsp_epoch(i, 32'(hdr.tag.epoch));
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Multicast head flits on every request link
   // --------------------------------------------------------------------------
 
@@ -667,8 +684,17 @@ module tb_noc (
         .src_ready_i     (`TB_INIT.wr_pkt_ready),
         .src_pending_i   (`TB_INIT.u_wr.send_pending),
         .src_slot_ready_i(`TB_INIT.wr_alloc_ready),
-        .src_hazard_i    (`TB_INIT.wr_hazard)
+        .src_hazard_i    (`TB_INIT.wr_hazard),
+        .src_mcast_i     (`TB_INIT.u_wr.send_mcast),
+        .src_later_copy_i(`TB_INIT.u_wr.send_mcast && !`TB_INIT.u_wr.first_copy),
+        .src_mc_room_i   (`TB_INIT.mc_room_i)
     );
+
+    // Write acks of the multicast streams arrive here
+    always @(posedge clk_noc_i) begin
+      if (rst_noc_ni && stall_window_i && u_dut.g_tile[i].u_tile.u_rsp_router.out_flit_o[0].valid)
+        tb_stall_ejected(i);
+    end
   end
 
   `undef TB_ROUTER

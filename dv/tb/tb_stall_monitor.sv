@@ -52,7 +52,10 @@ module tb_stall_monitor
     input logic src_ready_i,
     input logic src_pending_i,
     input logic src_slot_ready_i,
-    input logic src_hazard_i
+    input logic src_hazard_i,
+    input logic src_mcast_i,
+    input logic src_later_copy_i,
+    input logic src_mc_room_i
 );
 
   typedef logic [WnVcBits-1:0] vc_t;
@@ -87,8 +90,9 @@ module tb_stall_monitor
   localparam int SrcEmpty = 1;
   localparam int SrcSlots = 2;
   localparam int SrcHazard = 3;
-  localparam int SrcCrossing = 4;
-  localparam int SrcOther = 5;
+  localparam int SrcMcCredit = 4;
+  localparam int SrcCrossing = 5;
+  localparam int SrcOther = 6;
 
   // --------------------------------------------------------------------------
   // Downstream VCs a waiting header may take on one output
@@ -245,11 +249,15 @@ module tb_stall_monitor
     return CauseBusy;
   endfunction
 
+  // A later copy of a multicast packet reuses the slot of the first, so the
+  // slot and hazard rules apply only to a unicast packet or a first copy.
+  // The hazard check matches a later copy against its own slot.
   function automatic int source_cause();
     if (src_valid_i && src_ready_i) return SrcTaken;
     if (!src_pending_i) return SrcEmpty;
-    if (!src_slot_ready_i) return SrcSlots;
-    if (src_hazard_i) return SrcHazard;
+    if (!src_later_copy_i && !src_slot_ready_i) return SrcSlots;
+    if (!src_later_copy_i && src_hazard_i) return SrcHazard;
+    if (src_mcast_i && !src_mc_room_i) return SrcMcCredit;
     if (src_valid_i) return SrcCrossing;
     return SrcOther;
   endfunction
