@@ -26,8 +26,9 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib  \
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO     = 2 2
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_pin_edges.tcl
+export GDS_ALLOW_EMPTY      = fake.*
 
 # ----------------------------------------------------------------------------
 # Floorplan

@@ -2,8 +2,8 @@
 # signoff.tcl : routed layout checks and figures
 # ============================================================================
 
-set summary  [open $::env(REPORTS_DIR)/6_signoff.txt w]
-set failures {}
+set ::summary  [open $::env(REPORTS_DIR)/6_signoff.txt w]
+set ::failures {}
 
 proc record {label value} {
   puts $::summary [format "%-22s %s" $label $value]
@@ -65,6 +65,29 @@ foreach {corner kind} {WC max BC min} {
 }
 
 # ----------------------------------------------------------------------------
+# Clock tree delays
+# ----------------------------------------------------------------------------
+
+# Earliest and latest arrival of each real clock at its register pins, rise
+# edge. The ports are timed against neighbours with the same tree.
+foreach clock [all_clocks] {
+  if {[get_property $clock is_virtual]} {
+    continue
+  }
+  set name [get_name $clock]
+  foreach corner {WC BC} {
+    sta::redirect_string_begin
+    report_clock_latency -clock $name -corner $corner
+    set text [sta::redirect_string_end]
+    if {![regexp -line {^\s*([-0-9.]+)\s+([-0-9.]+)\s+latency$} $text -> early late]} {
+      refuse "no tree delay of $name at $corner"
+      continue
+    }
+    record "tree_${name}_$corner" [format "%.1f to %.1f ps" $early $late]
+  }
+}
+
+# ----------------------------------------------------------------------------
 # Cells, area and wire
 # ----------------------------------------------------------------------------
 
@@ -122,19 +145,33 @@ if {$unrouted != 0} {
 # ----------------------------------------------------------------------------
 
 # The detailed router writes one entry per violation, and an empty report
-# when it ends clean. A missing report is refused.
+# when it ends clean. A missing report, or a line that is no part of an
+# entry, is refused.
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
 if {[file exists $drc_file]} {
   set channel [open $drc_file r]
-  set violations [regexp -all -line {^\s*violation type} [read $channel]]
+  set text [read $channel]
   close $channel
+  set violations 0
+  set unparsed   0
+  foreach line [split $text "\n"] {
+    if {[regexp {^violation type:} $line]} {
+      incr violations
+    } elseif {![regexp {^\s*$|^\s+(srcs|bbox|comment)\M} $line]} {
+      incr unparsed
+    }
+  }
   record drc_violations $violations
   if {$violations != 0} {
     refuse "router DRC violations"
+  }
+  if {$unparsed != 0} {
+    refuse "$unparsed unparsed lines in the router DRC report"
   }
 } else {
   refuse "no router DRC report"
 }
 
-record signoff [expr {[llength $failures] ? "FAIL" : "PASS"}]
-close $summary
+# The verdict line stays unpadded, for the check of make pnr
+puts $::summary "signoff [expr {[llength $::failures] ? "FAIL" : "PASS"}]"
+close $::summary

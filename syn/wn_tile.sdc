@@ -34,8 +34,37 @@ if {[llength $noc_clock_port]} {
 
 if {[llength $tile_clock_port]} {
   create_clock -name clk_tile -period $tile_period $tile_clock_port
+}
 
-  # The crossings carry gray-coded pointers and packet-mode data only
+# ----------------------------------------------------------------------------
+# Port clocks of the whole tile
+# ----------------------------------------------------------------------------
+
+# The far end of each port is a register behind a clock tree as deep as
+# this one: a neighbour tile on a link, and on the tile side logic that the
+# chip balances with this tree. The port delays are therefore taken from
+# the clock at the last register of each reset synchronizer, so both ends
+# of a port see the same tree at every corner, as in the array. One source
+# latency on a virtual clock cannot do that, because the tree at BC is
+# about 60 % as deep as at WC.
+proc reference_pin {pattern} {
+  set names {}
+  foreach pin [get_pins -quiet $pattern] {
+    lappend names [get_full_name $pin]
+  }
+  if {![llength $names]} {
+    error "wn_tile.sdc: no reference register $pattern"
+  }
+  return [lindex [lsort $names] 0]
+}
+
+if {$whole_tile} {
+  set noc_reference  [reference_pin {u_tile.u_noc_rst_sync.chain_q?1?*/CLK}]
+  set tile_reference [reference_pin {u_tile.u_tile_rst_sync.chain_q?1?*/CLK}]
+}
+
+# The crossings carry gray-coded pointers and packet-mode data only
+if {[llength $tile_clock_port]} {
   set_clock_groups -asynchronous -group {clk_noc} -group {clk_tile}
 }
 
@@ -43,22 +72,31 @@ if {[llength $tile_clock_port]} {
 # Port budgets
 # ----------------------------------------------------------------------------
 
-proc input_budget {ports clock share} {
-  if {![llength $ports]} {
-    return
+proc port_anchor {clock reference} {
+  if {$reference eq ""} {
+    return [list -clock $clock]
   }
-  set period [get_property [get_clocks $clock] period]
-  set_input_delay -max [expr {$share * $period}] -clock $clock $ports
-  set_input_delay -min $::hold_delay             -clock $clock $ports
+  return [list -clock $clock -reference_pin [get_pins $reference]]
 }
 
-proc output_budget {ports clock share} {
+proc input_budget {ports clock share {reference {}}} {
   if {![llength $ports]} {
     return
   }
   set period [get_property [get_clocks $clock] period]
-  set_output_delay -max [expr {$share * $period}] -clock $clock $ports
-  set_output_delay -min $::hold_delay             -clock $clock $ports
+  set anchor [port_anchor $clock $reference]
+  set_input_delay -max [expr {$share * $period}] {*}$anchor $ports
+  set_input_delay -min $::hold_delay             {*}$anchor $ports
+}
+
+proc output_budget {ports clock share {reference {}}} {
+  if {![llength $ports]} {
+    return
+  }
+  set period [get_property [get_clocks $clock] period]
+  set anchor [port_anchor $clock $reference]
+  set_output_delay -max [expr {$share * $period}] {*}$anchor $ports
+  set_output_delay -min $::hold_delay             {*}$anchor $ports
 }
 
 proc ports_except {ports patterns} {
@@ -87,15 +125,15 @@ if {$whole_tile} {
   set tile_in  [get_ports {ini_req_i* targ_resp_i* apb_req_i*}]
   set tile_out [get_ports {ini_resp_o* targ_req_o* apb_resp_o* irq_o}]
 
-  input_budget  $noc_in   clk_noc  0.6
-  output_budget $noc_out  clk_noc  0.6
-  input_budget  $tile_in  clk_tile 0.5
-  output_budget $tile_out clk_tile 0.5
+  input_budget  $noc_in   clk_noc  0.6 $noc_reference
+  output_budget $noc_out  clk_noc  0.6 $noc_reference
+  input_budget  $tile_in  clk_tile 0.5 $tile_reference
+  output_budget $tile_out clk_tile 0.5 $tile_reference
 
   # Resets and straps are false paths below, and get delays only so that
   # every port carries both limits.
-  input_budget [get_ports {rst_noc_ni tile_x_i* tile_y_i*}] clk_noc  0.5
-  input_budget [get_ports rst_tile_ni]                       clk_tile 0.5
+  input_budget [get_ports {rst_noc_ni tile_x_i* tile_y_i*}] clk_noc  0.5 $noc_reference
+  input_budget [get_ports rst_tile_ni]                       clk_tile 0.5 $tile_reference
 
 } else {
 
