@@ -57,17 +57,24 @@ test: $(TEST_TARGETS)
 # fails CI before any check starts.
 CI_TOOLS := verilator verilator_coverage slang yosys yosys-abc sby eqy yices-smt2 $(TOOL_COMMANDS)
 
-# The longest runs of make test, which CI starts ahead of the rest
-CI_FIRST := $(TOP_DIR)/perf8x8/perf_uniform.result \
-            $(TOP_DIR)/perf8x8/perf_transpose.result \
-            $(TOP_DIR)/16x16/Vtb_noc
+# The longest runs of make test and their builds, which CI starts ahead of
+# the rest. make starts a target whose prerequisite is still being built only
+# after it has started every other target it can, so .ci/run makes the
+# builds first, beside lint and the elaboration check, and the runs then
+# start at once.
+CI_BUILDS := $(TOP_DIR)/$(PERF_CONFIG)/Vtb_noc $(TOP_DIR)/16x16/Vtb_noc
+CI_FIRST  := $(TOP_DIR)/$(PERF_CONFIG)/perf_uniform.result \
+             $(TOP_DIR)/$(PERF_CONFIG)/perf_transpose.result \
+             $(foreach test,$(TOP_TESTS_16x16),$(TOP_DIR)/16x16/$(test).result)
 
-.PHONY: tools-check ci-first
+.PHONY: tools-check ci-builds ci-first
 tools-check:
 	@missing=; \
 	  for tool in $(CI_TOOLS); do command -v $$tool > /dev/null || missing="$$missing $$tool"; done; \
 	  yosys -qp 'help read_slang' > /dev/null 2>&1 || missing="$$missing yosys-read_slang"; \
 	  test -z "$$missing" || { echo "missing tools:$$missing" >&2; exit 1; }
+
+ci-builds: $(CI_BUILDS)
 
 ci-first: $(CI_FIRST)
 
@@ -77,9 +84,12 @@ ci-first: $(CI_FIRST)
 
 # The array is identical tiles, so Verilator and the elaboration check take
 # one tile per build and the whole array only at the small sizes; slang, which
-# is fast, takes the whole array of every build.
-NOC_CHECK_CONFIGS := 1x1 2x2
-TILE_FILES        := $(call flist,rtl/wn_tile.f)
+# is fast, takes the whole array of every build. The array of 1x1 and 2x2
+# holds the same tile module with the same parameters as their tile top, so
+# those two builds are checked through their array alone.
+NOC_CHECK_CONFIGS  := 1x1 2x2
+TILE_CHECK_CONFIGS := $(filter-out $(NOC_CHECK_CONFIGS),$(CONFIGS))
+TILE_FILES         := $(call flist,rtl/wn_tile.f)
 
 LINT_TARGETS := $(addprefix lint-,$(CONFIGS)) $(addprefix lint-noc-,$(NOC_CHECK_CONFIGS))
 
@@ -90,15 +100,15 @@ lint-noc-%:
 	  $(NOC_FILES) $(MODEL_FILES) --top-module wn_noc_top
 
 lint-%:
-	verilator --lint-only -Wall $(CFG_$*) $(INCLUDES) rtl/lint/verilator.vlt \
-	  $(TILE_FILES) $(MODEL_FILES) --top-module wn_tile_top
+	$(if $(filter $*,$(TILE_CHECK_CONFIGS)),verilator --lint-only -Wall $(CFG_$*) $(INCLUDES) \
+	  rtl/lint/verilator.vlt $(TILE_FILES) $(MODEL_FILES) --top-module wn_tile_top)
 	slang --quiet $(CFG_$*) $(INCLUDES) $(NOC_FILES) $(MODEL_FILES) --top wn_noc_top
 
 # ----------------------------------------------------------------------------
 # Elaboration: latches, loops, undriven and multiply driven nets
 # ----------------------------------------------------------------------------
 
-ELAB_TARGETS := $(addprefix elab-,$(CONFIGS)) $(addprefix elab-noc-,$(NOC_CHECK_CONFIGS))
+ELAB_TARGETS := $(addprefix elab-,$(TILE_CHECK_CONFIGS)) $(addprefix elab-noc-,$(NOC_CHECK_CONFIGS))
 
 elab: $(ELAB_TARGETS)
 
