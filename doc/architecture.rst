@@ -135,6 +135,22 @@ ports marked multicast below are zero on unicast VCs.
      - ``wn_hdr_info_t`` of the front packet of VC *v*, valid from the cycle
        its header is at the front (multicast: in the input register) until
        its tail is read by its last reader
+   * - ``vc_arrival_o[v]``
+     - out
+     - the front of VC *v* is the header in the input register, so
+       ``vc_info_o[v]`` equals ``in_info_o``
+   * - ``vc_stored_head_o[v]``
+     - out
+     - registered: the front of unicast VC *v* is a header held in the
+       buffer's registers, not in the input register. Zero on multicast VCs
+   * - ``vc_stored_info_o[v]``
+     - out
+     - registered ``wn_hdr_info_t`` of VC *v*. It equals ``vc_info_o[v]``
+       whenever ``vc_arrival_o[v]`` is low
+   * - ``in_info_o``
+     - out
+     - ``wn_hdr_info_t`` decoded from the flit in the input register,
+       meaningful when that flit is a header
    * - ``vc_branch_o[v]``
      - out
      - multicast: branches of the packet (bits of its ``route.cand``) that
@@ -216,8 +232,10 @@ register instead of the grant.
 The data array is read in every cycle in which ``offer_i`` is set, at the
 front slot of the offered VC as shown on the stage-1 outputs (for a multicast
 VC, at the cursor of its ``vc_pick_o`` branches, or of its branches without a
-VC when ``vc_pick_o`` is empty). The grant only decides whether the read
-counts, and a read that does not count is dropped at stage 2. A read is not
+VC when ``vc_pick_o`` is empty). When the offer is a header without a VC, it
+is the candidate of VC allocation, which reads the registered admit flags and
+claims of the output ports (section 4.1), so the array address follows them
+too. The grant only decides whether the read counts, and a read that does not count is dropped at stage 2. A read is not
 issued while the front is in the input register, because the macro returns no
 value for a slot written on the same edge. A counted read never meets a
 write, because its slot returns to the free list one edge after the read and
@@ -741,9 +759,13 @@ shows its next flit to stage 1 at once (section 3.2).
 Each output port keeps the outcome of an admission for every VC and length,
 computed from its registers. Each input's candidate header selects its own
 outcome at every output while the outputs arbitrate, so the grant of VC
-allocation only picks one of five precomputed next states. The table below
-lists the stage-1 signals that reach the buffer and output port state, from
-the earliest to the latest.
+allocation only picks one of five precomputed next states. The target of
+every header is formed in stage 1 and registered, and a header that has
+waited a cycle asks with the target registered in the previous cycle. Only a
+header in its first cycle at the front of its VC asks with a target formed
+in the same cycle (section 4.1). The table below lists the stage-1 signals
+that reach the buffer and output port state, from the earliest to the
+latest.
 
 .. list-table::
    :header-rows: 1
@@ -751,10 +773,15 @@ the earliest to the latest.
 
    * - Signal
      - State it drives
-   * - offered VC (``offer_i``), from the input's own registers and header
-     - array read address, downstream VC of each output's stage-2 register
-   * - candidate request (target VC per output, length)
+   * - waiting header's request (registered target checked against the
+       admit flag and claim of the VC it names)
+     - input arbiter among the waiting headers
+   * - candidate request (target VC per output, length), a waiting header's
+       or else a fresh header's target formed in this cycle
      - selects the input's admission outcome at each output port
+   * - offered VC (``offer_i``): a VC that holds its downstream VCs, from the
+       input's own registers, or else the candidate of VC allocation
+     - array read address, downstream VC of each output's stage-2 register
    * - VC grant (``admit_i``, one-hot over the inputs)
      - picks one input's outcome as the charge, shared use and admit flags
        of the output port
@@ -768,30 +795,82 @@ the earliest to the latest.
 4.1 Allocation
 --------------
 
-Each input offers one waiting header per cycle to VC allocation. A unicast
-header targets an adaptive VC on the candidate output whose adaptive VCs had
-the most free space in the previous cycle, with a rotating tie-break. When no
+Each input offers one header per cycle to VC allocation. A unicast header
+targets an adaptive VC on the candidate output whose adaptive VCs had the
+most free space in the previous cycle, with a rotating tie-break. When no
 adaptive VC on any candidate can take it, it targets the escape VC of parity
-``route.esc_vc`` on ``route.esc_port``, in either escape pair. A VC can take a
-packet when its ``can_one_o`` (one flit) or ``can_max_o`` (longer) flag is set
-and no other header has claimed it, so a packet longer than one flit waits for
-room for a maximum-size packet.
+``route.esc_vc`` on ``route.esc_port``, in either escape pair, and the first
+pair when neither can take it. A header that owns a claim takes only its
+claimed VC as its escape VC, even when the other pair's VC is open. A VC can
+take a packet when its ``can_one_o`` (one flit) or ``can_max_o`` (longer) flag
+is set and no other header has claimed it, so a packet longer than one flit
+waits for room for a maximum-size packet.
 
 A multicast header offers every branch that holds no VC, each as a request of
 its own. A branch on outputs 1 to 4 targets a multicast VC of parity
-``route.mc_vc[o]`` in either multicast pair, and it can take the VC only when
-``can_max_o`` is set, whatever the packet's length. A branch to the local
-output targets VC 0 under the unicast rule. Every output grants on its own,
-so a header can be granted some of its branches in one cycle and the rest
-later.
+``route.mc_vc[o]`` in either multicast pair, the first pair when neither is
+free, and it can take the VC only when ``can_max_o`` is set, whatever the
+packet's length. A branch to the local output targets VC 0 under the unicast
+rule. Every output grants on its own, so a header can be granted some of its
+branches in one cycle and the rest later.
+
+The target of every header is formed in every cycle from the admit flags,
+claims and output preference of that cycle, and it is registered per input
+VC. It holds the outputs asked for and one downstream VC per output. For a
+unicast header it also keeps the escape VC of the header (the VC it has
+claimed, if it owns a claim). The outputs granted to a header in a cycle are
+left out of the target registered on that edge. A header is fresh in its
+first cycle at the front of its VC: when it arrives into an empty VC, and
+when the tail ahead of it was read in the previous cycle. In every later
+cycle it is waiting until it is admitted. A unicast header stops waiting
+when it is granted its VC, whether or not it also wins the switch, and a
+multicast header when every branch of its target holds a VC. The two kinds
+ask as follows:
+
+* A waiting header asks with its registered target. On each output of the
+  target that it does not hold yet, it asks for the named VC when that VC's
+  flag of this cycle admits its length and no other header holds a claim
+  on it. A unicast header whose named VC cannot take it asks for its escape
+  VC under the same check instead, or claims it under the rule of section
+  4.2. A VC taken since the target was formed is not asked for in this
+  cycle, and the next target, formed from the flags after that admission,
+  avoids it. The input arbiter (section 4.2) picks among the waiting
+  headers that ask.
+* A fresh header asks with the target formed in this cycle, and only when no
+  waiting header of its input asks. A stored fresh header, one behind a tail
+  read in the previous cycle, goes before the header in the input register,
+  and of two stored ones the lower VC number asks. The others wait a cycle.
+  A fresh header has not aged, so it never claims. A multicast header is
+  fresh only in its arrival cycle, because it enters an empty region.
+
+The target of a stored header is formed from the packet summary that the
+input buffer keeps in registers (``vc_stored_info_o``). The target of the
+header in the input register is formed once per input from the register
+itself (``in_info_o``), not through the buffer's per-VC view, and it is
+registered for the VC that ``vc_arrival_o`` names. Whether a header waits,
+whether a stored header is fresh (``vc_stored_head_o``), and what a waiting
+header asks for, follow from registers only: the registered target, the
+held flags of its branches, and the admit flags and claims. Because an
+output leaves the target on its grant edge and a held output is never asked
+for, no input VC is admitted twice on one output, even when a one-flit
+multicast branch is granted, sent and released in one cycle. The flags that
+mark a registered target as valid and the claims are reset with the router.
+The target itself is data under its valid flag.
+
+Admission is decided only against the admit flags and claims of the cycle
+in which the output grants, and the output port charges the whole packet
+then, so a stale target can cost a cycle but never admits a packet that the
+port could not take. A header that arrives into an idle router is fresh and
+alone, and it is granted in its arrival cycle.
 
 An output admits one packet per cycle and charges its whole length. A VC is
 busy from admission until its tail wins the switch and can be admitted again
 in the next cycle. The next header then reaches stage 2 one cycle behind the
 tail, so packets that follow each other on one downstream VC leave without a
 gap when the shared space can take the next packet. Otherwise the next header
-waits for the credits of the packet before it. The router knows a unicast
-tail in stage 1 without the flit: for every input VC that holds a downstream
+waits for the credits of the packet before it. The next header is fresh in
+its first cycle, so it asks in that cycle unless a waiting header of its
+input asks. The router knows a unicast tail in stage 1 without the flit: for every input VC that holds a downstream
 VC it counts the flits still to be read, and a multicast VC takes the tail
 flag of its cursor from the input buffer. The injection port releases a VC
 when it sends the tail. A header without a VC also requests the switch in the same cycle,
@@ -835,7 +914,9 @@ given in the table below.
    * - Arbiter
      - Order
    * - VC allocation, per input
-     - high, then greater age, then least recently served
+     - waiting headers by high, then greater age, then least recently
+       served. A fresh header only when no waiting header asks, a stored one
+       (lowest VC first) before the one in the input register
    * - VC allocation, per output
      - high, then least recently served input
    * - switch, per input
@@ -846,10 +927,18 @@ given in the table below.
      - flits of packets that hold their VCs by an input rank that rotates by
        one in every cycle, then headers in the order of VC allocation
 
-A unicast header whose age has reached ``age_threshold`` and that finds no VC
-claims its escape VC (VC0 on the local output). Of a multicast header only the
-local branch claims, VC 0 of the local output, because it shares that VC with
-unicast packets. Multicast VCs are never claimed, because only multicast
+A fresh header is behind every waiting header of its input, so a high
+header can lose its first cycle to a low one. It is waiting, and ordered as
+above, from its second cycle on.
+
+A header is old when its age has reached ``age_threshold``. A waiting
+unicast header claims its escape VC, the one its registered target keeps
+(VC0 on the local output), when it is old, neither its named VC nor its
+escape VC can take it in that cycle, and the escape output holds no claim.
+Of a multicast header only the local branch claims, VC 0 of the local
+output, because it shares that VC with unicast packets. It claims when the
+header is old, that VC cannot take it, and the local output holds no claim.
+A fresh header is never old, so it never claims. Multicast VCs are never claimed, because only multicast
 packets use them and each needs the whole region. An output holds one claim
 at a time. No other packet is admitted to a claimed VC. A unicast claim ends
 when its owner is admitted on any output, and a multicast claim when its
@@ -888,9 +977,13 @@ With *V* VCs per input the router guarantees the following:
    reads. That takes at most 10 (*k* + ceil(*k* / ``max_pkt``) (*V* - 1)
    ``max_pkt``) cycles.
 2. A high header whose target VC can take it in every cycle, or whose claim
-   finds the output free of claims, is granted within 5 *V* cycles. A
-   multicast header is served when any of its branches is granted, so each
-   further branch waiting for a VC adds at most one such bound.
+   finds the output free of claims, is granted within 5 *V* + 1 cycles of
+   reaching the front of its VC, the first cycle being the one in which it
+   is fresh. A multicast header is served when any of its branches is
+   granted, so each further branch waiting for a VC adds at most one such
+   bound. Its age restarts at every branch grant (section 4.2), so for a
+   multicast header that is high by age alone each further branch adds up
+   to ``age_threshold`` cycles more.
 3. A claimed VC admits nothing else, so it can take its claimant once the
    packets already admitted to it have drained, and rule 2 then applies.
 4. A packet whose header enters an idle router, while no other header enters
@@ -903,10 +996,18 @@ With *V* VCs per input the router guarantees the following:
    no flit or credit is on its ports.
 
 Rule 4 composes over a path. A packet injected into an idle network, while
-no other packet is injected, reaches every tile of its set within
+no other packet is injected, enters every router on its path alone while
+that router is idle. It therefore reaches every tile of its set within
 3 (*H* + 1) + ``link_stages`` *H* cycles of the injection of each flit, where
 *H* is the number of links it crosses. In a 2x2 torus without link stages
 that is 9 cycles.
+
+In the proof configuration of the verification plan (*V* = 5 and
+``max_pkt`` = 2, Waratah-NoC Verification, section 7.2), rule 1 gives 90
+cycles for a flit at the front of a VC, and rule 4 is unchanged. Rules 1 and
+4 ask nothing of the neighbours, because a packet that holds its downstream
+VC was admitted with room for all its flits. Rule 2 needs the downstream
+port to return credits until the target VC can take the header.
 
 4.4 Stage-1 level budget
 ------------------------
@@ -914,78 +1015,74 @@ that is 9 cycles.
 Stage 1 runs from the input buffer, allocator and output port registers back
 to the same registers in one network cycle of 2,222 ps, of which about
 2,180 ps is left after setup. The table below gives its steps in order with
-their logic and the time by which each result settles on the worst paths of
-the router synthesized alone at the slow corner (per-path report before
-repair, rounded). Steps 5 and 6 run side by side, so the admission arithmetic
-is not behind the VC grant.
+their logic. A waiting header's request runs through steps 2, 3 and 5 from
+registers, and a fresh header's through steps 1, 4 and 5, so the input
+arbiter is off the path of the header summary and the target logic is off
+the path of the arbiter. The header in the input register reaches step 4
+without the per-VC view of the input buffer. Steps 6 and 7 run side by side, so the admission arithmetic is not
+behind the VC grant. The settling times of the router and the tile are
+given in the Waratah-NoC Implementation, section 2.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 30 50 14
+   :widths: 6 34 60
 
    * - Step
      - Result
      - Logic
-     - Settled (ps)
    * - 1
-     - header summary (``vc_head``, ``vc_info``, ``hdr_req``)
-     - per VC, select between the header in the input register and the
-       stored one
-     - 700
+     - header summary (``in_info_o``, ``vc_stored_info_o``, ``hdr_req``)
+     - decode of the header fields in the input register. ``hdr_req`` still
+       selects per VC between the input register and the stored header
    * - 2
-     - target of every header (outputs wanted and fitting, target VC)
-     - length decode, admit-flag and claim select, adaptive preference,
-       escape fallback. Whether the header asks at all is taken before the
-       preference
-     - 1,100
+     - request of every waiting header (outputs asked for, fit)
+     - per output, select of the admit flag and claim of the one VC that the
+       registered target names, and of the escape VC of a unicast header,
+       from registers
    * - 3
-     - candidate of each input
+     - waiting candidate of each input
      - matrix arbiter on high, age and the input's served order
-     - 1,300
    * - 4
-     - candidate's request (outputs, fit, VC per output, length)
-     - one-hot select among the input's VCs. The high bit is taken from the
-       requests, ahead of the arbiter
-     - 1,450
+     - target of every header (outputs wanted and fitting, target VC, right
+       to claim)
+     - length decode, admit-flag and claim select, adaptive preference,
+       escape fallback. It is the fresh header's request and is registered
+       for the next cycle
    * - 5
+     - candidate's request (outputs, fit, VC per output, length)
+     - one-hot select of the waiting candidate's request, or of the lowest
+       stored fresh header's target, or the input register's target, by
+       whether a waiting or a stored fresh header asks. The high bit is taken
+       from the requests, ahead of the arbiter
+   * - 6
      - VC grant and top request per output
      - high first, then the least-recently-served input order
-     - 1,550
-   * - 6
-     - each input's admission outcome at each output
-     - VC and length decode, AND-OR over the output port's outcome table,
-       which settles from its registers by about 1,300 ps
-     - 1,700
    * - 7
+     - each input's admission outcome at each output
+     - VC and length decode, AND-OR over the output port's outcome table
+   * - 8
      - output port state (charge, shared use, busy, admit flags)
      - one-hot select of the five outcomes by the VC grant. The busy bit and
-       the admit flags also take the release, a one-hot select after step 8
+       the admit flags also take the release, a one-hot select after step 9
        of release VCs decoded from each input's offer ahead of it
-     - register
-   * - 8
+   * - 9
      - switch grant (``rd_valid_i``, per-output transfer)
      - per-input choice, per-output arbiter, check against the top request
-     - 1,850
-   * - 9
+   * - 10
      - pending-read flags, front flags and packet summaries of the read VC,
-       stage-2 and credit registers, held and remaining-flit counts
+       stage-2 and credit registers, held and remaining-flit counts, target
+       registers, which leave out the outputs granted
      - 2:1 select or enable by the grant, downstream VC selected from each
        input's offer
-     - register
-   * - 10
+   * - 11
      - list and free list of the VC read (next cycle)
      - link lookup and list shift from the pending-read flag, off stage 1
-     - register
 
-The times were taken with one adaptive VC and before the release at the
-switch grant was added. Steps 7 and 9 end after step 8 and are the longest
-chains. Before step 10 was split off, the grant also drove every VC's count
-and list elements and the free list of its input through adders and list
-selects, and the router at the default of six VCs per input missed by up to
-177 ps on those paths. Step 10 starts from registers in the next cycle. At
-the default the router still misses the clock before repair, on paths
-through steps 1 to 7 that end in the output port's admit flags and the claim
-registers (Waratah-NoC Known Issues, item 1).
+Steps 8 and 10 end after the grants and are the longest chains. The claim
+registers of VC allocation end after step 6. Before the target was
+registered, every header's request ran through steps 1, 4, 3 and 5 in that
+order, and the worst paths of the tile ran from the header summary through
+them to the output port's admit flags and the claim registers.
 
 5. Routing and deadlock freedom
 ===============================
@@ -1031,8 +1128,8 @@ interleave within a VC. A credit returns one flit to shared space while the VC's
 exceeds its reservation, and to the reservation otherwise. Multicast VCs never
 use shared space.
 
-A header that has waited past ``age_threshold`` and still finds no space
-claims its chosen downstream VC. No other packet is admitted to a claimed VC
+A header that is old and still finds no space claims a downstream VC under
+the rule of section 4.2. No other packet is admitted to a claimed VC
 until the claimant has been admitted, so a full-size packet cannot be starved
 by a stream of one-flit packets taking each freed flit.
 
@@ -1140,10 +1237,12 @@ crossing FIFO is emptied by the reset. Headers already in the unicast or
 multicast injection queue have been counted and are never held, so the old
 writes drain ahead of the new ones.
 
-Each count is 16 bits wide. The counts of one epoch never exceed the reorder
-slots times the largest ``resp_count`` (8224 at the default configuration),
-and assertions check that no count overflows and that no response arrives
-for an epoch whose count is zero.
+Each count is 16 bits wide. A read expects one response and a write one ack
+per destination tile, so the counts of one epoch never exceed the write
+slots times the number of tiles plus the read slots. That is 2,080 on the
+default 8x8 and 8,224 on a 16x16 torus, with 32 slots of each kind.
+Assertions check that no count overflows and that no response arrives for
+an epoch whose count is zero.
 
 7.3 Target guard
 ----------------
@@ -1371,29 +1470,37 @@ that is ahead keeps its flits in the region until the branches behind it have
 read them. The region is empty once every branch has read the tail, and the
 upstream port sees it through the credits.
 
-The rules below are asserted in ``wn_router`` and ``wn_inbuf``.
+The rules below are asserted in ``wn_router`` and ``wn_inbuf``. Each
+assertion checks a group of rules, and a rule that holds for every input, VC
+or region is a named vector with one bit each.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 30 35 35
 
    * - Rule
      - Assertion
+     - Vector
    * - a held branch is a live branch
-     - ``a_branch_held``
+     - ``a_vc_hold``
+     - ``branch_held``
    * - a read without speculation reads only held branches, a speculative
        read only branches without a VC
-     - ``a_read_holds_vc``, ``a_spec_without_vc``
+     - ``a_vc_hold``
+     - ``read_holds_vc``, ``spec_without_vc``
    * - the readers of one cycle are live, share one cursor and find their
        flit arrived
-     - ``a_read_branches``
+     - ``a_region``
+     - ``read_branches``
    * - a header enters only an empty region, and a packet never passes the
        region
-     - ``a_header_into_empty``, ``a_region_bound``
+     - ``a_region``
+     - ``header_into_empty``, ``bound``
    * - received flits not yet credited equal the listed flits less the flit
        of a pending read, the region flits from the lowest cursor up and the
        input register
-     - ``a_occupancy``
+     - ``a_counts``
+     - none, one rule for the buffer
 
 8.4 Ejection and acks
 ---------------------
@@ -1403,7 +1510,9 @@ write and returns one write ack, with the copy's tag, to the source. The
 reorder slot counts acks up to the popcount of the whole set, and the burst's
 single B carries the most severe status of all acks of all its packets. The
 hazard hold treats a multicast packet as going to every tile. The first copy
-takes the slot and the later copies carry its tag (section 3.8.1).
+takes the slot and the later copies carry its tag (section 3.8.1). The acks
+of a set of N tiles take N cycles of the source's response ejection port, so
+one source completes at most one multicast packet to N tiles per N cycles.
 
 8.5 Deadlock freedom and progress
 ---------------------------------

@@ -150,8 +150,9 @@ its outcome.
      - critical
      - A kept header retires only when the network side has sent the
        response's tail; every other entry gets an error response.
-     - ``make test-top`` (``reset_response_crossing``); ``make model``
-       (message model)
+     - ``make test-top`` (``reset_open_time`` on 2x2, which runs the
+       stimulus of ``reset_response_crossing``); ``make model`` (message
+       model)
    * - 16
      - One-flit reads to a busy target take each freed ejection flit, so a
        full-size write at another input is never admitted.
@@ -641,3 +642,264 @@ below.
      - Interface section 4, its reset table and Microarchitecture, section
        3.9, state the exception.
      - ``make test-cdc-reset`` (four tile resets)
+
+9. Registered allocation target
+===============================
+
+VC allocation was changed to register the target of every header and to let
+a waiting header ask with the target of the previous cycle (Waratah-NoC
+Microarchitecture, sections 4, 4.1, 4.2, 4.3, 4.4 and 5.3). That text was
+reviewed from the requirements alone, on back-to-back packets on one VC, the
+last credit of a link, a one-flit packet behind a nine-flit one, a multicast
+region released by its last branch, a claimed escape VC and the dateline
+pair. Those cases found nothing beyond the findings in the table below.
+Rows 61, 62 and 65 were then worked through the RTL (``wn_vcalloc``,
+``wn_router`` and ``wn_cdc_ini_guard``), and each row gives that outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 27 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 60
+     - A unicast header granted its VC but not the switch stayed waiting and
+       could be admitted a second time on another VC. A one-flit multicast
+       branch granted, sent and released in one cycle could be asked for
+       again from a target formed in that cycle.
+     - critical
+     - A unicast header stops waiting when it is granted its VC. The outputs
+       granted to a header leave its registered target on the grant edge,
+       and a held output is never asked for.
+     - ``make test-router`` (``single:admit_hold``, ``single2:admit_hold``);
+       ``a_admit_unicast_once``, ``a_admit_unheld`` and ``a_admit_live`` in
+       ``wn_router``
+   * - 61
+     - A claimant whose registered target named an adaptive VC that was free
+       only in alternate cycles asked in every other cycle, lost each of
+       them to other inputs, and kept its claimed escape VC idle. In the
+       RTL the case remained with two escape pairs. A claimant's target took
+       the other pair's VC of its parity whenever that VC was open, so when
+       that VC was taken in the next cycle the claimant asked for nothing,
+       although its claimed VC could take it.
+     - major
+     - The target register keeps the escape VC of a unicast header, the
+       claimed one for a claimant. A waiting header whose named VC cannot
+       take it asks for that escape VC in the same cycle, or claims it. A
+       claimant now keeps its claimed VC even when the other pair's VC is
+       open (Microarchitecture, section 4.1), so from the second cycle of its
+       claim it asks in every cycle in which that VC can take it.
+     - ``make test-router`` (``single2:claim``, which failed before the
+       change with one or two such cycles on each of seeds 1 to 4, and the
+       claimant check of every single-router run); ``single:starve``;
+       ``make synth-unit UNIT=wn_router`` after the change (estimate met by
+       3 ps, worst path 77 ps short before repair)
+   * - 62
+     - A multicast header high by age alone turned low when one branch was
+       granted, so its other branches could wait ``age_threshold`` cycles
+       more than rule 2 of the service bound gave.
+     - major
+     - Rule 2 gives the extra ``age_threshold`` cycles for such a header.
+       The RTL matches it. The router clears the age of a multicast VC when
+       any branch of its header is granted and counts it again in every
+       cycle in which a branch still waits, so the header is high again
+       ``age_threshold`` cycles after each grant. While it is low, its
+       claim of the local output, if it holds one, still keeps every other
+       header off ejection VC 0. No RTL change was needed.
+     - none, no check measures the wait of a further branch
+   * - 63
+     - The claim condition was stated three ways, which differed on the age
+       at which a header is old and on whether a header whose escape VC was
+       taken may claim.
+     - minor
+     - Section 4.2 states the rule once, and sections 4.1 and 5.3 refer to
+       it.
+     - ``make test-router`` (``single:starve``)
+   * - 64
+     - Section 4 said that only a fresh header forms its target in stage 1,
+       and its signal table put the offered VC first, although a header's
+       offer follows VC allocation and the output ports' flags.
+     - minor
+     - Section 4 and its table, and section 3.2 on the array address, were
+       corrected.
+     - none
+   * - 65
+     - The limit of the initiator guard's response counts did not match its
+       own formula, and its value was that of a 16x16 torus.
+     - minor
+     - Section 7.2 gives the sum by slot kind and its value on the default
+       8x8 (2,080) and on 16x16 (8,224). The guard's counts are 16 bits wide,
+       which holds either value, so the RTL needed no change.
+     - ``a_no_overflow`` in ``wn_cdc_ini_guard``, in every top-level run and
+       in ``make test-cdc-reset``
+
+10. Closure work
+================
+
+The changes made to close the open items after the registered allocation
+target (test fixes, timing, layout, proofs, lint and run time) were read in
+a code review. Each finding is listed below with its failing case, severity,
+fix and the test or run that covers it. A finding that is still open names
+its item in the Waratah-NoC Known Issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 27 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 66
+     - A tile reset cuts a response queued behind complete ones while the
+       response credits are held (one clock). A new request was seen to
+       pass the target guard after one of three error responses.
+     - major
+     - The injection queue no longer withdraws a complete header at its
+       front when the flush drops the packet behind it. The count of three
+       came from the testbench, which read every flit of the drained answers
+       as a header, so payload bytes decoded as SLVERR. The guard built one
+       error response and passed the request after it. The test now counts
+       headers only and checks the guard's own count.
+     - ``make test-cdc-reset-cut``, part of ``make test``
+   * - 67
+     - The target port test reported a W gap in an early-started INCR burst
+       of the ``tile_sync`` configurations when its random stream changed.
+     - minor (test)
+     - The pace was kept by a separate process whose verdict depended on the
+       order of processes at the clock edge. It is now taken where each word
+       is handed over, and one write in four keeps the network's pace, so
+       every seed has early starts that must run without a gap. No RTL
+       fault was found.
+     - ``make test-targ``, on the simulator and in the coverage build
+   * - 68
+     - ``test-cdc-reset`` and ``test-targ`` failed in Verilator builds and
+       passed on the simulator.
+     - major
+     - ``test-targ`` is fixed by row 67. The reset test hung because
+       Verilator gave the temporary of an increment inside a compare
+       (``if (++waited >= 300)``) in an ``initial`` block of a generate loop
+       one or two bits in some builds, so its stall wait never ended. The
+       same fault made some builds stop with an internal error. The
+       testbench now increments in a statement of its own, and so does the
+       multicast tree testbench. No RTL fault was found.
+     - ``make test-targ``, ``make test-cdc-reset-cut`` and ``make
+       coverage``, which now runs both tests in Verilator builds
+   * - 69
+     - ``reset_open_time`` on 2x2 saw the initiator port open 42.2 ns after
+       the reset input rose, against the 41.1 ns that the test allowed.
+     - minor (test)
+     - The epoch has two bits, so the fifth of the test's tile resets reuses
+       the epoch of the first, whose responses can still be owed. The port
+       rightly stays closed until they arrive (Interface specification,
+       section 4). The test
+       now times such an opening from the last owed response, against the
+       same bound, and needs the case at least once.
+     - ``make test-top`` (``reset_open_time`` on 2x2, cover point
+       ``port_opening_after_owed_responses``)
+   * - 70
+     - ``random_full`` on 3x5 received no SLVERR (cover point ``b_SLVERR``
+       hit 0 times, seed 61).
+     - minor (test)
+     - The resets fired before the directed error transactions completed.
+       Those transactions now form a group of their own, which completes
+       before the first reset is armed. The failure was in the cover check,
+       not in a data check.
+     - ``make test-top`` (``random_full`` on 3x5 and 4x4)
+   * - 71
+     - Mutant M004 (the input register's tail flag set in reset) survived
+       and was waived.
+     - minor
+     - It is proved equivalent, with the tail bits of the front and second
+       elements, the valid flags and the pending reads kept as registers
+       from reset. M028 remains the one waived survivor.
+     - ``make mutants-equiv-M004``, run in CI
+   * - 72
+     - CI does not finish on a two-core machine within its limit.
+     - major
+     - Assertions regrouped so that the assertion engine costs half as much,
+       shorter top-level stimulus, merged 16x16 runs and faster mutant
+       proofs (Verification, sections 9.2 and 9.3). The run pinned to two
+       cores passed in 100.7 minutes, within the 120-minute CI limit. The
+       rest is open, as the known issue "CI does not fit a two-core machine
+       within 90 minutes" states.
+     - ``.ci/run`` pinned to two cores (Verification, section 9.4)
+   * - 73
+     - The router synthesized alone met its stage-1 estimate while the tile
+       missed it, with paths up to 576 ps short, and the text did not explain
+       the difference.
+     - major
+     - Implementation, section 2.2, traces the gap to the mapping of
+       high-fan-out nets in the tile and to the wire load of the per-path
+       report. The registered allocation target took the input register's
+       header off the worst paths. The tile now meets its estimate by 8 ps
+       and the router by 3 ps, with worst paths of -222 ps and -194 ps before
+       repair. The rest is open, as the known issue "Router stage 1 misses
+       the 450 MHz network clock at the slow corner" states.
+     - ``make synth``, ``make synth-unit UNIT=wn_router``
+   * - 74
+     - The port delays were taken against the ideal clock, so every link
+       port lost the clock tree delay (about 520 ps at WC) and every link
+       input needed hold buffers (about 91,000 were added).
+     - major
+     - The port delays are now taken from the clock at the last register of
+       each reset synchronizer, so both ends of a port see the same tree at
+       every corner. On the current RTL, hold repair added 5,797 buffers,
+       and setup is met at WC by 201.7 ps on the network clock and 515.8 ps
+       on the tile clock (Implementation, section 3.3).
+     - ``make pnr``
+   * - 75
+     - Most of the 5,074 violations left by detailed routing were M4 spacing
+       to fixed shapes.
+     - major
+     - M5 is blocked over a strip along the pin edge of every register-file
+       macro, so each pin is left on M4 and its via to M5 is placed clear of
+       the macro's supply rails. The sign-off check refuses any DRC line it
+       cannot parse. Open with row 74.
+     - ``make pnr``, not yet run on the current RTL
+   * - 76
+     - The proofs did not reach the three required properties in full and
+       ran in a reduced configuration.
+     - major
+     - The credit rules of the router ports and of every 2x2 link are proved
+       by k-induction, and the network is checked to depth 7 under any
+       traffic. With lone packets the network jobs reach the tile two links
+       away, which showed that the network's lone-packet follower had never
+       started, because the idle test counted the injected header as
+       traffic. The checker was fixed. The rest is open, as the known issue
+       "The router and 2x2 network proofs are bounded, except for the credit
+       rules" states.
+     - ``make formal-ci``, ``make formal`` (``net:bmc_lone``,
+       ``net:bmc_far``, ``net:cover_lone``)
+   * - 77
+     - One source streaming broadcasts on 8x8 delivered one every 88 cycles,
+       and the text did not say what limited the rate.
+     - minor
+     - The write acks at the source's response ejection port set the rate at
+       one broadcast per 64 cycles. The 88 cycles come from the counting
+       window, which opened with more broadcasts delivered but not
+       acknowledged than it closed with. Over the whole traced stream each
+       broadcast took 64.5 cycles (Implementation, section 4.4). No target
+       is set, as the known issue "Sustained multicast is limited by the
+       write acks" states.
+     - ``make perf`` (``perf_mcast_stream``)
+   * - 78
+     - The simulator warned of part-selects outside their range in
+       ``wn_cdc_inj`` with one flit to an injection entry. Verilator reported
+       a combinational loop (UNOPTFLAT) in ``wn_ni_targ_wdata``.
+     - minor
+     - The piece of an entry is selected only when an entry holds several
+       flits. Each field of the write slot is computed from separate signals,
+       so that no field of the struct is read back to drive another.
+     - ``make lint``, and the Verilator build of ``make test-targ`` in
+       ``make coverage``
+   * - 79
+     - ``wn_fifo`` had a flush port that every instance tied low, which
+       coverage had to exclude.
+     - minor
+     - The port and its coverage exclusion are removed.
+     - ``make lint``, ``make coverage``

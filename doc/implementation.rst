@@ -208,15 +208,16 @@ has no per-path figure in this run.
 2.1 Tile by unit
 ----------------
 
-The table below divides the tile of the row "default of two adaptive VCs and
-four shared packets" among its units. That is the RTL laid out in section 3,
-before the read was applied on the next edge. ``make synth`` writes the same
-table for the current RTL to ``build/syn/wn_tile_top/breakdown.txt``.
-Registers and macros are counted by their instance names. The netlist is
-flat, so a combinational cell is counted in the unit that most of its loads
-belong to, and the cells that only drive tile outputs are counted at the top
-level. The crossings row includes the QoS regulators, which sit in the
-injection path. The links have no stages at the default and no cells.
+The table below divides the tile of the row "after" of section 2.3 among
+its units, from ``make synth`` on the RTL with the registered allocation
+target. That is the RTL laid out in section 3, and ``make synth`` writes the
+table to ``build/syn/wn_tile_top/breakdown.txt``. Registers and macros are
+counted by their instance names. The netlist is flat, so a combinational cell
+is counted in the unit that most of its loads belong to, and the cells that
+only drive tile outputs are counted at the top level. The crossings row
+includes the QoS regulators and the injection ports' output port state, which
+sit in the injection path. The links have no stages at the default and no
+cells.
 
 .. list-table::
    :header-rows: 1
@@ -228,48 +229,48 @@ injection path. The links have no stages at the default and no cells.
      - Registers
      - Macros
    * - request router, input buffers
-     - 68,328
-     - 16,906
-     - 16,385
+     - 64,778
+     - 16,578
+     - 16,445
      - 25
    * - request router, rest
-     - 50,943
-     - 6,315
-     - 3,026
+     - 61,675
+     - 7,571
+     - 3,921
      - 0
    * - response router, input buffers
-     - 60,697
-     - 15,981
-     - 15,890
+     - 58,611
+     - 15,819
+     - 15,950
      - 25
    * - response router, rest
-     - 42,959
-     - 5,372
-     - 2,473
+     - 48,718
+     - 6,083
+     - 3,058
      - 0
    * - initiator port, reorder buffer
-     - 33,784
-     - 7,114
+     - 31,201
+     - 6,902
      - 7,297
      - 8
    * - initiator port, rest
-     - 28,931
-     - 4,144
-     - 5,721
+     - 31,216
+     - 4,362
+     - 5,724
      - 0
    * - target port
-     - 57,163
-     - 11,210
-     - 8,186
+     - 56,951
+     - 11,199
+     - 8,189
      - 22
    * - clock crossings
-     - 67,631
-     - 14,723
+     - 68,161
+     - 14,753
      - 17,682
      - 53
    * - register block
-     - 9,131
-     - 1,688
+     - 9,263
+     - 1,691
      - 2,795
      - 0
    * - reset synchronizers
@@ -278,15 +279,160 @@ injection path. The links have no stages at the default and no cells.
      - 4
      - 0
    * - tile top level
-     - 2,944
-     - 279
+     - 3,064
+     - 283
      - 0
      - 0
    * - tile
-     - 422,517
-     - 83,734
-     - 79,459
+     - 433,644
+     - 85,243
+     - 81,065
      - 133
+
+The 81,065 registers are those of the units above and no more, and 1,346
+further register bits were constant and left out by synthesis. Against the
+earlier division of this section, on the RTL before the next-edge read and
+the registered target (79,459 registers), the request router's rest gained
+895 registers and the response router's rest 585, mostly the registered
+targets of VC allocation, and each router's input buffers gained 60. The routers and their input buffers hold 39,374
+registers, the initiator port with its reorder buffer 13,021, the target
+port 8,189, the crossings 17,682 and the register block 2,795.
+
+2.2 Router alone and in the tile
+--------------------------------
+
+On the RTL before the registered allocation target (the base of the rows
+below), the router synthesized alone met its layout estimate with its worst
+path 40 ps short before repair, while the tile missed the estimate on the
+network clock and had paths 576 ps short. The figures are those of ``make
+synth`` and ``make synth-unit UNIT=wn_router`` run again on that RTL. They
+differ from the figures of section 2 for the tile, which were taken before
+later changes to the port priority choices. The two runs compare as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Item
+     - Router alone
+     - Tile
+   * - Design, flattened
+     - one router, 115,273 cells
+     - two routers, both ports, crossings and registers, 417,522 cells
+   * - Port budgets
+     - a quarter of the cycle on every port
+     - 60 % on the links, half on the tile ports
+   * - Estimate, network clock
+     - met by 4 ps
+     - missed by 101 ps
+   * - Worst path before repair
+     - -40 ps, output port charge to admit flags
+     - -576 ps, input register header flag through VC allocation to a
+       claim register
+   * - Total negative slack before repair
+     - 0.43 ns
+     - 817.6 ns
+
+Both runs use the same synthesis script, cell libraries, excluded cells and
+constraint file, and both give a register-to-register path the whole
+2,222 ps cycle. The worst tile paths start and end at registers of one
+router and no net on them leaves the router, so neither the port budgets nor
+the drive and load of the tile's ports enter them, and the tile adds no
+fan-out to them. The difference lies in the netlist and in the report:
+
+* The same path maps more slowly in the tile. The path from the header flag
+  of input 3's input register (``in_head_q``) to a claim register of VC
+  allocation was timed in both netlists by a static timing analysis with the
+  same libraries and constraints and without wire load. It arrives at
+  1,745 ps in the router alone and at 2,054 ps in the tile. These two
+  figures were taken by hand with OpenROAD's static timer on the netlists of
+  the two runs, and no make target repeats them. In the tile the
+  header flag drives 42 loads through one single-strength inverter (142 ps,
+  against 43 ps in the router alone), and a later net of the same path
+  drives 26 loads the same way. Synthesis sizes such nets for its layout
+  estimate, in which placement rebuilds their buffer trees, and in the tile
+  it left them at the smallest drive.
+* The per-path report times with wire load by fan-out and without that
+  repair, which charges those nets in full. On the tile path the same
+  inverter takes 262 ps with a slew of 501 ps, and the path arrives at
+  2,760 ps.
+
+The static timing puts about 300 ps of the difference in the mapping of the
+tile. The per-path report adds 706 ps of wire load and slew to the tile path,
+most of it on the same high-fan-out nets. The router alone was not timed
+that way on this path, because its report lists only the ten worst
+endpoints, and the path from the header flag is not among them. The cut was aimed at the logic and fan-out between the input
+register's header and the VC grant (Waratah-NoC Microarchitecture, section
+4.4), rather than at the output port's outcome table, which the router alone
+shows as its worst.
+
+2.3 Registered allocation target
+--------------------------------
+
+The table below gives both runs before and after VC allocation took the
+target of a waiting header from a register and the target of the input
+register's header from the register itself (``make synth``, ``make
+synth-unit UNIT=wn_router``). Worst slack and total negative slack are those
+of the per-path report before repair. Processor time is that of the
+synthesis run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 12 12 13 13 14
+
+   * - Design
+     - Cells
+     - Area (um2)
+     - Estimate slack
+     - Worst slack
+     - TNS
+     - Processor time
+   * - wn_tile_top, before
+     - 417,522
+     - 83,303
+     - -101 ps
+     - -576 ps
+     - -817.6 ns
+     - 198 s
+   * - wn_tile_top, after
+     - 433,644
+     - 85,243
+     - +8 ps
+     - -222 ps
+     - -130.3 ns
+     - 141 s
+   * - wn_router, before
+     - 115,273
+     - 22,846
+     - +4 ps
+     - -40 ps
+     - -0.4 ns
+     - 42 s
+   * - wn_router, after
+     - 128,223
+     - 24,309
+     - +3 ps
+     - -194 ps
+     - -21.4 ns
+     - 44 s
+
+``make synth`` was run again on the RTL laid out in section 3, with three
+threads on the shared machine. It gave the figures of the row "after" to the
+last cell and picosecond, in 318 processor seconds, 6.0 minutes and 2.5 GB.
+
+The tile now meets the network clock on the estimate, and no path from an
+input register's header is among its ten worst. Its worst paths run inside
+the output ports, from the charge registers through the admission outcome
+table to the admit flags (response router, the response injection port of
+the crossings and the request router, up to 222 ps short), and from one
+input buffer's packet summary through VC allocation to an output port's busy
+bit and admit flags (request router, 192 ps short). The router alone grew by
+11 % in cells. Its worst paths run from an output port's admit flag through
+VC allocation to the claim registers and to another output port's state, up
+to 194 ps short. They are longer than the 40 ps of the earlier router alone,
+where the outcome table paths were worst, which shows how far these figures
+move with the mapping (section 2). The output port paths remain to be
+shortened (Waratah-NoC Known Issues, item 1).
 
 3. Layout
 =========
@@ -295,8 +441,11 @@ The tile (``wn_tile_top``) is laid out whole at the default configuration by
 ``make pnr``, in the stock OpenROAD flow, from ``syn/config.mk`` and
 ``syn/wn_tile.sdc``. The network clock (2,222 ps) and the tile clock
 (3,333 ps) are in asynchronous groups, and every port has the minimum and
-maximum delays of section 1. Setup is signed off at the slow corner (WC) and
-hold at the fast corner (BC). The 133 register-file macros are placed by the
+maximum delays of section 1. The port delays are taken from the clock at the
+last register of each clock's reset synchronizer, so the far end of every
+port sees the same clock tree delay as the tile at each corner, as it does
+in the array. Setup is signed off at the slow corner (WC) and hold at the
+fast corner (BC). The 133 register-file macros are placed by the
 flow's macro placer with a 2 um halo.
 
 3.1 Floorplan
@@ -334,12 +483,19 @@ second track of M4 and M5. The pin placer orders the pins along an edge, and
 the order is not mirrored between opposite edges, so abutted tiles still
 need a short wire between a pin and its partner.
 
+The register-file macros have their signal pins on M4 along one edge, and
+their M4 supply rails end 24 to 72 nm inside those pins. After macro
+placement M5 is blocked over a strip along that edge of every macro, from
+0.1 um inside to 0.25 um outside it (``syn/macro_pin_edges.tcl``), so that
+each pin is reached on M4 and its via to M5 is placed clear of the macro.
+
 The reset trees are not buffered until placement, and their recovery and
 removal checks fail by tens of nanoseconds at the floorplan step. The
 asynchronous register pins are therefore left out of the floorplan repair
 only (``syn/floorplan_pre.tcl``), and the exception is taken back before the
-constraints pass to placement (``syn/floorplan_post.tcl``). Every later step
-and the sign-off time them.
+constraints pass to placement (``syn/floorplan_post.tcl``). The floorplan
+step deletes 32 unused cells between the two scripts, three registers among
+them, so the second script looks the pins up again. Every later step and the sign-off time them.
 
 3.2 Sign-off checks
 -------------------
@@ -358,81 +514,121 @@ The run fails on any of the following:
 3.3 Results
 -----------
 
-The figures below are those of the one ``make pnr`` run of the whole tile,
-on the RTL of the synthesis row "default of two adaptive VCs and four shared
-packets" (section 2). The run used four threads at low priority on a shared
-machine. Detailed routing did not converge and was stopped after 27 minutes,
-in its eleventh pass, with 5,074 violations left, so the layout has no
-sign-off. The timing figures were therefore read from the flow's database
-after global routing, with global-route parasitics, by the sign-off script
-of section 3.2 and the timing reports, and they are given in the table below.
+The figures below are those of ``make pnr`` on the RTL with the registered
+VC allocation target (row "after" of section 2.3). The run used five
+threads on a shared machine whose load stayed between 10 and 27. It passed
+every check of section 3.2: detailed routing ended with no violation, and
+setup at WC, hold at BC, recovery and removal are met on both clocks.
 
 .. list-table::
    :header-rows: 1
    :widths: 55 45
 
-   * - Figure (``make pnr``, after global routing)
+   * - Figure (``make pnr``)
      - Value
    * - die
      - 440 um x 440 um
    * - cells, without fill and tap cells
-     - 573,851, of which 133 macros
+     - 500,804, of which 133 macros
    * - cell area, macros included
-     - 98,911 um2
+     - 92,383 um2
    * - core utilization
-     - 53.5 %
+     - 50.0 %
    * - clk_noc setup at WC, worst slack and total
-     - -248.3 ps, -102.2 ns
+     - +201.7 ps, 0 ns
    * - clk_tile setup at WC, worst slack and total
-     - +29.6 ps, 0 ns
+     - +515.8 ps, 0 ns
    * - hold at BC, worst slack (clk_noc, clk_tile)
-     - +8.2 ps, +9.3 ps
+     - +10.8 ps, +14.7 ps
    * - recovery at WC and removal at BC, worst slack
-     - +532.6 ps, +54.9 ps
-   * - wire length, global route
-     - 6,324,521 um
-   * - detailed router violations when stopped
-     - 5,074 (eleventh pass)
-   * - run time to the end of global routing
-     - 58 minutes
+     - +451.9 ps, +92.8 ps
+   * - clock tree delay, clk_noc at WC and BC
+     - 464 to 519 ps, 286 to 322 ps
+   * - clock tree delay, clk_tile at WC and BC
+     - 322 to 371 ps, 198 to 231 ps
+   * - detailed router violations
+     - 0
+   * - unrouted signal nets
+     - 0
+   * - wire length
+     - 5,372,263 um
    * - largest resident memory (detailed routing)
-     - 8.4 GB
+     - 8.0 GB
 
-The synthesized netlist had 422,517 cells. The rest are 75,023 hold buffers
-added with the clock trees and 15,883 more after global routing, 10,738 tie
-cells, and the clock trees and repair buffers. The run times of the
-steps were 4.3 minutes for the floorplan, 3.6 for macro placement, 13.2 for
-placement, 18.3 for the clock trees and 18.3 for global routing.
+The run times of the steps are given in the table below. The floorplan step
+includes the repair of section 3.1, and placement includes the port buffers
+and the repair after it.
 
-The ten worst endpoints of the network clock are nine outputs of
-``rsp_out_flit_o`` of the south port (required at 889 ps, arriving at up to
-1,137 ps) and one ``in_word_q`` register of the response router's west input
-buffer. The clock tree delay of about 520 ps at WC is counted at the launch
-of a port path but not at its capture, because the port delays are taken
-against the ideal clock. The same delay makes every link input a hold
-violation against its 20 ps minimum input delay, which is why the hold
-repair added about 91,000 buffers. In the array the neighbour's flip-flop has
-the same tree delay, so these paths are short by the constraints rather than
-by the logic. The tile clock meets setup with 29.6 ps to spare.
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
 
-In the violation report of the fifth pass, 4,928 of the 6,505 entries are
-spacing violations on M4 against fixed shapes, spread over the die, 884 are
-same-net spacing, 352 are shorts and 341 are metal spacing.
+   * - Step
+     - Minutes
+   * - floorplan
+     - 5.3
+   * - macro placement
+     - 8.8
+   * - tap cells and power grid
+     - 1.0
+   * - global placement, with the pins
+     - 20.4
+   * - repair and detailed placement
+     - 9.2
+   * - clock trees, with timing repair
+     - 14.7
+   * - global routing, with timing repair
+     - 9.0
+   * - detailed routing
+     - 9.3
+   * - fill and final report
+     - 3.4
+   * - total to the sign-off report
+     - 81.1
+   * - GDS merge
+     - 3.2
+   * - ``make pnr``, wall clock
+     - 87.6
+
+The synthesized netlist had 433,644 cells. Besides fill and tap cells, the
+flow added 7,331 port buffers at placement, 5,613 buffers in the repair
+after the clock trees, 5,797 hold buffers (2,636 after the clock trees and
+3,161 after global routing), 25,105 tie cells, and the clock trees.
+
+The previous run, on the RTL before the next-edge read, took the port delays
+from the ideal clock. Its link paths lost the clock tree delay, the network
+clock missed setup by 248 ps at WC, the hold repair added about 91,000
+buffers, and detailed routing was stopped with 5,074 violations, mostly M4
+spacing to the macros' fixed shapes. The port delay reference and the M5
+blockage of section 3.1 were made for those faults.
+
+The worst network clock path at WC runs from a claim register of the
+request router's VC allocation to the shared count of an output port, the
+stage-1 path of known issue 1, and meets the 2,222 ps cycle with 201.7 ps
+to spare. The worst tile clock path runs from an AXI input port into the
+initiator's write path. The worst hold paths are a request link input into
+an input register (clk_noc) and a reorder buffer register into a macro
+(clk_tile).
 
 3.4 Equivalence
 ---------------
 
 ``make eq`` compares the routed netlist of ``make pnr`` with the RTL it was
 synthesized from, with the register-file macros compared at their pins, and
-passes only on exit 0. Because detailed routing did not finish, the check was
-run on the netlist of section 3.5 (573,851 cells) against the reference of
-the synthesis run, with a wall budget of 30 minutes. It ended undecided
-(exit 2) when the budget ran out, after 1,095 seconds of processor time and
-up to 6.5 GB, before any compare point was compared. The synthesis stages given
-as hints were not used, because the checker ran out of its share of time and
-memory before it reached them. The tile
-netlist is therefore not proved equal to its RTL. The gate-level tests of
-section 3.5 compare it with the RTL in simulation only.
+passes only on exit 0. It was run on the routed netlist of section 3.3
+(500,804 cells) against the reference of the same synthesis run, with a wall
+budget of 30 minutes, and passed (exit 0). All 20,419 compare points (3,659
+outputs and 16,760 internal points) were proved equal, with none open or
+skipped. Registers are compared without pairing them one to one, an x in
+the reference may take any value, and glitches on clocks and resets are not
+checked, because the tile has two clocks.
+
+The run took 14.6 minutes and 1,858 processor seconds. The checker's first
+engine grew to 14.7 GB within three minutes and was ended by the system's
+out-of-memory handler, and the checker finished without it. On a machine
+shared with other jobs the check therefore needs about 15 GB free, or it
+depends on that fallback. The netlist of the previous RTL, written after
+global routing (573,851 cells), had ended undecided after its budget.
 
 3.5 Gate-level tests
 --------------------
@@ -448,12 +644,6 @@ tile (the flit valid and credit valid of each link, the AXI handshakes,
 ``pready`` and ``irq_o``) must be known in every cycle of its own clock, for
 200 network cycles after the release.
 
-Detailed routing did not finish (section 3.3), so the routed netlist of
-these runs was written from the flow's database after global routing
-(573,851 cells with the clock trees and hold buffers). Detailed routing adds
-wires, and at most antenna diodes without logic, so the logic of this
-netlist is that of a finished layout.
-
 In the second (``gate-top``) the default 8x8 array is built with tile 36 (the
 middle tile, x = 4, y = 4) replaced by the netlist. An RTL copy of the tile
 runs beside it on the same inputs, so the testbench probes keep their paths,
@@ -466,25 +656,43 @@ every tile to itself, its four neighbours and the far tile, 16-beat bursts
 from and to tile 36, and 256-byte broadcasts from tile 36 and from
 tile 0, and reads every broadcast back.
 
-The results are given in the table below. Both tests also passed on the
-synthesized netlist (seeds 1 and 2 of ``gate-top``). No control output was
-unknown and the netlist tile never differed from its RTL copy, so no reset
-fault was found.
+The results are given in the table below. On the RTL laid out in section
+3.3, ``gate-reset`` was run on the routed netlist (``6_final.v``, 500,804
+cells) and on the synthesized netlist, and passed on both. ``gate-top`` was
+run on the same routed netlist with seeds 1 to 3 and passed. The earlier
+rows are those of the previous RTL, on its netlist written after global
+routing (573,851 cells), where seeds 1 and 2 also passed on the synthesized
+netlist. No control output was unknown and the netlist tile never differed
+from its RTL copy, so no reset fault was found.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 30 30 40
 
    * - Test (``make gate``)
-     - Result on the netlist after global routing
+     - Netlist
+     - Result
    * - ``gate-reset``
+     - routed, current RTL
+     - pass, 0 unknown controls in 228 network and 152 tile cycles
+   * - ``gate-reset``
+     - synthesized, current RTL
      - pass, 0 unknown controls in 228 network and 152 tile cycles
    * - ``gate-top``, seeds 1, 2 and 3
+     - after global routing, previous RTL
+     - pass, 840 transactions and 1,542 network cycles each, 0 differences
+       from the RTL tile
+   * - ``gate-top``, seeds 1, 2 and 3
+     - routed, current RTL
      - pass, 840 transactions and 1,542 network cycles each, 0 differences
        from the RTL tile
 
-The 8x8 build with the netlist tile took 17.5 minutes and 3.4 GB, and each
-seed about 20 minutes at low priority on the shared machine.
+On the current netlist, ``make gate-top`` (the 8x8 build with the netlist
+tile and three seeds) took 17.3 minutes, 1,109 processor seconds and 4.5 GB
+on six cores beside other jobs. On the previous netlist the build alone took
+17.5 minutes and 3.4 GB, and each seed about 20 minutes at low priority on
+the shared machine. The reset test
+takes under a minute.
 
 4. Throughput
 =============
@@ -492,7 +700,7 @@ seed about 20 minutes at low priority on the shared machine.
 Accepted throughput is measured by ``make perf`` on the 8x8 request network of
 the perf8x8 build, which ties the tile clock to the network clock and leaves
 the design's assertions out. Every tile writes 256-byte packets (nine flits)
-for 3,000 warm-up cycles, and the packets that reach their targets in the next
+for 1,000 warm-up cycles, and the packets that reach their targets in the next
 20,000 cycles are counted (``perf_uniform`` on seed 20, ``perf_transpose`` on
 seed 21). The targets are 0.6 flits per tile per cycle for uniform traffic
 and 0.45 for transpose traffic.
@@ -502,7 +710,7 @@ router output, of the injection port and of the ejection port exactly one
 cause, read from the router's stage-1 state, and gives every tile cycle of the
 initiator's write path one cause. The harness checks that each port was
 counted in every cycle of the window, and a test whose count differs fails.
-``make perf`` prints the share of each cause after the throughput figures.
+``make perf`` prints the share of each cause after the figures of each window.
 The causes of a network port are listed in the table below. A cycle counts
 as a flit sent or a held VC before any waiting header is looked at, and a
 header that fits counts before one that finds no room or a busy VC.
@@ -594,6 +802,20 @@ with Y links, injection or the initiator named where they are quoted.
      - 0.662
      - 0.519
      - every share as in the row above
+   * - the default, registered VC allocation target (perf8x8)
+     - 0.677
+     - 0.514
+     - flit sent 0.676, no room 0.063 (Y 0.060), input served another VC
+       0.159 (Y 0.185), no packet wants the output 0.079 (Y 0.062), header
+       admitted while its input read a held VC 0.013; initiator reorder
+       slots full 0.542 and crossing full 0.277
+   * - as above, a claimant keeps its claimed VC as its escape VC (perf8x8)
+     - 0.678
+     - 0.515
+     - flit sent 0.679, no room 0.060 (Y 0.057), input served another VC
+       0.161 (Y 0.187), no packet wants the output 0.075 (Y 0.058), header
+       admitted while its input read a held VC 0.014; initiator reorder
+       slots full 0.528 and crossing full 0.289
 
 On transpose traffic the second build carries a flit in 61 % of link cycles
 (56 % before), and the wait for room falls from 22 % to 20 % of X-link cycles.
@@ -604,7 +826,14 @@ read applied on the next edge, and a broadcast from each of the 64 tiles
 (``perf_broadcast``) then crosses 63 links and reaches its last tile 48
 cycles after the last W. That change moves no grant or credit, and the
 throughput figures and every share of the breakdown are the same as before
-it (last two rows).
+it. With the registered VC allocation target (last row) the latency and
+broadcast figures are unchanged, uniform throughput rises to 0.677 and
+transpose falls to 0.514, both above their targets. The uniform and
+transpose runs took 1,161 and 1,041 processor seconds, the latency and
+broadcast runs 155 and 134. The last row is the run of ``make test`` in the
+two-core CI run of Verification, section 9.4, after the claim fix of the
+Design review, section 9 (row 61), with latency and broadcast again met at
+every distance and from every tile.
 
 4.2 Where the cycles go
 -----------------------
@@ -646,3 +875,125 @@ four shared packets. The largest losses are then a held VC whose input reads
 another of its VCs (16 % of X-link and 18 % of Y-link cycles), which is the
 limit of one read per input per cycle, and the initiator, whose 32 write
 reorder slots are all in use in 58 % of tile cycles.
+
+4.4 Multicast streaming
+-----------------------
+
+``perf_mcast_stream`` (``make perf``, perf8x8, seed 74) streams 256-byte
+broadcasts through a window that holds all 64 tiles, first from tile 0 alone
+and then from every tile, with 32 writes outstanding per source. Each phase
+warms up for 1,000 cycles and is counted over the next 4,000. The test gives
+the broadcasts delivered (packets at the target ports over the number of
+tiles), the broadcasts acknowledged (write acks ejected at the sources over
+the number of tiles) and the stall causes of each window. A later copy of a
+multicast packet reuses the slot of the first, so the stall monitor counts
+its waits in the initiator as multicast queue credit or crossing, never as a
+slot or hazard hold. The results are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Sources
+     - Delivered per source per 1,000 cycles
+     - Acknowledged per source per 1,000 cycles
+     - Acks at each source per cycle
+     - Flits per tile per cycle at the target ports
+   * - tile 0 alone
+     - 11.4
+     - 15.6
+     - 1.000
+     - 0.10
+   * - every tile
+     - 1.01
+     - 1.01
+     - 0.065
+     - 0.58
+
+One broadcast from tile 0 takes two copies of nine flits, one per half of
+the torus. The table below gives the cycles for which each step of the path
+is occupied per broadcast. The router figures and the timings that follow
+were read from a trace of the router and tile ports in a run of the
+one-source phase alone, which ``make perf`` does not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Step
+     - Work per broadcast
+     - Cycles per broadcast
+   * - W channel at the source
+     - four 64-byte beats
+     - 4
+   * - initiator split and copy headers
+     - two copy headers, the first 3 cycles after the last W
+     - 2
+   * - multicast queue credit
+     - one of two credits per copy, returned when its tail enters the router
+     - none beyond the injection port
+   * - injection port into the local input
+     - two copies of 9 flits
+     - 18
+   * - region of each router input on the tree
+     - one copy, read as its flits arrive
+     - 10, header to last credit
+   * - each link of the tree
+     - one copy
+     - 9
+   * - ejection and target port of each tile
+     - one copy, one 4-beat write and its B
+     - 9
+   * - response ejection port of the source
+     - 64 one-flit write acks
+     - 64
+
+The first broadcast of the run shows the latencies along the path with the
+network empty. Its first copy is taken by the crossing 3 cycles after the last
+W and enters the source router 5 cycles after it, and the second copy follows
+the nine flits of the first. Each router adds 3 cycles, a target port raises
+AW 5 cycles after the header reaches its router and takes the last W beat 8
+cycles later, and the ack enters the response network 3 cycles after the B.
+The nearest tile's ack reaches the source 31 cycles after the last W, and the
+last tile takes its last W beat 48 cycles after it (``perf_broadcast``).
+
+Every destination returns its own write ack, and the reorder slot counts them
+up to the popcount of the set (Microarchitecture, section 8.4). The source's
+response ejection port takes one flit per cycle, so a broadcast to 64 tiles
+needs 64 cycles of it. In the one-source window this port carried an ack in
+every cycle, while no other step was busy for more than 18 cycles per
+broadcast. The request links carried a flit in 4.5 % of X-link and 0.6 % of
+Y-link cycles, and no header waited for a multicast region. The acks
+therefore set the rate at one broadcast per 64 cycles.
+
+The delivered figure of 88 cycles per broadcast is longer than this because
+of the window, not because of a further wait. The 32 outstanding broadcasts
+return their acks interleaved, so each B comes late (the first 452 cycles
+after its AW) and the B's come in bunches. The source issues only as B's
+free its slots, so deliveries come in bursts as well. The window opened with
+17 more broadcasts delivered but not acknowledged than it closed with, which
+is the difference between the 62.5 broadcasts acknowledged and the 45.5
+delivered in it. Over the whole stream of the trace the two agree, with 82
+broadcasts from the first AW to the last B in 5,289 cycles (64.5 cycles
+each).
+
+With every tile broadcasting, the acks take 6.5 % of each source's ejection
+cycles and are not the limit. The copies wait for multicast regions. The
+injection ports found the local input's regions taken in 98 % of cycles,
+and the initiators waited for a multicast queue credit in 99.8 % of tile
+cycles. A header waiting for a region that still held an earlier packet
+accounts for 77 % of Y-link and 31 % of X-link cycles. In a trace of the
+same phase (500 cycles of warm-up and 1,000 counted) a region was held from
+header to last credit for a median of 17 cycles on a branch input, 65 to 70
+cycles on a trunk input and 321 cycles on a local input. A copy at its
+source router branches up to four ways and releases its region only after
+the last branch, usually its trunk waiting for a region downstream. This is
+the one-packet region of the Microarchitecture, section 8.5. A held ejection
+VC also waited for the next flit of its copy in 11 % of ejection cycles.
+Whether those flits were late upstream or held back because a multicast VC
+reads only at the lowest cursor of its branches (Microarchitecture, section
+8.3) was not traced.
+
+No other wait was found at the sources. The reorder slots, the hazard check and
+the crossing held no source in either window, and the multicast queue credit
+only follows the local regions.

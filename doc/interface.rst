@@ -15,8 +15,9 @@ answered over the response network. Responses of one AXI ID return in issue
 order.
 
 Every value that verification needs is stated once in this document. The
-configuration, the address map, the port behaviour and the ordering outcomes
-(sections 2 to 7) are what a testbench drives and checks. The packet format
+configuration, the ports, the address map, the port behaviour, the ordering
+outcomes, quality of service and the registers (sections 2 to 8, 10 and 12)
+are what a testbench drives and checks. The packet format
 and the observation points (sections 9 and 11) name what a testbench may read
 inside the design to check the network invariants.
 
@@ -102,74 +103,103 @@ elaboration.
      - the tile clock is the network clock (every crossing is synchronous)
 
 The largest packet (``max_pkt``) is one header flit and 2048 / ``flit_width``
-data flits, so 17, 9 or 5 flits. The target port uses IDs of
-``wn_pkg::WnTargIdBits`` (5) bits.
+data flits, so 17, 9 or 5 flits.
 
 3. Ports
 ========
 
-3.1 wn_noc
-----------
+3.1 wn_noc and wn_noc_top
+-------------------------
 
-``wn_noc`` is the whole network. Tile *i* sits at ``x = i mod num_x`` and
-``y = i / num_x``. The AXI and APB structs are type parameters, built by the
-macros of ``wn_typedef.svh`` (``WN_TYPEDEF_ALL(Cfg)`` gives ``ini_req_t``,
-``ini_resp_t``, ``targ_req_t``, ``targ_resp_t``, ``apb_req_t`` and
-``apb_resp_t``). The ports are listed below, with *N* = ``num_x * num_y``.
+``wn_noc`` is the whole network, and ``wn_noc_top`` wraps it for one build
+with the same ports (section 3.1.1). Tile *i* sits at ``x = i mod num_x`` and
+``y = i / num_x``, and bit or element *i* of every port below belongs to it.
+In the clock column, tile *i* stands for ``clk_tile_i[i]``. The AXI and APB
+structs are type parameters, built by the macros of ``wn_typedef.svh``
+(``WN_TYPEDEF_ALL(Cfg)`` gives ``ini_req_t``, ``ini_resp_t``, ``targ_req_t``,
+``targ_resp_t``, ``apb_req_t`` and ``apb_resp_t``, section 3.3). The ports are
+listed below, with *N* = ``num_x * num_y``. The reset column gives what an
+output drives while the reset of its domain is asserted and until it ends
+(section 4). Payload fields have no defined value while their valid is low.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 8 26 44
+   :widths: 16 6 20 14 16 28
 
    * - Port
      - Dir
-     - Type
+     - Width
+     - Clock
+     - Reset
      - Meaning
    * - ``clk_noc_i``
      - in
-     - logic
+     - 1
+     - 
+     - 
      - network clock
    * - ``rst_noc_ni``
      - in
-     - logic
-     - network reset, active low, asynchronous assertion
+     - 1
+     - asynchronous
+     - 
+     - network reset, active low
    * - ``clk_tile_i``
      - in
-     - logic [N-1:0]
-     - tile clocks (also the APB clocks); equal to ``clk_noc_i`` when
-       ``tile_sync`` is set
+     - *N*
+     - 
+     - 
+     - tile clocks, which also clock the register ports. They must be
+       ``clk_noc_i`` when ``tile_sync`` is set.
    * - ``rst_tile_ni``
      - in
-     - logic [N-1:0]
-     - tile resets, active low, asynchronous assertion
+     - *N*
+     - asynchronous
+     - 
+     - tile resets, active low
    * - ``ini_req_i``
      - in
-     - ini_req_t [N-1:0]
-     - initiator port requests (AW, W, AR, B ready, R ready)
+     - *N* x ``ini_req_t``
+     - tile *i*
+     - 
+     - initiator port AW, W and AR channels, B ready and R ready
    * - ``ini_resp_o``
      - out
-     - ini_resp_t [N-1:0]
-     - initiator port responses
+     - *N* x ``ini_resp_t``
+     - tile *i*
+     - readies and valids low
+     - initiator port AW, W and AR ready, B and R channels
    * - ``targ_req_o``
      - out
-     - targ_req_t [N-1:0]
-     - target port requests into the tile SRAM
+     - *N* x ``targ_req_t``
+     - tile *i*
+     - valids and readies low
+     - target port AW, W and AR channels, B ready and R ready, into the
+       tile SRAM
    * - ``targ_resp_i``
      - in
-     - targ_resp_t [N-1:0]
-     - target port responses from the tile SRAM
+     - *N* x ``targ_resp_t``
+     - tile *i*
+     - 
+     - target port AW, W and AR ready, B and R channels, from the tile SRAM
    * - ``apb_req_i``
      - in
-     - apb_req_t [N-1:0]
-     - register port requests, in the tile clock domain
+     - *N* x ``apb_req_t``
+     - tile *i*
+     - 
+     - register port requests
    * - ``apb_resp_o``
      - out
-     - apb_resp_t [N-1:0]
+     - *N* x ``apb_resp_t``
+     - tile *i*
+     - ``pready`` low
      - register port responses
    * - ``irq_o``
      - out
-     - logic [N-1:0]
-     - error interrupt per tile, level, tile clock domain
+     - *N*
+     - tile *i*
+     - low
+     - error interrupt, active high level (section 12)
 
 3.1.1 Builds
 ------------
@@ -179,53 +209,143 @@ together with the bus types of ``WN_TYPEDEF_ALL(Cfg)``, and takes its values
 from the defines ``WN_NUM_X``, ``WN_NUM_Y``, ``WN_FLIT_WIDTH``,
 ``WN_VC_ADAPTIVE``, ``WN_VC_ESCAPE``, ``WN_VC_MCAST``, ``WN_BUF_PACKETS``,
 ``WN_LINK_STAGES``, ``WN_AXI_DATA_WIDTH``, ``WN_TARG_OUTSTANDING`` and
-``WN_TILE_SYNC`` (each defaults to the value of section 2). ``wn_noc_top``
-and ``wn_tile_top`` instantiate ``wn_noc`` and ``wn_tile`` with these types
+``WN_TILE_SYNC`` (each defaults to the value of section 2). The other fields
+keep their defaults in a build, so a different ID width, address width, local
+address width, ``age_threshold`` or ``net_base`` needs ``wn_noc`` or
+``wn_tile`` instantiated with a configuration of its own. ``wn_noc_top`` and
+``wn_tile_top`` instantiate ``wn_noc`` and ``wn_tile`` with these types
 (instance ``u_noc`` and ``u_tile``). The shipped builds are listed in
 ``rtl/configs.mk``.
 
-3.2 wn_tile
------------
+3.2 wn_tile and wn_tile_top
+---------------------------
 
-``wn_tile`` is one tile. Its network ports are indexed by router port number
-(1 east, 2 west, 3 north, 4 south; section 9.1). Output port *d* of a tile
-feeds input port *opposite(d)* of the neighbour in direction *d*. ``flit_t``
-is built by ``WN_TYPEDEF_FLIT``. In addition to the per-tile slices of the
-``wn_noc`` ports, it has the ports listed below.
+``wn_tile`` is one tile, and ``wn_tile_top`` wraps it for one build with the
+same ports. Its clock, reset, AXI, APB and interrupt ports are one tile's
+elements of the ``wn_noc`` ports. Its network ports are indexed by router port
+number *d* (1 east, 2 west, 3 north, 4 south, section 9.1). Output *d* of a
+tile feeds input *opposite(d)* of its neighbour in direction *d*, and that
+neighbour's ``<net>_in_credit_o[opposite(d)]`` drives
+``<net>_out_credit_i[d]``. The stages of ``link_stages`` sit inside the
+sending tile, for flits and returning credits alike, and ``wn_noc`` joins
+neighbouring tiles with plain wires. In a dimension of size 1 the two ports of
+that dimension are unused, and their flit and credit inputs must be tied to
+zero. ``flit_t`` is built by ``WN_TYPEDEF_FLIT`` and ``wn_credit_t`` is
+``wn_pkg::wn_credit_t``. The ports are listed below. The network ports run on
+the network clock, and their valids are low while the network reset is
+asserted and until it ends.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 8 26 42
+   :widths: 22 6 22 50
 
    * - Port
      - Dir
-     - Type
+     - Width
      - Meaning
+   * - ``clk_noc_i``, ``rst_noc_ni``
+     - in
+     - 1, 1
+     - network clock and reset, as in section 3.1
+   * - ``clk_tile_i``, ``rst_tile_ni``
+     - in
+     - 1, 1
+     - tile clock and reset, as in section 3.1
    * - ``tile_x_i``, ``tile_y_i``
      - in
-     - logic [3:0]
-     - tile coordinates (straps)
+     - 4, 4
+     - tile coordinates. These are straps, held constant and below
+       ``num_x`` and ``num_y``.
+   * - ``ini_req_i``, ``ini_resp_o``
+     - in, out
+     - ``ini_req_t``, ``ini_resp_t``
+     - initiator port, as in section 3.1
+   * - ``targ_req_o``, ``targ_resp_i``
+     - out, in
+     - ``targ_req_t``, ``targ_resp_t``
+     - target port, as in section 3.1
+   * - ``apb_req_i``, ``apb_resp_o``
+     - in, out
+     - ``apb_req_t``, ``apb_resp_t``
+     - register port, as in section 3.1
+   * - ``irq_o``
+     - out
+     - 1
+     - error interrupt, as in section 3.1
    * - ``req_out_flit_o``
      - out
-     - flit_t [4:1]
+     - 4 x ``flit_t`` [4:1]
      - request network flits leaving the tile, after the link stages
    * - ``req_out_credit_i``
      - in
-     - wn_credit_t [4:1]
-     - credits from the neighbour's input buffers
+     - 4 x ``wn_credit_t`` [4:1]
+     - credits from the neighbours' input buffers
    * - ``req_in_flit_i``
      - in
-     - flit_t [4:1]
+     - 4 x ``flit_t`` [4:1]
      - request network flits arriving from the neighbours
    * - ``req_in_credit_o``
      - out
-     - wn_credit_t [4:1]
+     - 4 x ``wn_credit_t`` [4:1]
      - credits returned to the neighbours' links
-   * - ``rsp_out_flit_o``, ``rsp_out_credit_i``, ``rsp_in_flit_i``,
-       ``rsp_in_credit_o``
-     - 
-     - 
-     - the same for the response network
+   * - ``rsp_out_flit_o``
+     - out
+     - 4 x ``flit_t`` [4:1]
+     - response network flits leaving the tile, after the link stages
+   * - ``rsp_out_credit_i``
+     - in
+     - 4 x ``wn_credit_t`` [4:1]
+     - credits from the neighbours' input buffers
+   * - ``rsp_in_flit_i``
+     - in
+     - 4 x ``flit_t`` [4:1]
+     - response network flits arriving from the neighbours
+   * - ``rsp_in_credit_o``
+     - out
+     - 4 x ``wn_credit_t`` [4:1]
+     - credits returned to the neighbours' links
+
+3.3 Bus types
+-------------
+
+Every bus type is a packed struct whose first member is the most
+significant. The members are listed below, in declaration order. The
+initiator and target types differ only in their ID and address widths, and
+``<ax>`` stands for the AW and AR channel type of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Type
+     - Members (width in bits)
+   * - ``<ax>``
+     - ``id`` (ID width), ``addr`` (address width), ``len`` (8), ``size``
+       (3), ``burst`` (2), ``lock`` (1), ``cache`` (4), ``prot`` (3), ``qos``
+       (4)
+   * - ``ini_req_t``, ``targ_req_t``
+     - ``aw`` (``<ax>``), ``aw_valid``, ``w.data`` (``axi_data_width``),
+       ``w.strb`` (``axi_data_width / 8``), ``w.last``, ``w_valid``,
+       ``b_ready``, ``ar`` (``<ax>``), ``ar_valid``, ``r_ready``
+   * - ``ini_resp_t``, ``targ_resp_t``
+     - ``aw_ready``, ``w_ready``, ``b_valid``, ``b.id`` (ID width), ``b.resp``
+       (2), ``ar_ready``, ``r_valid``, ``r.id`` (ID width), ``r.data``
+       (``axi_data_width``), ``r.resp`` (2), ``r.last``
+   * - ``apb_req_t``
+     - ``paddr`` (12), ``psel``, ``penable``, ``pwrite``, ``pwdata`` (32),
+       ``pstrb`` (4), ``pprot`` (3)
+   * - ``apb_resp_t``
+     - ``pready``, ``prdata`` (32), ``pslverr``
+   * - ``flit_t``
+     - ``valid``, ``head``, ``tail``, ``vc`` (4), ``be``
+       (``flit_width / 8``), ``data`` (``flit_width``)
+   * - ``wn_credit_t``
+     - ``valid``, ``vc`` (4)
+
+Members without a width are one bit. The initiator types have an ID of
+``axi_id_width`` bits and an address of ``axi_addr_width`` bits. The target
+types have an ID of ``wn_pkg::WnTargIdBits`` (5) bits and an address of
+``local_addr_width`` bits.
 
 4. Clocks and resets
 ====================
@@ -267,10 +387,11 @@ The outcome of each reset is given in the table below.
        resets end, and the ports open as stated above.
    * - network alone
      - Every packet in the network is lost. Each initiator port completes all
-       of its outstanding transactions with SLVERR, in ID order, reads with
-       full bursts of zero data. Each target port finishes any burst it has
-       started (missing W beats are sent with zero strobes), discards the
-       responses, and accepts no new request until those bursts are complete.
+       of its outstanding transactions in ID order as section 6.5 gives, and
+       every packet still owed a response ends with SLVERR and zero read
+       data. Each target port finishes any burst it has started (missing W
+       beats are sent with zero strobes), discards the responses, and accepts
+       no new request until those bursts are complete.
        The registers keep their values. The network domain's copy of the QoS
        settings takes its reset values during the reset and the register
        values again two network cycles after the reset ends.
@@ -278,16 +399,18 @@ The outcome of each reset is given in the table below.
      - The tile's ports close. Requests of other tiles to this tile are
        answered with SLVERR without reaching its SRAM, and each request
        packet receives exactly one response (one ack per multicast copy). A
-       request already performed, or whose response had fully left the tile,
-       keeps its own response. Responses for requests that the tile issued
-       before its reset are discarded by the network. A write of the tile cut
-       off by the reset may be performed at its target with zero strobes for
-       the missing bytes. The initiator port reopens when the tile leaves
-       reset; a write is held there, with any request behind it, until every
-       request of an older reset epoch has been answered. It stays closed
-       longer while responses of four resets earlier are still owed. The
-       tile's registers, the error capture included, return to their reset
-       values.
+       request whose whole response had entered the network half of the
+       tile's crossing keeps that response. Every other request that had
+       reached the tile is answered with SLVERR, also one already performed,
+       so such a write may have landed in whole or in part. Responses for
+       requests that the tile issued before its reset are discarded by the
+       network. A write of the tile cut off by the reset may be performed at
+       its target with zero strobes for the missing bytes. The initiator port
+       reopens when the tile leaves reset; a write is held there, with any
+       request behind it, until every request of an older reset epoch has
+       been answered. It stays closed longer while responses of four resets
+       earlier are still owed. The tile's registers, the error capture
+       included, return to their reset values.
 
 The outcome of a reset gives the following guarantees, which a testbench can
 check:
@@ -340,14 +463,21 @@ the table below.
 A network address whose X or Y field is at or above ``num_x`` or ``num_y``
 also returns DECERR. A tile may address itself.
 
-The set of a bitmap entry is its ``MC_MAP`` bits. The set of a rectangle
-entry holds the tiles with X from X0 to X1 and Y from Y0 to Y1, and a range
-wraps past the torus edge when its first bound is above the second. Bounds at
-or above ``num_x`` or ``num_y`` select no column or row, so only existing tiles
-are ever in a set. The window and its set are taken when the burst is
-decoded, and a later change to the table does not affect it. A write to a
-window whose set is empty returns SLVERR and sends no packet. A set may hold
-the writing tile itself.
+The set of a bitmap entry is its ``MC_MAP`` bits. The set of a rectangle entry
+holds the tiles with X from X0 to X1 and Y from Y0 to Y1, and a range wraps
+past the torus edge when its first bound is above the second. A range is taken
+over the coordinate values 0 to 15, and a value at or above ``num_x`` or
+``num_y`` stands for no column or row, so only existing tiles are ever in a
+set. For example, X0 = 10 and X1 = 2 on a torus 8 tiles wide select X 0 to 2.
+A write to a window whose set is empty returns SLVERR and sends no packet. A
+set may hold the writing tile itself.
+
+The window and its set are taken when the burst is decoded, and a later change
+to the table does not affect it. A burst decoded in the cycle of a register
+write to its entry sees the entry either before or after that write. Each APB
+write changes one register, so an entry should be disabled (``MC_CTRL``) while
+its other registers are rewritten. A burst decoded between two of those writes
+takes whatever mix of old and new values the entry holds at that time.
 
 6. Initiator port
 =================
@@ -359,8 +489,9 @@ The port is an AXI4 subordinate. It accepts INCR, WRAP and FIXED bursts of any
 legal length and size up to the data width, narrow and unaligned transfers and
 any write strobes. Exclusive accesses are performed as normal accesses and
 answered with OKAY, never EXOKAY. AxCACHE has no effect, and the port has no
-AxREGION, user or AWATOP signals. AxPROT is carried to the target. AxQOS at or above ``QOS_THRESH`` marks the
-transaction's packets as high priority (section 10).
+AxREGION, user or AWATOP signals. AxPROT is carried to the target. AxQOS at or
+above ``QOS_THRESH`` marks the transaction's packets as high priority (section
+10).
 
 W beats are accepted only for a write whose AW has been accepted, in AW order.
 The port holds at most 32 read packets and 32 write packets outstanding. A
@@ -396,10 +527,45 @@ the most severe status of the beats of its burst at the target (DECERR above
 SLVERR above OKAY, with EXOKAY read as OKAY). A beat with a status other than
 OKAY carries zero data. A write's B status is the most severe status over all
 of its packets. A multicast write collects one ack per tile of its set for
-every packet, and its B status is the most severe status over all of them. A
-burst decoded as DECERR, a multicast read and a write to an empty multicast
-set return that status (SLVERR for both multicast cases) on every beat
-without sending a packet, and keep their place in ID order.
+every packet, and its B status is the most severe status over all of them.
+
+The error responses of the port are listed in the table below, with the
+``ERR_STATUS`` kind that each reports (section 12). A burst answered without
+a packet returns its status on every beat, or in its B, and keeps its place
+in ID order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 24 22
+
+   * - Cause
+     - Status
+     - Packets
+     - Kind
+   * - address in no region, or X or Y at or above the size (section 5)
+     - DECERR
+     - none sent
+     - DECODE
+   * - read of a multicast window
+     - SLVERR
+     - none sent
+     - MCAST_READ
+   * - write to a multicast window whose set is empty
+     - SLVERR
+     - none sent
+     - MCAST_READ
+   * - error status of a beat at the target SRAM
+     - that status
+     - reach the SRAM
+     - RESP
+   * - target tile in reset (section 4)
+     - SLVERR
+     - do not reach the SRAM
+     - RESP
+   * - packet ended by a network reset (section 6.5)
+     - SLVERR
+     - may reach the SRAM
+     - NET_RESET
 
 6.4 Hazard hold
 ---------------
@@ -457,8 +623,9 @@ exactly one burst on the port:
    * - AxBURST
      - FIXED for a FIXED burst, WRAP for a WRAP burst sent whole, INCR otherwise
    * - AxID
-     - a target-local ID below ``targ_outstanding``; responses may return in
-       any order across IDs
+     - a target-local ID below ``targ_outstanding``. Every packet in the
+       tile domain has its own ID, so responses may return in any order
+       and R beats of different IDs may interleave
    * - AxPROT
      - the initiator's AxPROT
    * - AxLOCK, AxCACHE, AxQOS
@@ -506,9 +673,10 @@ given in the table below.
      - order at the targets and of the responses is free
    * - same initiator, a read and a write to the same address
      - order is free; the manager must wait for the first response
-   * - different initiators, same address
-     - order at the target is free; each write lands whole, per byte as its
-       strobes give
+   * - different initiators, same tile or same address
+     - order at the target is free for each packet (each is one burst
+       there), and every byte that both write ends with the value of one of
+       them, as their strobes give
    * - multicast writes from different sources
      - each destination receives both, in an order that may differ between
        destinations
@@ -521,6 +689,14 @@ given in the table below.
    * - a network reset and the transactions in flight at one initiator
      - each packet completes as usual or with SLVERR (section 6.5); no packet
        of a transaction accepted before the reset is sent after it
+   * - a tile reset and the requests of other tiles to that tile
+     - each request is either performed and keeps its own response, or is
+       answered with SLVERR without reaching the SRAM (section 4)
+   * - a register write to a multicast entry and a burst decoded through it
+     - the burst sees the entry before or after the write (section 5)
+   * - an error report and a clear of ``ERR_STATUS`` in the same cycle
+     - the error's kind is set, and the error is captured when the clear
+       leaves no other kind set (section 12)
 
 9. Network
 ==========
@@ -533,9 +709,8 @@ Every router has five ports, numbered as in ``wn_pkg::wn_port_e``: 0 local,
 has no links, and its two ports are unused. In a dimension of size 2, both
 ports of a tile connect to the same neighbour over separate links.
 
-A link carries one flit per cycle (``valid``, ``head``, ``tail``, ``vc``,
-``be``, ``data``) downstream and one credit per cycle (``valid``, ``vc``)
-upstream. A credit returns one freed flit of buffer space of that VC.
+A link carries one flit per cycle (``flit_t``, section 3.3) downstream and
+one credit per cycle (``wn_credit_t``) upstream. A credit returns one freed flit of buffer space of that VC.
 
 9.2 Virtual channels
 --------------------
@@ -553,62 +728,65 @@ output port has one VC into an ejection buffer of ``2 * max_pkt`` flits.
 
 A packet is a header flit followed by up to 2048 / ``flit_width`` data flits.
 The header (``wn_pkg::wn_hdr_t``, 128 bits) sits in ``data[127:0]`` of the
-header flit. Its fields are listed below.
+header flit. Its fields are listed below from bit 0 upwards, and bits 127:126
+are reserved.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 8 76
+   :widths: 24 16 60
 
    * - Field
      - Bits
      - Meaning
    * - ``ptype``
-     - 3
-     - read request, write request, multicast write, read response, write ack
+     - 2:0
+     - packet type: 0 read request, 1 write request, 2 multicast write, 4 read
+       response, 5 write ack
    * - ``dst_x``, ``dst_y``
-     - 4, 4
+     - 6:3, 10:7
      - destination tile (for a multicast copy, the end of its trunk or branch)
    * - ``src_x``, ``src_y``
-     - 4, 4
+     - 14:11, 18:15
      - source tile
    * - ``tag``
-     - 8
-     - the initiator's reorder slot, direction and reset epoch
+     - 26:19
+     - the initiator's reorder slot (tag bits 4:0), direction (bit 5, set for a
+       write) and reset epoch (bits 7:6)
    * - ``qos_high``
-     - 1
+     - 27
      - high priority
    * - ``len``
-     - 5
+     - 32:28
      - flits in the packet, header included
    * - ``resp_count``
-     - 9
-     - responses this packet produces (1, or the destinations of a
-       multicast copy)
+     - 41:33
+     - responses this packet produces (1, or the destinations of a multicast
+       copy)
    * - ``last``
-     - 1
+     - 42
      - last packet of its burst
    * - ``addr``
-     - 32
+     - 74:43
      - tile-local byte address of the packet's first byte
    * - ``beats``, ``size``, ``burst``
-     - 8, 3, 2
+     - 82:75, 85:83, 87:86
      - the target burst's AxLEN, AxSIZE and AxBURST
    * - ``bytes``
-     - 9
+     - 96:88
      - bytes covered by the packet, 1 to 256
    * - ``prot``
-     - 3
+     - 99:97
      - AxPROT
    * - ``resp``
-     - 2
-     - status of a response
+     - 101:100
+     - status of a response, coded as in AXI
    * - ``route``
-     - 13
+     - 114:102
      - candidate outputs, escape output and escape dateline VC at the router
        that receives the flit, and the multicast dateline VC of each network
        output
    * - ``mc``
-     - 11
+     - 125:115
      - multicast copy kind, band start and band rows
 
 Fields that a packet type does not use, and the reserved bits, are zero. A
@@ -636,14 +814,16 @@ destination tile. The path chosen among the minimal ones is free.
 ======================
 
 Each injection path (requests from the initiator port, responses from the
-target port) has a token bucket in flits. When ``QOS_EN`` is set, a header is
-injected only when the bucket holds at least one token, every injected flit
-takes one token, and the bucket gains ``RATE`` / 256 tokens per network cycle
-up to ``DEPTH``. The count may go negative by one packet at most. With
-``QOS_EN`` clear injection is not limited. Requests whose AxQOS is at or above
-``QOS_THRESH`` are high priority, and responses take the priority of their
-request. High priority orders headers only, never body flits of a packet that
-already holds a channel, so every packet is served within a bounded time.
+target port) has a token bucket in flits, set by the registers of the tile
+that injects (``QOS_CTRL`` bit 0 and ``QOS_REQ`` for requests, bit 1 and
+``QOS_RSP`` for responses). When ``QOS_EN`` is set, a header is injected only
+when the bucket holds at least one token, every injected flit takes one token,
+and the bucket gains ``RATE`` / 256 tokens per network cycle up to ``DEPTH``.
+The count may go negative by one packet at most. With ``QOS_EN`` clear
+injection is not limited. Requests whose AxQOS is at or above ``QOS_THRESH``
+are high priority, and responses take the priority of their request. High
+priority orders headers only, never body flits of a packet that already holds
+a channel, so every packet is served within a bounded time.
 
 Priority is applied at the choices listed below. Every other queue of the
 ports and crossings keeps arrival order, so packets of one direction leave a
@@ -742,8 +922,8 @@ Registers are accessed as whole words at addresses that are multiples of 4.
 Any other address, and offsets 0x18 and 0x1C of a multicast entry, complete
 with PSLVERR. Writes honour PSTRB byte by byte in RW and W1C registers. A
 write to a read-only register is ignored and completes without error. PPROT
-is ignored. The port inserts no wait states, and PREADY is low while the tile
-reset is asserted. ``MC_BASE`` and ``MC_MASK`` hold the address bits below
+is ignored. The port inserts no wait states. PREADY is low while the tile reset is
+asserted and rises at the first tile clock edge after it ends (section 4). ``MC_BASE`` and ``MC_MASK`` hold the address bits below
 ``axi_addr_width``, and ``MC_MAP`` holds the bits of existing tiles. The other
 bits are reserved. ``CONFIG`` reports the request network's configuration.
 

@@ -87,7 +87,7 @@ edge. It checks the credit invariant, overflow and deadlock freedom. The results
      - 37,379
      - fails as required: deadlock
    * - claim rule (``vct_claim.m``)
-     - 40
+     - 45
      - pass
    * - no claim rule
      - 74
@@ -95,8 +95,11 @@ edge. It checks the credit invariant, overflow and deadlock freedom. The results
 
 The ring model uses two-flit packets travelling two hops, a fixed-priority
 arbiter when the adaptive VC is present, and no link stage with the adaptive
-VC, so that every run ends within five minutes. With the claim rule a
-full-size packet waits at most 12 cycles in the claim model.
+VC, so that every run ends within five minutes. The claim model decides the
+claim from the admit flag of the cycle in which the header waits, as a
+waiting header checks its registered target (Waratah-NoC Microarchitecture,
+section 4.1). With the claim rule a full-size packet waits at most 12 cycles
+in the claim model.
 
 4. Decisions
 ============

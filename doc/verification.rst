@@ -88,9 +88,10 @@ Every test is a text file in ``dv/tests/cases`` with a fixed seed. The CI set
    * - random_full
      - every size and burst type, backpressure on every AXI channel, SLVERR
        and DECERR ranges, decode errors, three IDs per source and two resets
-       of both domains in traffic, each asserted once half of its phase's
-       transactions have completed, so the schedule follows the run length
-       of every build
+       of both domains in traffic, each asserted once half of the last group
+       of its phase has completed, so the schedule follows the run length of
+       every build. The directed error transactions of the first phase form
+       a group of their own, which completes before the reset is armed.
    * - widths
      - every burst type, size and length from aligned and unaligned starts,
        sparse and random strobes, narrow reads of each lane
@@ -100,6 +101,11 @@ Every test is a text file in ``dv/tests/cases`` with a fixed seed. The CI set
    * - w_early
      - W beats offered up to eight cycles before their AW; a W beat taken
        before its AW fails any test
+   * - mcast_overlap
+     - windows of entries 1 (disabled), 3 and 5 over one tile's network region.
+       A write and a read through the shared address must take entry 3, then
+       entry 5 once 3 is disabled, then the tile itself, followed by a
+       read-back at every tile
    * - mcast_table_change
      - a window rewritten over APB while the later packets of its 2 KB burst
        are still sent, which must reach the set taken at decode
@@ -198,7 +204,7 @@ ratio to the network clock are all run.
      - 0
      - 6
      - network
-     - random_short
+     - mcast_random_wide
    * - 2x2
      - 128
      - 128
@@ -392,13 +398,56 @@ target with ``known_miss`` (``throughput``, ``full_write`` or ``broadcast``),
 which prints its figure as a known miss instead of failing. No test names one
 at present, because every target is met.
 
+The two throughput tests warm up for 1,000 cycles before their 20,000-cycle
+window. The harness prints the rate of every 500 cycles of the warm-up. In a
+probe of both seeds on perf8x8 with a warm-up of 4,000 cycles, given in the
+table below, the rate settled within the first 1,000 cycles, and the later
+steps stayed within 3 % of the settled rate. Rates are in flits per tile
+per cycle. The probe took 208 and 221
+processor seconds for about 5,700 network cycles each, so the warm-up that
+was cut from 3,000 cycles saves about 75 processor seconds in each test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12 12 12
+
+   * - Test, warm-up cycles
+     - 0 to 500
+     - to 1,000
+     - to 1,500
+     - to 2,000
+     - to 2,500
+     - to 3,000
+     - to 3,500
+     - to 4,000
+   * - ``perf_uniform``, seed 20
+     - 0.561
+     - 0.671
+     - 0.663
+     - 0.671
+     - 0.679
+     - 0.674
+     - 0.672
+     - 0.666
+   * - ``perf_transpose``, seed 21
+     - 0.446
+     - 0.512
+     - 0.518
+     - 0.520
+     - 0.521
+     - 0.513
+     - 0.518
+     - 0.516
+
 ``perf_mcast_stream`` runs in ``make perf`` only, on perf8x8. Tile 0 streams
 256-byte broadcasts through a window that holds every tile, with 32 writes
 outstanding and 16 IDs, and then every tile does the same. Each run warms up
-for 1,000 cycles and counts the packets that reach the target ports over the
-next 4,000. A broadcast leaves one packet at every tile, so the packets over
-the number of tiles give the broadcasts accepted. The specification sets no
-target for this rate, so the test prints a figure and judges nothing.
+for 1,000 cycles and counts the packets that reach the target ports and the
+write acks that reach the sources over the next 4,000. A broadcast leaves one
+packet at every tile and returns one ack from each, so either count over the
+number of tiles gives broadcasts, delivered or acknowledged. Each window gets
+its own stall causes. The specification sets no target for these rates, so
+the test prints figures and judges nothing.
 
 3.5 Run time
 ------------
@@ -411,9 +460,11 @@ harness, the reference model and the tile models together. The falling clock
 edges take under 1 % of the evaluation time. Without assertions the 8x8
 network simulates about 65 network cycles per processor second when idle and
 25 to 29 under saturating traffic, so each throughput run of about 23,000
-cycles costs 13 to 15 processor minutes. With assertions the simulator moves
-to its assertion engine, which runs the 8x8 network at about 9 cycles per
-processor second (``smoke`` on 8x8, 760 cycles in 88 s).
+cycles with its former 3,000-cycle warm-up cost 13 to 15 processor
+minutes. With assertions the simulator moves to its assertion engine, which
+ran the 8x8 network at about 9 cycles per processor second (``smoke`` on
+8x8, 760 cycles in 88 s) before the assertions were regrouped (section 9.3),
+and at about 18 after (43 s in the measurement of section 9.1).
 
 The table below gives what each option or change did to the processor time
 of the same run or build. The machine was shared at load averages of 14 to 30
@@ -515,16 +566,16 @@ runs with the design's assertions.
      - 8
      - none, asynchronous tile clock
    * - 16x16
-     - 2
+     - 1
      - ``-O2``, synchronous tile clock, AXI width 256
    * - perf8x8
      - 4
      - ``-O2``, no assertions, the four performance tests of section 3.4
    * - 4x4, 1x7, 2x2
-     - 27, 26, 37
+     - 31, 28, 42
      - none
    * - 3x5, 1x1
-     - 17, 14
+     - 19, 14
      - none
    * - 5x1, 4x3, 7x1
      - 7, 6, 6
@@ -536,7 +587,7 @@ runs with the design's assertions.
 The table above predates the tests below, whose processor times were measured
 on the same loaded machine. Together they add about 9 processor minutes to
 ``make test-top``. ``perf_mcast_stream`` runs in ``make perf`` only and took
-470 processor seconds.
+458 processor seconds.
 
 .. list-table::
    :header-rows: 1
@@ -547,10 +598,11 @@ on the same loaded machine. Together they add about 9 processor minutes to
      - Processor time (s)
    * - random_full
      - 4x4, 3x5
-     - 19, 21
+     - 19, 16
    * - err_capture
      - 4x4, 3x5, 1x7, 2x2
-     - 93, 204, 40, 16
+     - 93, 204, 40, 16; 105, 177, 57, 28 after its cut, at a load of 30 to
+       50 (section 9.2)
    * - qos_starve
      - 4x4
      - 60
@@ -565,8 +617,104 @@ on the same loaded machine. Together they add about 9 processor minutes to
      - 7, 7
    * - reset_open_time
      - 2x2
-     - 2 (fails at its first error); 131 on 1x7, where it passes and is not
-       in the CI list
+     - 20; 57 on 1x7, where it is not in the CI list
+
+The processor time of a top-level run follows its network cycles, at about
+25 cycles per processor second on 4x4 and 3x5, 120 on 2x2 and 9 on 8x8 with
+assertions, and every run spends about 250 cycles on reset, the register
+checks at its start and the 200-cycle drain at its end. The stimulus of the
+tests below was therefore cut to what their checks need. Each still passes
+and hits every cover point that it hit before (``err_capture`` on 1x7 and
+``reset_long_hold`` also hit ``tile_reset_target_in_traffic`` now), and
+section 9.2 gives the measured cycles and processor times.
+
+- ``err_capture`` runs its independent cases side by side, because each tile
+  captures its own errors. The cases that raise an error at the target send
+  to the middle tile, which is the far tile of tile 0 and holds the error
+  ranges, from tiles 0 to 3, and the decode, clean-burst and later-error cases
+  follow from tiles 0, 1, 2 and the last tile. The resets and the captures
+  around them stay in order on tile 0. The counts of every cover point were
+  the same as before on 2x2.
+- ``mcast_broadcast`` sends its five broadcasts at once instead of one after
+  another. The link monitor counts the links of each broadcast by its source
+  and address, so the link check is unchanged. The latencies that it prints
+  under the heading of multicast latency are now those of five broadcasts
+  at once. They are figures only on 4x4 and 8x8, and ``perf_broadcast``
+  measures and judges the isolated latency on perf8x8.
+- ``reset_long_hold`` holds tile 0 in reset for 5,000 cycles instead of
+  20,000, and the other tiles send 90 transactions each instead of 350, so
+  that their traffic still spans the reset at the same rate. Tile 3 answers
+  four reads at a time after 100 tile cycles each, so the reads that tile 0
+  has outstanding (35 in the run) are answered within about 1,500 network
+  cycles of the reset, and the rest of the hold keeps the other traffic
+  going.
+- ``reorder`` answers the far reads after 100 tile cycles instead of 300.
+  The reads to the east and north tiles still return before the far read of
+  the same ID, and every cover count of the run was the same as before.
+- ``mcast_random_wide`` also carries the unicast random traffic of the 16x16
+  build, which ``random_short`` sent in a run of its own. Both runs are
+  judged by the same reference model, link monitor and assertions, and the
+  multicast mix already sends about 70 % of its transactions as unicast
+  bursts of the same generator and size class. The 256 bursts of
+  ``random_short`` (one from every tile to a random tile) now start at reset
+  beside the window set-up, so every initiator port still has a request
+  waiting when it opens. The largest build therefore pays for its reset,
+  register checks and drain once instead of twice. ``random_short`` still
+  runs on 8x8.
+
+``mcast_hold`` keeps its hold of 10,000 cycles, which is the length that the
+requirements give for a held branch. ``mcast_hold_short`` keeps its hold of
+1,500 cycles. With 1,000 it failed,
+because the other traffic on 8x8 was still open at cycle 1,000 and had
+completed by cycle 1,100.
+
+``reset_response_crossing`` is no longer in the 2x2 list, because
+``reset_open_time`` in that list runs its stimulus with the same seed and
+judges the port opening too. Both logs were the same line for line apart
+from the test name and cover list (8,250 cycles each). The test can still be
+run by name.
+
+``make test-top`` starts the runs of ``TOP_LONG`` in ``dv/top.mk`` first,
+longest first, so that a two-core run does not end on one of them alone. The
+list holds six of the eight 8x8 runs, ``err_capture`` on 3x5,
+``mcast_hold``, ``err_capture`` and ``qos_starve`` on 4x4 and
+``reset_long_hold`` on 2x2, in the order of their processor times in
+section 9.2 and in the table below, which gives the 8x8 runs measured at
+load averages of 30 to 50. ``smoke``, ``reorder`` and ``power_on`` were
+timed later, alone and at load averages of 17 to 35, on the 8x8 build of a
+CI measurement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Test on 8x8
+     - Network cycles
+     - Processor time (s)
+   * - mcast_hold_short
+     - 2,022
+     - 337
+   * - mcast_broadcast, after its cut
+     - 901
+     - 133
+   * - mcast_random_short
+     - 1,374
+     - 223
+   * - random_full
+     - 1,219
+     - 212
+   * - random_short
+     - 340
+     - 54
+   * - smoke
+     - 760
+     - 124
+   * - reorder, after its cut
+     - 509
+     - 77
+   * - power_on
+     - 325
+     - 50
 
 3.6 Single-domain resets
 ------------------------
@@ -678,12 +826,12 @@ and every checker of section 2.
      - tile 0 is reset with nine writes queued at tile 3 (ready 5 %); its
        next write to the block of the last one must land after it
    * - reset_response_crossing
-     - 2x2
+     - 2x2, as ``reset_open_time``
      - five resets of 6 cycles of tile 3 while every tile reads 256-byte
        blocks from it; every read gets exactly one response
    * - reset_long_hold
      - 2x2
-     - tile 0 held in reset for 20,000 cycles with at least 32 reads
+     - tile 0 held in reset for 5,000 cycles with at least 32 reads
        outstanding to tile 3, while the other tiles keep random traffic going
        and complete it
 
@@ -693,11 +841,8 @@ was performed. The reset tests give each source its own AxPROT
 (``prot=src``) where every tile reads one block, so that this is rarely
 needed.
 
-The interface specification does not say which ``ERR_STATUS`` bit an SLVERR
-from a target tile in reset sets. The model takes RESP, the bit of an error
-response from a target. Where the table of outcomes in its section 4 and the
-rules of its section 6.5 differ on a network reset, the model follows section
-6.5.
+An SLVERR from a target tile in reset sets RESP (interface specification,
+section 6.3), and the model sets that bit for it.
 
 Every test measures the opening of the ports after each reset and prints the
 longest, and a test that names ``open_time`` judges it (``reset_open_time``,
@@ -715,6 +860,26 @@ PREADY has been seen high, any later wait state fails the test, because the
 register port inserts none, in every test. ``reset_open_time`` repeats the
 stimulus of ``reset_response_crossing``, short resets of a target that every
 tile reads, with the opening judged.
+
+The reset epoch has two bits, so each tile reset reuses the epoch of the
+requests sent four resets earlier, and the port stays closed while responses
+of that epoch are still owed (interface specification, section 4). The
+testbench follows the epoch of every tile (one step per tile reset, zero after
+a network reset) and reads the epoch of every response header in the output
+register of the response router's local port. A header of the tile's current
+epoch seen between the tile reset and the opening is such a response, because
+no request of the new epoch can leave a closed port. That opening is timed
+from the last of these headers instead of from the reset input, against the
+same bound, and counts as ``port_opening_after_owed_responses``.
+``reset_open_time`` resets its target five times and needs this case at least
+once. The guard does not advance its epoch for a tile reset asserted before it
+has seen the tile up again, which takes about five network cycles after the
+previous reset ends. Such a reset is one reset for the guard. The initiator
+port opens only after the guard has seen the tile up (the open flag passes
+through the guard), so no request leaves the tile between the two resets, and
+one epoch step separates every request before them from every request after.
+The testbench does not model this, and no test asserts tile resets that close
+together.
 
 3.7 Multicast
 -------------
@@ -761,10 +926,12 @@ The multicast tests are listed below.
        a tile's network region, multi-packet, WRAP, FIXED and narrow writes,
        multicast reads, an empty set and a disabled window, same-ID writes to
        one block, then a read-back at every tile
-   * - mcast_random, mcast_random_short
+   * - mcast_random, mcast_random_short, mcast_random_wide
      - random windows (bitmap, rectangle with wrap and out-of-range bounds,
        empty, disabled) with multicast writes, multicast reads and unicast
-       traffic mixed at every tile
+       traffic mixed at every tile. mcast_random_wide, for the 16x16 build,
+       sends one transaction from each tile where mcast_random_short sends
+       two
    * - mcast_dateline
      - sources at x and y of 0 and ``num_x - 1``, ``num_y - 1`` with rows,
        columns and rectangles whose branches and trunks cross the datelines,
@@ -773,8 +940,8 @@ The multicast tests are listed below.
      - every tile of one column, then every tile, broadcasting at once, under
        the watchdog
    * - mcast_broadcast
-     - isolated 256-byte broadcasts from the four corners and the middle
-       tile, with the link count checked
+     - 256-byte broadcasts from the four corners and the middle tile at
+       once, with the link count of each checked
    * - mcast_hold, mcast_hold_short
      - the SRAM of tile 1 accepts nothing for 10,000 (4x4) or 1,500 (8x8)
        cycles after its own writes fill its ejection path, while a broadcast
@@ -803,7 +970,7 @@ the 4x3 build has three rows, so its halves hold two rows and one, with
    * - 8x8
      - mcast_random_short, mcast_broadcast and mcast_hold_short
    * - 16x16
-     - mcast_random_short
+     - mcast_random_wide
    * - perf8x8
      - perf_broadcast
 
@@ -914,17 +1081,69 @@ checked by a test of this section.
    * - 2, 10
      - A header that waited ``age_threshold`` cycles ranks as high.
      - Not visible at the ports.
+   * - 3.1
+     - ``irq_o`` is low while the tile reset is asserted and until it ends.
+     - The testbench compares ``irq_o`` only in register checks, which run
+       outside reset.
    * - 3.2
-     - The ports of ``wn_tile`` on their own (straps and link ports).
+     - The ports of ``wn_tile`` and ``wn_tile_top`` on their own: straps, link
+       valids low in reset, and tied inputs of a dimension of size 1.
      - Exercised only inside ``wn_noc``.
+   * - 3.3, 9.3
+     - Member order of the bus types and bit positions of the header fields.
+     - The testbench and the link monitor use the same types, so the positions
+       are not checked apart from them.
+   * - 5
+     - A burst decoded in the cycle of a write to its window entry, or between
+       two writes that rewrite it.
+     - The cycle of the decode inside the port is not visible, so no test is
+       made to place a decode there.
+   * - 6.1
+     - At most 32 read packets and 32 write packets are outstanding at an
+       initiator port.
+     - The slots are inside the port. ``read_stream`` and ``saturate_mixed``
+       keep up to 64 requests outstanding and check only that all of them
+       complete.
+   * - 6.3
+     - EXOKAY from the SRAM is read as OKAY.
+     - The SRAM model answers OKAY, SLVERR or DECERR only.
+   * - 6.4, 8
+     - The hazard hold of same-ID reads of one block, and a held request
+       blocking the later requests of its direction.
+     - Reads of one block return the same data in either order, and the
+       blocking shows only in timing. Same-ID writes are checked by the
+       read-back of ``same_id`` and ``mcast_directed``.
+   * - 7
+     - The point at which a write that starts early begins its W beats.
+     - The testbench allows the pause of such a write (``w_pause_early``) but
+       does not check when its W beats start.
+   * - 7
+     - At most ``targ_outstanding`` request packets are inside one target's
+       tile domain.
+     - The testbench counts the bursts outstanding at the SRAM only. Packets
+       queued inside the port are not visible.
+   * - 8
+     - Writes of different initiators to one block at the same time, including
+       multicast writes.
+     - The reference model issues them one after the other, so that every read
+       has one expected value.
+   * - 9.4
+     - Unicast packets take minimal paths only.
+     - No monitor follows unicast headers at the top level. The route unit
+       testbench checks the candidate outputs of every pair of tiles.
    * - 10
      - At each port choice a waiting low packet is passed by at most four high
        packets.
      - The choice is inside the port. ``qos_starve`` bounds the latency of low
        requests instead, with a bound of its own.
+   * - 10
+     - ``QOS_THRESH`` values other than its reset value, and responses taking
+       the priority of their request.
+     - The priority tests use AxQOS 0 and 15 with the threshold at 8, and
+       measure request latency only.
    * - 10, 12
-     - QoS settings reach the network domain two to three network cycles
-       after the write, and the bucket after a network reset.
+     - QoS settings reach the network domain two to three network cycles after
+       the write, and the bucket after a network reset.
      - Sub-cycle timing inside the crossing.
    * - 12
      - Precedence when several errors are reported in one cycle, and capture
@@ -986,11 +1205,20 @@ per class, eight shared packets and two link stages.
      - back-to-back streaming, contiguous packets at every output
    * - ``single:starve``
      - one-flit packets against a waiting full-size packet
+   * - ``single2:claim``
+     - twelve rounds of one-flit packets against full-size packets at a slow
+       east output, with two escape pairs. The test needs at least one cycle
+       in which a claimed VC can take its claimant.
    * - ``single:one_flit_train``
      - forty one-flit packets on one input VC to one output, each admitted and
        granted the switch in the same cycle. Every packet takes the adaptive
        VC, and packets that arrive in consecutive cycles leave in consecutive
        cycles.
+   * - ``single:admit_hold``, ``single2:admit_hold``
+     - three inputs share one output, so a west packet backs up and keeps the
+       west input's reads while the west header behind it is admitted on
+       another output. At least one such admission must occur, and each
+       packet is admitted and delivered once.
    * - ``single:mc_order``
      - a multicast copy whose late branches re-read from the header, more than
        ``max_pkt`` reads without its tail, while a unicast VC of the same input
@@ -1001,7 +1229,9 @@ per class, eight shared packets and two link stages.
 
 Every run also carries the router's assertions, among them that a downstream
 VC is busy exactly while an input VC holds it, from admission until its tail
-wins the switch.
+wins the switch. Every single-router run also checks that a unicast claimant
+asks in every cycle in which its claimed VC can take it, from the second
+cycle of its claim on.
 
 5. Unit tests
 =============
@@ -1048,7 +1278,9 @@ written from the unit's contract.
        network reset, the multicast queue credits
    * - ``test-cdc-reset-cut``
      - the error response case with the tile's answer cut in mid-packet behind
-       complete ones, which fails and is listed in the known issues
+       complete ones and the response credits held, where a new request must
+       wait until every error response of the reset has entered the injection
+       queue
    * - ``formal-sim``
      - the formal checkers of the input buffer bound into its testbench, with
        and without multicast VCs
@@ -1118,10 +1350,10 @@ The outcome of the last run is given in the table below.
    * - Outcome
      - Rows
    * - killed by the catching test
-     - 38
+     - 41
    * - proved equivalent (``make mutants-equiv``)
-     - M030, M041, M048, M055 and M059 (eqy), and M009, M021, M022, M036,
-       M050, M054 and M058 (SymbiYosys miter, abc pdr)
+     - M030 and M055 (eqy), and M004, M009, M021, M022, M036, M041, M048,
+       M050, M054, M058 and M059 (SymbiYosys miter, abc pdr)
    * - killed by a new check
      - M018, by the check of unused request header fields in ``test-rob``,
        M035, by ``test-xbar``, M045, by the error response case of
@@ -1129,10 +1361,12 @@ The outcome of the last run is given in the table below.
        of unicast VCs in ``test-inbuf``
    * - removed, line gone
      - M002, whose line left the input buffer when its occupancy began to
-       count credits, and M024, whose line in the target port changed when
-       the first W beat of a burst began to issue in the cycle that starts it
+       count credits, M024, whose line in the target port changed when
+       the first W beat of a burst began to issue in the cycle that starts
+       it, and M015 and M025, whose lines tied the flush input of a FIFO
+       that no longer has one
    * - waived
-     - M004 and M028
+     - M028
 
 The rows per unit are listed below, with removed rows left out.
 
@@ -1148,8 +1382,8 @@ The rows per unit are listed below, with removed rows left out.
    * - ``wn_inbuf``
      - 7
      - 5
-     - 1
-     - 1
+     - 2
+     - 0
    * - ``wn_route``
      - 2
      - 2
@@ -1165,36 +1399,6 @@ The rows per unit are listed below, with removed rows left out.
      - 1
      - 1
      - 0
-   * - ``wn_vcalloc``
-     - 6
-     - 3
-     - 2
-     - 1
-   * - ``wn_swalloc``
-     - 2
-     - 1
-     - 1
-     - 0
-   * - ``wn_outport``
-     - 3
-     - 2
-     - 1
-     - 0
-   * - ``wn_mc_route``
-     - 2
-     - 2
-     - 0
-     - 0
-   * - ``wn_mc_next``
-     - 6
-     - 6
-     - 0
-     - 0
-   * - ``wn_mc_split``
-     - 4
-     - 2
-     - 2
-     - 0
    * - ``wn_qos``
      - 1
      - 1
@@ -1206,8 +1410,8 @@ The rows per unit are listed below, with removed rows left out.
      - 1
      - 0
    * - ``wn_rob_rd``
-     - 2
-     - 2
+     - 1
+     - 1
      - 0
      - 0
    * - ``wn_rob_list``
@@ -1225,11 +1429,6 @@ The rows per unit are listed below, with removed rows left out.
      - 1
      - 0
      - 0
-   * - ``wn_ni_targ_rdata``
-     - 1
-     - 1
-     - 0
-     - 0
    * - ``wn_cdc_pack``
      - 1
      - 1
@@ -1240,14 +1439,9 @@ The rows per unit are listed below, with removed rows left out.
      - 0
      - 2
      - 0
-   * - ``wn_cdc_ini_guard``
+   * - ``wn_ram_1r1w``
      - 1
-     - 0
      - 1
-     - 0
-   * - ``wn_cdc_targ_guard``
-     - 3
-     - 3
      - 0
      - 0
    * - ``wn_csr``
@@ -1255,24 +1449,81 @@ The rows per unit are listed below, with removed rows left out.
      - 2
      - 0
      - 0
-   * - ``wn_ram_1r1w``
+   * - ``wn_vcalloc``
+     - 11
+     - 8
+     - 2
      - 1
+   * - ``wn_mc_split``
+     - 4
+     - 2
+     - 2
+     - 0
+   * - ``wn_mc_next``
+     - 6
+     - 6
+     - 0
+     - 0
+   * - ``wn_mc_route``
+     - 2
+     - 2
+     - 0
+     - 0
+   * - ``wn_cdc_targ_guard``
+     - 3
+     - 3
+     - 0
+     - 0
+   * - ``wn_cdc_ini_guard``
      - 1
      - 0
+     - 1
+     - 0
+   * - ``wn_outport``
+     - 3
+     - 2
+     - 1
+     - 0
+   * - ``wn_swalloc``
+     - 2
+     - 1
+     - 1
      - 0
    * - total
-     - 56
-     - 42
-     - 12
-     - 2
+     - 59
+     - 45
+     - 13
+     - 1
 
-Two survivors are waived. M004 sets the input register's tail flag to one in
-reset. The flag is read only together with the valid flag, except on a read
-of an empty VC, which the router never issues. A miter proof with that
-assumption did not finish within eight minutes. M028 turns a header high one
-cycle after its age reaches ``age_threshold`` instead of at that cycle. No test
-observes the cycle at which a header turns high, and the service bound of the
-microarchitecture, section 4.3, holds either way.
+One survivor is waived. M028 turns a header high one cycle after its age
+reaches ``age_threshold`` instead of at that cycle. No test observes the cycle
+at which a header turns high, and the service bound of the microarchitecture,
+section 4.3, holds either way.
+
+M004 sets the input register's tail flag to one in reset and is proved
+equivalent (``make mutants-equiv-M004``), so no test can kill it. A unicast VC
+copies the element in the input register, tail flag included, into an empty
+front or second place whether or not a flit has arrived, but reads that place
+only once its valid flag is set, and the flit that sets the valid flag also
+sets the tail flag. The first proof left about 1,900 registers uncut and did
+not finish. A proof that cut every register but the input register's valid and
+tail flags failed one step after reset, and its counterexample differs only in
+the next state of the tail bits of an empty VC's front and second elements,
+which no read sees. The proof now keeps those tail bits, the front, second and
+stage-1 view valid flags and the pending reads of both copies as registers
+from reset, and cuts every other register into a shared input and a compared
+output. Its make target took 127 processor seconds (218 s wall at a load of
+about 33), and it runs in CI with the other proofs.
+
+M041, M048 and M059 are proved by a miter built as for M050, which cuts
+every register of the unit into a shared input and a compared output, so the
+two copies must agree from any state. eqy proved them before by splitting
+the unit into one partition per matched bit and starting a Yosys process for
+each (2,814 partitions for ``wn_outport``), and the miter takes seconds where
+eqy took minutes. The two rows of the VC allocator, M030 and M055, stay on
+eqy. Their miter of the unit's 40,000 cells spent nine minutes of wall time
+in Yosys before abc pdr started, and pdr had not decided it two minutes
+later, when it was stopped.
 
 The waived rows and their reasons are listed in ``dv/mutants/waivers.tsv``.
 ``make mutants`` does not run a waived survivor, because its run cannot
@@ -1517,17 +1768,18 @@ the proof tool reports, and eqy ran with two jobs.
 ================
 
 ``make formal`` runs every SymbiYosys job listed in ``FORMAL_JOBS`` of
-``dv/formal/formal.mk``, and ``make formal-ci`` runs the jobs that finish in
-a few minutes each on one core. A failed, undecided or timed-out job fails
-either target. Each harness drives its unit from an environment that obeys
-the credit protocol and whole-packet admission. The jobs are listed below
-with the results and wall times of their last runs. The times were taken on a
-shared machine of 8 cores under a load average of 20 or more, so they are
-upper bounds.
+``dv/formal/formal.mk``, and ``make formal-ci`` runs the jobs of
+``FORMAL_CI_JOBS``, those that finish in a few processor minutes each. A
+failed, undecided or timed-out job fails either target. Each harness drives
+its unit from an environment that obeys the credit protocol and whole-packet
+admission. The jobs are listed below with the results and times of their last
+runs, in processor seconds where these were taken and otherwise as wall time.
+The runs shared the 8-core machine with other work, the router and network
+runs under a load average of 25 to 50, so the wall times are upper bounds.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 48 20 14
+   :widths: 18 44 20 18
 
    * - Job
      - Properties
@@ -1552,42 +1804,75 @@ upper bounds.
        region, and its header read in its arrival cycle
      - all reached by step 6
      - 4 s
+   * - router prove_credits
+     - the credit rules of every input and output (``f_out_credits``,
+       ``f_in_credits``) with the upstream count rule ``f_up_left``
+     - proved (k-induction, depth 4)
+     - 229 processor s, 15 min
    * - router bmc
      - every property of section 7.2, traffic on three inputs
      - bounded, depth 6
-     - 38 min
-   * - router pair
-     - every property of section 7.2, traffic on the local and north inputs
-     - bounded, depth 6
-     - 13 min
+     - 283 processor s, 17 min
    * - router cover
      - a marked and a lone multicast packet of two or more branches leave
-       completely, and a marked multicast flit is freed while a branch is
-       still to send
+       completely, a marked multicast flit is freed while a branch is still
+       to send, and a multicast region is used by a second packet
      - all reached by step 5
-     - 17 min
+     - 100 processor s, 4 min
+   * - net prove_links
+     - the credit rule of the 16 links (``f_link_credits``)
+     - proved (k-induction, depth 3)
+     - 245 processor s, 9 min
    * - net bmc
      - every property of section 7.3 and of the four routers
-     - not decided (see below)
-     - over 45 min
+     - bounded, depth 7
+     - 1,059 processor s, 26 min
+   * - net bmc_lone
+     - the lone-packet order and bound rules of the network and the
+       lone-packet order, release and bound rules of the four routers, with
+       traffic of lone packets only
+     - bounded, depth 11
+     - about 700 processor s to read, then 2,636 s to step 10
+   * - net cover_lone
+     - a lone packet ejected completely at the tile two links away, and a
+       lone multicast packet ejected at two tiles
+     - both reached, by step 10
+     - 967 processor s, 24 min
+   * - net bmc_far
+     - as ``net:bmc_lone``, with lone packets injected at tile 0 only
+     - bounded, depth 12
+     - 1,249 processor s, 24 min
 
-The input buffer harness ``fv_inbuf`` has 3 unicast VCs, 8 slots, 128-bit
-flits and packets of 1 to 3 flits. The router and network harnesses are
-described in sections 7.2 and 7.3. The three network properties of the
-requirements are covered as follows:
+The three network properties are checked as follows:
 
-* no loss or duplication, by the copy counts and the followed packets of the
-  router (section 7.2), and on the network by its marked packet (section
-  7.3, not yet decided);
-* multicast release only after every branch, by ``f_mc_credit`` and
-  ``f_mc_free`` of the input buffer (section 7.1) and by the release checks of
-  the router;
-* delivery within the bound of the microarchitecture, section 4.3, rule 4, by
-  the lone-packet checks of the router, and on the network by its lone-packet
-  checks (not yet decided).
+* No loss or duplication is checked by the copy counts and the followed
+  packets of the router (section 7.2), and on the network by its marked
+  packet and lone packet (section 7.3).
+* Multicast release only after every branch is checked by ``f_mc_credit``
+  and ``f_mc_free`` of the input buffer (section 7.1) and by the release
+  checks of the router, which ``net:bmc_lone`` also runs at every router
+  that a lone packet crosses.
+* Delivery within the bound of the microarchitecture, section 4.3, rule 4,
+  is checked by the lone-packet checks of the router and of the network.
+  Only the lone-packet jobs of the network reach the ejection of a packet
+  at another tile (section 7.3).
 
-The router and network proofs are bounded. Their depths and what they leave
-out are given in section 7.3 and in the known issues.
+Of ``make formal-ci``, the router and network jobs took 757 processor
+seconds (229, 283 and 245) and the six input buffer jobs about 110. Processor
+times move with the machine's load, and an earlier run of
+``net:prove_links`` took 362 seconds. A run of nine jobs with
+``router:cover`` in place of ``net:prove_links`` took 727 processor seconds
+in 18 minutes at ``-j3``.
+The router and network jobs run in the reduced proof configuration of
+section 7.2. The credit rules are proved unbounded there, and every other
+router and network property is bounded. Their depths and what they leave out
+are given in sections 7.2 and 7.3 and in the known issues.
+
+``make formal`` adds ``inbuf:bmc``, ``router:cover``, ``net:bmc`` and the
+three lone-packet jobs of section 7.3 (``net:bmc_lone``,
+``net:cover_lone`` and ``net:bmc_far``). The lone jobs are kept out of
+``make formal-ci``, because each takes more processor time than the whole
+CI list, and none of them replaces a job there.
 
 7.1 Multicast input buffer
 --------------------------
@@ -1681,15 +1966,66 @@ left out of both targets.
 7.2 Router
 ----------
 
-The harness ``fv_router`` is one router of a 2x2 torus with one VC per
-class (one adaptive VC, one escape pair and one multicast pair, five VCs per
-input), 512-bit flits and two shared packets, the smallest buffer the
-configuration allows (35 flits per input). Packets have 1 or 2 flits and
-traffic enters on the local, east and north inputs, which is enough for two
-inputs to meet on every output. Only the header fields that the router reads
-and the mark and index bits are free. Registers without a reset start at
-zero, so the tied-off data bits stay constant. A start from a random
-register state is left to the simulation runs.
+The router and network harnesses run the smallest configuration in which
+every class of VC is present, reduced further where the checked properties do
+not look. The table below gives the proof configuration beside the default
+and what each reduction leaves out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 26 14 40
+
+   * - Parameter
+     - Proof configuration
+     - Default
+     - Left out of the proofs
+   * - torus
+     - 2x2
+     - 8x8
+     - paths of more than one hop in a dimension, and rings of three or
+       more routers
+   * - flit width
+     - 128 bits
+     - 256 bits
+     - payload and byte-enable values, which are tied to zero except the
+       header fields that the router reads, the mark and index bits and two
+       map bits on the network. The input buffer proofs compare data (section
+       7.1).
+   * - VCs per input
+     - 5 (one adaptive VC, one escape pair, one multicast pair)
+     - 6
+     - a second adaptive VC
+   * - shared packets
+     - 2
+     - 4
+     - only the size of the shared pool
+   * - longest packet
+     - 2 flits
+     - 9 flits
+     - body flits between head and tail, and the switch order's move after
+       ``max_pkt`` reads of a longer packet
+   * - input buffer
+     - 14 flits (2 per VC and 4 shared)
+     - 90 flits
+     - a full buffer, which needs more steps than the bounded jobs reach
+   * - ejection buffer
+     - 4 flits
+     - 18 flits
+     - as above
+   * - link stages
+     - 0
+     - 0
+     - links with stages
+
+The longest packet is shortened by the define ``WN_FORMAL_DATA_FLITS``,
+which the package function ``data_flits_max`` returns in place of the packet
+size divided by the flit width. Only the router and network jobs set it, so
+every other build is unchanged. Packets have 1 or 2 flits, and traffic
+enters the router on the local, east and north inputs, which is enough for
+two inputs to meet on every output. Registers without a reset start at zero,
+so the tied-off data bits stay constant. A start from a random register
+state is left to the simulation runs. The harnesses bind to no internal
+signal of the router. Every property reads the router's ports only.
 
 The checker ``fv_router_check`` keeps the environment at the ports:
 
@@ -1715,7 +2051,12 @@ proof and as a concurrent assertion in simulation.
    * - ``f_out_credits``, ``f_in_credits``, ``f_in_credit_vc``
      - credits plus flits on the link plus flits held downstream equal the
        buffer size on every output, the same on every input against the
-       upstream count, and a credit names a VC that holds a flit
+       upstream count, and a credit names a VC that holds a flit. The sums
+       are taken in the 9-bit width of the counters.
+   * - ``f_up_left``
+     - the upstream model of each input VC is busy exactly while flits of its
+       packet are still to come. This rule of the checker's own state makes
+       the input credit rule inductive.
    * - ``f_out_frame``, ``f_out_route``
      - packets on each output VC are whole and in order of head, body and
        tail, and every unicast header leaves on a minimal output
@@ -1746,18 +2087,42 @@ proof and as a concurrent assertion in simulation.
 The lone-packet checks need no mark, because every output flit while the
 packet is followed is one of its copies, so they also run in simulation.
 
-The router jobs run with every property. The three-input harness passed
-steps 0 to 5 (depth 6) in a run to depth 8 that was stopped during step 6,
-after 22 minutes in step 5 alone. The two-input harness passed the same steps
-in 19 minutes and had not finished step 6 after a further 31 minutes. The
-cover job reached both multicast packets leaving completely in step 4 and a
-freed flit with a branch still to send in step 5, before and after the
-registered read update of the input buffer (14 minutes the second time). The
-two-input job was also rerun to depth 6 after that change and passed in 13
-minutes. By step 5 a header that
-entered in step 1 has left its first output and a second flit can follow, so
-these depths check the first hop of one or two packets and the bound of the
-header flit, but no reuse of a multicast region and no full buffer.
+The job ``router:bmc`` checks every property and passed to depth 6 (steps 0
+to 5). Step 5 takes more than half of its processor time, and each further
+step takes several times as long as the one before. A run of the two-input
+harness spent over 7 processor minutes in step 6 and was stopped, so no
+deeper run is in either target. The cover job reaches both multicast packets
+leaving completely and a second multicast header in a region freed by the
+packet before it (``c_mc_reuse``) in step 4, and a freed flit with a branch
+still to send in step 5. Depth 6 therefore checks the first hop of one or two
+packets, the reuse of a multicast region by a one-flit packet and the bound
+of the first flits of a lone packet. It reaches no full buffer, which needs
+at least 15 steps at one input.
+
+The job ``router:prove_credits`` proves ``f_out_credits``, ``f_in_credits``
+and ``f_up_left`` unbounded, by k-induction of depth 4 with the Yices solver.
+Two additions to the checker make the credit rules inductive. ``f_up_left``
+ties the upstream model's count of flits still to come to its busy flags,
+and the flits held downstream of each output are counted in one counter
+beside the per-VC counts, so the output rule does not depend on the VC
+numbers on the link, which ``f_out_frame`` checks. Without them the
+induction failed. Two short runs of abc pdr on the credit rules, one before
+and one after the additions, were stopped after 12 and 2 minutes undecided.
+The copy, release, order and bound rules are not proved unbounded. Their
+induction needs strengthening invariants over the lists, counts and regions
+of every input buffer and the charges, claims and busy bits of every output
+port, which would bind to internal names of the router and are not written.
+
+The lone-packet rules were also run unbounded with traffic of lone packets
+only (the harness parameter ``LoneOnly``, section 7.3), so that the router
+holds at most one packet. The job ``router:prove_lone`` (abc pdr) was stopped
+undecided after 36 minutes. The job ``router:kind_lone`` (k-induction of
+depth 8) passed its base case and was stopped in its induction step after 20
+minutes. Without the invariants above, the induction starts from router
+states that no run reaches. Neither job is in a make target. Rule 1 of the
+microarchitecture, section 4.3, gives 90 cycles in the proof configuration,
+far beyond every depth reached, so the service bound under load is not
+proved on the router.
 
 7.3 2x2 network
 ---------------
@@ -1782,7 +2147,7 @@ properties below.
    * - ``f_link_credits``
      - on every one of the 16 links, the upstream credit count plus the flit
        on the link plus the downstream buffer occupancy plus the credit on the
-       link equal the buffer size
+       link equal the buffer size, summed in the 9-bit width of the counters
    * - ``f_net_order``, ``f_net_lost``
      - the marked packet (one in the network at a time) is ejected at every
        tile of its set and at no other, each flit exactly once and in order,
@@ -1792,12 +2157,60 @@ properties below.
        flit within 9 cycles of its injection (section 4.3 of the
        microarchitecture, three cycles for each of up to three routers)
 
-The job ``net:bmc`` has not checked a step yet. Reading and flattening the
-four routers took 32 minutes under the machine's load, and a first run was
-stopped while the model was being prepared. A second run had not finished
-reading the routers after 16 minutes. A packet needs at least eight steps to
-cross one link and be ejected, so none of these properties is proved on the
-network.
+The job ``net:prove_links`` proves ``f_link_credits`` on all 16 links by
+k-induction of depth 3, with no strengthening rule. The credit count of an
+output port, the flit in its output register, the occupancy of the input
+buffer at the far end and the credit it returns move together, one step at
+a time, so the sum is preserved by every step of the two routers. Reading
+and flattening the four routers took 218 of its 245 processor seconds.
+
+The job ``net:bmc`` passed steps 0 to 6 (depth 7) in 639 processor seconds,
+516 of them for reading and flattening the four routers. In an earlier run
+to a greater depth, step 6 took several times as long as steps 0 to 5
+together, and step 7 had not finished 25 minutes after step 6. By step 6 a
+header injected in step 1 has crossed one link, so the run checks the link
+credit rule, and the lookahead route, admission and framing that each router
+sends its neighbours (``f_env_in`` and ``f_env_out`` of the neighbour's
+checker). No packet reaches another tile within the depth, so the order,
+loss and bound rules of the network are checked only on the ejection port
+of the injecting tile.
+
+The lone jobs set the harness parameter ``LoneOnly``. A header is then
+injected only alone into an idle network, after the lone packet before it
+has been ejected at every tile of its set, so the traffic is a sequence of
+lone packets. The lone-packet rules follow exactly such packets. Both bmc
+jobs keep ``f_net_lone_order`` and ``f_net_lone_bound`` of the network and
+``f_lone_order``, ``f_lone_release`` and ``f_lone_bound`` of every router,
+so the order, the multicast release and the 3-cycle bound of rule 4 are
+checked at every router that a lone packet crosses. The cover job reaches a
+lone multicast packet ejected completely at two tiles in step 7, and a
+packet injected at tile 0 in step 1 and ejected at tile 3, two links away,
+in step 10. That packet takes exactly the 9 cycles of the network bound.
+
+``net:bmc_lone`` takes lone packets from every tile. Each further step
+takes two to three times as long as the one before, and its run to depth 20
+passed steps 0 to 10, taking 2,636 seconds of the solver, before it was
+stopped. The job is set to depth 11, which that run covers, and has not
+been run on its own at that depth. Within that depth a packet injected in step 1 is ejected at the tiles one
+link away, where the order rules are checked, but the network bound of 9
+cycles cannot yet fail, so only the 3-cycle bound at each router is
+checked. ``net:bmc_far`` injects at tile 0 only, whose steps take about an
+eighth of the solver time, and passed to depth 12 (steps 0 to 11). The
+bound rule fails in step *t* + 10 for a flit injected in step *t* and not
+yet ejected, so every flit injected at tile 0 in step 1 is checked against
+the network bound at every tile of its set, tile 3 two links away
+included.
+
+The lone jobs leave out every load and the marked-packet, link and port
+rules, which ``net:bmc`` checks.
+
+The network is idle when no flit or credit is on any output, every input
+buffer is empty and every output holds all its credits. Until the cover job
+was added, the condition also counted the injected header itself as
+traffic, so the network's lone-packet follower never started and its rules
+were checked on no packet, in ``net:bmc`` as well. The injection port is now
+left out of the condition. ``net:bmc`` passed again to depth 7 with the
+follower running, in 1,059 processor seconds (26 minutes).
 
 7.4 Checkers in simulation
 --------------------------
@@ -1831,8 +2244,15 @@ tests that were run all passed, among them every multicast test but
 the registered read update. The rest of its
 list and the other builds were not run with it. After the registered read update of the input buffer, seven ``single``
 router tests (``random``, ``race``, ``reset`` and four multicast tests) and
-``make formal-sim`` passed with the checkers. Of the router jobs, the
-three-input bmc job was run only on the RTL before that change.
+``make formal-sim`` passed with the checkers.
+
+The router checker now also asserts ``a_up_left`` and keeps the downstream
+total of each output in its own counter (section 7.2). With that checker,
+``single:race``, ``single:random:1``, ``single:mc_random`` with seeds 1 and 2
+(the second from a random register state), ``single:mc_order`` and
+``t3x3:random:1`` passed, and so did ``bursts``, ``mcast_table_change`` and
+``random_mixed`` of the 2x2 top-level build. The rest of ``make test-router``
+and of the top-level lists were not run with it.
 
 8. Coverage
 ===========
@@ -1859,9 +2279,10 @@ The builds with counters and their runs are listed below.
      - Runs
    * - unit testbenches
      - ``test-ram``, ``test-link``, ``test-qos``,
-       ``test-csr``, ``test-mctree``, ``test-cdc``, ``test-targ-netrst`` in
-       both clock modes, and ``test-rob`` on the 2x2 configuration with its
-       throughput run
+       ``test-csr``, ``test-mctree-cov``, ``test-cdc``, ``test-cdc-reset``
+       with its cut run, ``test-targ``, ``test-targ-netrst`` in both clock
+       modes, and ``test-rob`` on the 2x2 configuration with its throughput
+       run
    * - router suite
      - the 15 runs of the single configuration
    * - top level
@@ -1870,11 +2291,15 @@ The builds with counters and their runs are listed below.
 A build with counters costs many times the processor time of the simulator's
 build (section 8.5), so only the builds above carry them. The route,
 crossbar and input buffer unit builds, the other configurations of
-``test-rob`` and its multi-ack test reached no point that these miss. ``test-cdc-reset`` and
-``test-targ`` keep the simulator (Known Issues, item 12). The builds with
-counters compile their C++, the Verilator runtime included, without
+``test-rob`` and its multi-ack test reached no point that these miss. The
+builds with counters compile their C++, the Verilator runtime included, without
 optimization, because their runs are short and the compile takes most of
-their processor time. ``test-mctree`` keeps ``-O1``, because its run is long.
+their processor time. They share the runtime's objects through ccache.
+``test-mctree-cov`` keeps ``-O1``, because its run is long. It builds the
+multicast tree testbench with ``TB_MCTREE_NARROW``, which keeps the 13
+shapes of its 31 configurations at a flit width of 128 bits, because the
+flit width changes no branch of the split, route and rewrite modules. The
+simulator runs all 31 configurations in ``test-mctree`` as before.
 
 The report gives lines and branches per file, per unit group and in total,
 every line and branch that was not hit, the exclusions, and the cover points of
@@ -1888,17 +2313,10 @@ it.
 8.1 Results
 -----------
 
-The last CI run, on the builds of section 8 as they are now, gave 98.4 % of
-lines and 98.1 % of branches in total, with every cover point hit in its
-builds (``make coverage``). The tables below are from the earlier run that
-section 8.5 describes.
-
-The figures below were measured by ``make coverage-report`` on the data of
-the runs in the table above, all passing. The ``test-inbuf``, router and 1x1
-builds were made and run again after the input buffer's registered read
-update was merged, and the other builds with counters hold no file that it
-changed. Both totals are above the 90 % target. The table below gives them per
-unit group.
+The figures below were printed by ``make coverage`` in the CI measurement of
+section 9.1, on a clean clone of main, with every run passing. Both totals
+are above the 90 % target, and every cover point of section 8.4 was hit in
+its builds. The table below gives them per unit group.
 
 .. list-table::
    :header-rows: 1
@@ -1908,52 +2326,30 @@ unit group.
      - Lines
      - Branches
    * - common
-     - 47 of 47 (100.0 %)
      - 42 of 42 (100.0 %)
+     - 44 of 44 (100.0 %)
    * - router
-     - 530 of 531 (99.8 %)
-     - 311 of 312 (99.7 %)
+     - 641 of 642 (99.8 %)
+     - 335 of 336 (99.7 %)
    * - initiator port
-     - 395 of 395 (100.0 %)
-     - 271 of 272 (99.6 %)
+     - 398 of 398 (100.0 %)
+     - 276 of 278 (99.3 %)
    * - target port
-     - 159 of 159 (100.0 %)
-     - 144 of 146 (98.6 %)
+     - 164 of 164 (100.0 %)
+     - 150 of 152 (98.7 %)
    * - crossings
-     - 178 of 200 (89.0 %)
-     - 181 of 194 (93.3 %)
+     - 200 of 200 (100.0 %)
+     - 192 of 194 (99.0 %)
    * - registers and QoS
      - 119 of 119 (100.0 %)
      - 40 of 40 (100.0 %)
    * - Total
-     - 1428 of 1451 (98.4 %)
-     - 989 of 1006 (98.3 %)
+     - 1,564 of 1,565 (99.9 %)
+     - 1,037 of 1,044 (99.3 %)
 
-The files below 90 % are all crossing files whose missing points are the reset
-paths of section 8.3. The table below lists them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - File
-     - Lines
-     - Branches
-   * - ``wn_cdc_ini_guard.sv``
-     - 22 of 25 (88.0 %)
-     - 25 of 28 (89.3 %)
-   * - ``wn_cdc_inj_queue.sv``
-     - 2 of 4 (50.0 %)
-     - 24 of 26 (92.3 %)
-   * - ``wn_cdc_ramfifo.sv``
-     - 10 of 19 (52.6 %)
-     - 16 of 18 (88.9 %)
-   * - ``wn_cdc_targ_guard.sv``
-     - 57 of 65 (87.7 %)
-     - 30 of 34 (88.2 %)
-   * - ``wn_cdc_tile_inj.sv``
-     - 12 of 12 (100.0 %)
-     - 5 of 6 (83.3 %)
+No file is below 90 %. The lowest are ``wn_cdc.sv`` at 90.0 % of its 10
+branches and ``wn_mc_next.sv`` at 94.7 % of its 19 lines, whose missing
+points section 8.3 gives.
 
 8.2 Exclusions
 --------------
@@ -1983,8 +2379,6 @@ report repeats them. The table below lists them.
      - macro choice functions, evaluated only at elaboration
    * - ``rtl/ni/wn_csr.sv`` lines 84 to 90
      - flit width code function, evaluated only at elaboration for ``CONFIG``
-   * - ``rtl/common/wn_fifo.sv`` lines 52 to 55
-     - flush branch, unreachable because every instance ties ``flush_i`` low
    * - every file, the blocks under ``ifndef SYNTHESIS``
      - assertions and their helper logic, which synthesis leaves out. Their
        failure arms are never taken in a passing run. The guard removed 51
@@ -1994,10 +2388,7 @@ report repeats them. The table below lists them.
 ------------------------------
 
 Every line and branch that the runs with counters did not reach was read. The
-table below gives each with its reason. The crossing paths of a reset in
-mid-packet are the scope of ``test-cdc-reset`` (section 5), which runs on the
-simulator because its Verilator build fails (Known Issues, item 12), so they
-are not measured.
+table below gives each with its reason, from the report of section 8.1.
 
 .. list-table::
    :header-rows: 1
@@ -2006,41 +2397,33 @@ are not measured.
    * - File, lines or branches
      - Reason
    * - ``wn_cdc.sv`` branch 314 (if)
-     - count of old multicast packets decremented after a link reset with
-       multicast packets held, in the scope of ``test-cdc-reset``
-   * - ``wn_cdc_ini_guard.sv`` lines 135, 136 and 217, branches 137, 179 and
-       222 (if)
-     - padding of a request cut by a tile reset in mid-packet, the pass flag
-       of a response when the tile goes down, and the stale epoch of a
-       network reset, in the scope of ``test-cdc-reset``
-   * - ``wn_cdc_inj_queue.sv`` lines 103 and 104
-     - header slot given back when a packet is dropped in mid-packet, in the
-       scope of ``test-cdc-reset``
-   * - ``wn_cdc_ramfifo.sv`` lines 29 to 34 and 83 to 88
-     - drop of a whole queue and rewind of the write pointer by a dropped
-       packet, in the scope of ``test-cdc-reset``
-   * - ``wn_cdc_targ_guard.sv`` lines 276, 277, 288 to 290 and 320 to 322,
-       branches 291, 297, 323 and 326 (if)
-     - flush of a response cut by a tile reset, and the error responses that
-       the guard makes for requests owed across a reset, in the scope of
-       ``test-cdc-reset``
-   * - ``wn_cdc_tile_inj.sv`` branch 129 (if)
-     - tile port closing inside a packet, in the scope of ``test-cdc-reset``
-   * - ``wn_ni_init_wr.sv`` branch 572 (then)
+     - count of the multicast packets held across a link reset, lowered as
+       each of them leaves. No run with counters resets the tile while
+       multicast packets wait on the network side.
+   * - ``wn_cdc_inj_queue.sv`` branch 109 (then)
+     - write pointer of the header store moved back across its first slot by
+       a drop. No run with counters drops a packet whose header sits in the
+       last slot.
+   * - ``wn_ni_init.sv`` branch 207 (then), ``wn_ni_targ.sv`` branch 458
+       (then)
+     - a high-priority packet that leaves while the low class is already
+       due. The choice gives the low packet the port once it is due, so
+       only a high header that the port already holds under backpressure
+       can take this arm. The 1x1 build, the only top-level build with
+       counters, never holds one at that moment. Read from the RTL, not
+       traced in a run.
+   * - ``wn_ni_init_wr.sv`` branch 571 (then)
      - a write already refused by decode, and so carrying its own response,
        that is still buffered when a network reset alone starts. No run with
        counters makes the two meet.
-   * - ``wn_ni_targ.sv`` branch 430 (else)
-     - response header waiting in ``EmitHdr`` because the response crossing
-       refuses it. The runs with counters never fill that crossing.
-   * - ``wn_ni_targ_wdata.sv`` branch 384 (if)
+   * - ``wn_ni_targ_wdata.sv`` branch 398 (if)
      - write drain that starts without issuing its first beat in the same
        cycle. Every start in the runs with counters issued at once.
    * - ``wn_mc_next.sv`` line 97
      - empty default arm of the case on the ``Port`` parameter. Only the
        local output's instance takes it, and the empty arm's counter stays at
        zero there.
-   * - ``wn_vcalloc.sv`` branch 68 (if)
+   * - ``wn_vcalloc.sv`` branch 72 (if)
      - compare of a second adaptive VC's free count on a network output,
        which exists only with two adaptive VCs. The single router
        configuration has one, the 1x1 build sends nothing on network outputs,
@@ -2376,123 +2759,575 @@ coverage now adds about 2,180 processor seconds to CI. The totals of section
 8.1 and the cover points of section 8.4 were not measured again after these
 changes, because ``make coverage`` was not run to the end on them.
 
+``test-targ`` was added to the builds with counters later. Built without
+optimization, at a load average of about 30, it took 103 processor seconds
+against 3.1 s on the simulator.
+
+``test-cdc-reset`` and its cut run were added after them. Built without
+optimization, at a load average of about 30, the build and both runs took
+156 processor seconds against 3.7 s on the simulator (``make
+test-cdc-reset-cut`` with and without ``COVERAGE=1``).
+
+Some testbench functions of the register and multicast tree tests were
+later kept out of line in Verilator builds, which cut their builds with
+counters by about a half and a third (section 9.2).
+
 9. Continuous integration
 =========================
 
 CI runs ``.ci/run`` on a clean clone with an empty home folder. The script
 installs from Debian's packages any of make, gcc, g++, Python, git, coreutils,
-gawk and Verilator that is missing, and ``make tools-check`` then stops the
-run when another command that CI needs is not on the path (slang, Yosys with
-``read_slang``, yosys-abc, SymbiYosys, eqy, the Yices solver and the tools
-named in ``tools/``). Every check then runs in one make with a job per core::
+gawk, Verilator and ccache that is missing, and ``make tools-check`` then
+stops the run when another command that CI needs is not on the path (slang,
+Yosys with ``read_slang``, yosys-abc, SymbiYosys, eqy, the Yices solver and
+the tools named in ``tools/``). The checks then run in two makes with a job
+per core::
 
-   make -k -j N ci-first lint elab test coverage formal-ci mutants-equiv mutants MUTANT_JOBS=N
+   make -k -j N ci-builds lint elab COVERAGE=1
+   make -k -j N ci-first test coverage formal-ci mutants-equiv mutants MUTANT_JOBS=N
 
-``ci-first`` names the two throughput runs and the 16x16 build, so they start
-ahead of the many short jobs instead of last. The make of each mutant copy
-shares the job slots of this make and stops at its first failure. The rows of
-the whole router suite and of ``test-rob`` start first. Simulation models are
-built without the simulator's model optimisation, except the throughput build,
-which runs without assertions, and the 16x16 build, which did not finish
-without it. Both keep ``-O2``. The top-level builds share their compiled
-harness files through ccache, which ``.ci/run`` installs when it is missing.
+``ci-builds`` names the perf8x8 and 16x16 builds, and ``ci-first`` their
+runs in ``make test`` (the two throughput tests and the 16x16 test).
+make starts a target whose prerequisite is still being built only after it
+has started every other target it can. In a single make these runs therefore
+started near the end of CI, and on two cores the run could end with one long
+simulation alone. The make of each mutant copy shares the job slots of the
+second make and stops at its first failure. The rows of the whole router
+suite and of ``test-rob`` start first. A failing check fails CI after both
+makes have run.
 
-The pieces were timed in the working tree's ``build/`` on the 8-core machine
-while other engineers ran simulations and synthesis on it, at the load
-averages given in the table. The machine lowers the priority of a job after
-some minutes, so under this load the wall times are upper bounds, and
-processor times are given beside them. The table below lists the pieces.
+Simulation models are built without the simulator's model optimisation,
+except the throughput build, which runs without assertions, and the 16x16
+build, which did not finish without it. Both keep ``-O2``. The top-level
+builds share their compiled harness files through ccache, and the Verilator
+builds with coverage counters share the Verilator runtime through it.
+
+9.1 Processor time per target
+-----------------------------
+
+The processor time of each target is measured with ``.ci/recipe-time`` as
+make's shell, which logs the user and system time of every recipe line, and
+``.ci/recipe-table``, which adds up the lines of each target::
+
+   make SHELL='$(CURDIR)/.ci/recipe-time $@' RECIPE_TIME_LOG=$PWD/times.tsv ...
+   .ci/recipe-table times.tsv
+
+The last measurement ran both makes of ``.ci/run`` this way on a clean clone
+of main after the cuts of sections 9.2 and 9.3, with an empty home folder
+and six jobs pinned to six cores, while the two-core run of section 9.4 ran
+on the other two. Every check passed. It took 41.4 minutes and 218.4
+processor minutes, against 254 processor minutes for the whole ``.ci/run``
+before the cuts (46 minutes on eight cores). The table below gives the
+targets in groups.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 27 28 15
+   :widths: 30 54 16
 
-   * - Piece (make target)
-     - Before
-     - After
-     - Load average
-   * - proof of M009 (``mutants-equiv-M009``)
-     - eqy, 5,637 of 6,391 partitions proved when stopped after 68 minutes
-     - SymbiYosys miter, abc pdr, 4 s (12 s at load 110)
-     - 2 to 110
-   * - ``formal-ci`` and ``mutants-equiv`` at ``-j2``
-     - set by M009
-     - 505 s, the longest job M030 (eqy) at 415 s
-     - 110
-   * - router suite (``test-router`` at ``-j8``)
-     - 2,334 s, 721 processor s, 13 of 61 runs past their 600 s limit
-     - 537 s, 606 processor s, all 61 passed, without the model optimisation
-     - 80 to 110, then 45 to 51
-   * - killed router mutants M029, M031, M032
-     - the whole router suite each
-     - 2 to 4 s each
-     - 90
-   * - ``make -j8 mutants MUTANT_JOBS=8``
-     - four rows of the whole router suite, each serial
-     - 646 s, 1,145 processor s; M028 645 s, M038 444 s, M014 123 s
-     - 90
-   * - 2x2 and 4x4 builds (``top-build-4x4``)
-     - 58 and 55 processor s
-     - 42 and 31 processor s without the model optimisation
-     - 80 to 110
-   * - 16x16 build (``top-build-16x16``)
-     - over 12 minutes, not finished here
-     - not finished after 18 processor minutes without the model
-       optimisation, so it keeps it
-     - 80 to 110
-   * - the 16 top-level builds with assertions, one job, clean clone
-     - 196 processor s for 8x8 and about 60 for each other build
-     - 107 processor s (222 s) with an empty ccache
-     - 27
-   * - the 37 tests of the 2x2 build with its build, ``-j2``, clean clone
-     - 271 processor s for the 20 tests it ran then
-     - 546 processor s (668 s), all passed
-     - 27
+   * - Target
+     - Runs
+     - Processor (s)
+   * - top-level tests
+     - the 184 CI runs of the 16 builds other than perf8x8 and 16x16, with
+       the design's assertions (4x4 1,077, 3x5 623, 8x8 428, 1x7 414, 2x2
+       300)
+     - 3,537
+   * - ``mutants-equiv``
+     - the 13 equivalence proofs (M030 705, M055 709, M054 139, M004 117)
+     - 1,784
+   * - unit tests
+     - unit testbenches, most of them with counters (``test-mctree-cov``
+       326, ``test-cdc`` 277, ``test-targ`` 165, ``test-cdc-reset`` 136,
+       ``test-csr`` 105)
+     - 1,177
    * - ``perf_uniform``, ``perf_transpose``
-     - 11 to 12 processor minutes each (section 3.5)
-     - about 3 % less through fewer DPI calls, figures unchanged
-     - 14 to 30
-   * - ``.ci/run``
-     - 51 minutes
-     - 41 minutes on a clean clone with an empty home folder
-     - 8 to 24
+     - the two throughput runs on perf8x8, 21,000 cycles each
+     - 1,171 and 1,097
+   * - ``formal-ci``
+     - the nine proof jobs
+     - 1,049
+   * - 16x16
+     - build at ``-O2`` (696) and ``mcast_random_wide`` (323)
+     - 1,019
+   * - router suite
+     - 17 builds and 66 runs, the single configuration with counters
+     - 691
+   * - top-level builds
+     - the other 17 builds (1x1 with counters 312, perf8x8 231)
+     - 614
+   * - ``lint``
+     - Verilator and slang on every shipped build
+     - 354
+   * - ``perf_latency``, ``perf_broadcast``
+     - zero-load runs on perf8x8
+     - 215 and 179
+   * - ``mutants``
+     - the 45 rows that a test kills, each in its own copy
+     - 190
+   * - ``elab``, ``coverage`` report
+     - elaboration check of every shipped build, the merge and report
+     - 25
 
-The 41-minute run was taken after the default moved to two adaptive VCs and
-four shared packets, and two of its checks failed for that reason. The
-stalled-crossing case of ``test-cdc-reset`` sent too few packets to fill the
-larger router buffer, and the proof of M030 reached the unroll limit of the
-reader with six VCs. The case now sends enough packets for any buffer, the
-limit was raised, and both targets pass when run again alone.
+9.2 Cuts
+--------
 
-Without the model optimisation, a 4x4 run with assertions took the same
-processor time (49 s), but a 4x4 run without them took 14 s instead of 6 s.
-Runs with assertions on 8x8 and 2x2 gave the same result (section 3.5), so
-every build with assertions goes without it, and only perf8x8 and 16x16 keep
-it. A second build of 16x16 without it was stopped after 10 minutes at a load
-of 28, with 2.5 processor minutes spent and no result.
+The changes below cut processor time without dropping a check, a
+configuration or a measurement. Each was measured alone with
+``/usr/bin/time`` on the same shared machine.
 
-The last ``.ci/run`` on a clean clone of main with an empty home folder took
-46 minutes on the 8-core machine, with the machine otherwise idle for most of
-the run, and 254 processor minutes (user and system time of the whole run).
-Every check passed except the summary of ``make test``, whose one unlisted
-failure (``random_full`` on 3x5) is now listed in ``TOP_KNOWN_FAIL`` and
-the known issues. The summary was run again on the same results with that
-list and passed. Of the run's 2,756 seconds, the two throughput runs took
-1,078 and 965 s and ``mcast_random_short`` on 16x16 about 13 minutes.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 20 20
 
-A run pinned to two cores (``taskset -c 0,1 .ci/run``) on an earlier commit
-of the same work, without coverage's later cost cuts, was stopped after 51
-minutes. By then it had run lint, the elaboration check, the perf8x8 and
-16x16 builds, the two 16x16 tests, ``perf_latency``, ``perf_broadcast``, the
-six ``formal-ci`` jobs, every mutant and 15 of the 63 router runs, and the two
-throughput runs had just started. At 254 processor minutes the whole CI needs
-at least 127 minutes on two cores, so it does not fit the 90 minutes that a
-two-core machine allows (Known Issues, item 8).
+   * - Change
+     - Target
+     - Before (processor s)
+     - After (processor s)
+   * - coverage counters on the 13 configurations of 128-bit flits, all 31
+       on the simulator
+     - ``test-mctree`` with counters, then ``test-mctree-cov`` and
+       ``test-mctree``
+     - 730 in the run of section 9.1, 1,016 in section 8.5
+     - 367 and 15
+   * - Verilator runtime of the coverage builds through ccache
+     - ``test-qos`` built after ``test-link``
+     - 17
+     - 6
+   * - warm-up of 1,000 cycles instead of 3,000 (section 3.4)
+     - ``perf_uniform``, ``perf_transpose``
+     - 838 and 772 in the run of section 9.1
+     - about 75 less each
+   * - one transaction per tile instead of two (``mcast_random_wide``)
+     - the 16x16 multicast test
+     - about 13 minutes (``mcast_random_short``)
+     - not run, because the 16x16 build did not fit the shared machine's
+       memory (section 9.1)
+   * - cycle watchdog of ``tb_mctree`` at 70,000 cycles
+     - M038 against ``test-mctree`` (section 6)
+     - 391, and 58 times the test's length
+     - 78, killed by the watchdog
+   * - independent cases of ``err_capture`` side by side (section 3.5)
+     - ``err_capture`` on 4x4, 3x5, 1x7 and 2x2
+     - 135, 204, 87 and 43 (3,610, 5,197, 5,702 and 5,254 cycles)
+     - 105, 177, 57 and 28 (2,384, 3,309, 3,624 and 3,354 cycles)
+   * - hold of 1,000 cycles instead of 1,500 (not taken)
+     - ``mcast_hold_short`` on 8x8
+     - 337 (2,022 cycles)
+     - failed at cycle 1,000, other traffic still open
+   * - reset of 5,000 cycles instead of 20,000, 90 transactions per tile
+       instead of 350
+     - ``reset_long_hold`` on 2x2
+     - 177 (20,464 cycles)
+     - 49 (5,596 cycles)
+   * - five broadcasts of ``mcast_broadcast`` at once
+     - ``mcast_broadcast`` on 8x8 and 4x4
+     - 277 and 37 (1,578 and 872 cycles)
+     - 133 and 29 (901 and 682 cycles)
+   * - ``reset_response_crossing`` left to ``reset_open_time``
+     - 2x2 list of ``make test-top``
+     - 83 (8,250 cycles)
+     - none
+   * - miter with every register cut instead of eqy (section 6)
+     - ``mutants-equiv-M059``, ``-M048`` and ``-M041``
+     - 191, 125 and 55
+     - 12, 3 and 5
+   * - Verilator tile lint of 1x1 and 2x2 left to the lint of their array
+     - ``lint-1x1`` and ``lint-2x2``
+     - 63, of which Verilator 61
+     - 3
+   * - tile elaboration check of 1x1 and 2x2 left to the check of their
+       array
+     - ``elab-1x1`` and ``elab-2x2``
+     - 4
+     - 0
+   * - address and rectangle functions of ``tb_csr`` kept out of line
+       (``no_inline_task``)
+     - ``test-csr`` with counters
+     - 212
+     - 113
+   * - functions of the multicast tree reference package kept out of line
+     - ``test-mctree-cov``
+     - 536
+     - 350
 
-The longest pieces that remain are the 16x16 build and the two throughput
-runs, each at least 11 processor minutes on one core, the whole router suite
-under the waived mutant M028, and M038, under which the multicast tree test
-simulates about 58 times as long as without it before it fails. Every
-top-level run with assertions runs on the simulator's assertion engine, three
-to eight times slower than a run without them, and the top-level tests are
-the largest share of the total.
+The data of ``test-mctree-cov`` hit exactly the points that the build of all
+31 configurations hit in the run of section 9.1: 129 line and branch points
+of the split, route, rewrite and crossbar modules, of which the same three
+are missed in both (``wn_mc_next.sv`` lines 97 and 112, ``wn_route.sv``
+line 114). The runtime of Verilator takes about 16 processor seconds to
+compile in each build with counters, and ten such builds run in CI. The watchdog changes no
+row of the current table, whose multicast tree rows are caught at once, but
+it turns a mutant that keeps the walk going into a kill instead of a
+wall-clock time-out.
+
+The top-level rows were measured at load averages of 20 to 50 on the shared
+machine, with a CI measurement and other work
+running beside them. The simulator's rate fell with the load (``err_capture``
+on 3x5 ran at 25 cycles per processor second before and 19 after), so the
+network cycles, which do not depend on the load, are given with each time.
+Before and after runs of a row did not always run side by side, so the
+cycles are the sounder measure of each cut. ``random_short`` on 16x16 took
+262 processor seconds for 349 cycles in the CI measurement of the same
+period, so the 16x16 build runs at about 1.3 cycles per processor second,
+and about 250 of those cycles are the reset, the register checks and the
+drain that every run has.
+
+The runs below were timed later with ``/usr/bin/time`` on the 16x16 and 8x8
+builds of a CI measurement, at load averages of 17 to 35, with at most two of
+them at a time. The CI measurement's own run of ``mcast_random_wide`` had
+then run for about an hour at a small share of a core and had not finished.
+``smoke`` and ``power_on`` were left as they are, because ``power_on`` sends
+two transactions and ``smoke`` sends exactly the write and read-back pairs
+that it checks. Section 3.5 gives the reasons for the other two rows. The
+merged 16x16 run hits every cover point that either former run hit, with the
+port opening measured at all 256 initiator ports and 26 multicast writes
+against the 10 that its cover line asks for. A smaller multicast share did
+not shorten it, because the run follows the number of broadcasts that the
+seed draws rather than the number of multicast writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 22 23 23
+
+   * - Change
+     - Run
+     - Before (cycles, processor s)
+     - After (cycles, processor s)
+   * - unicast random traffic of ``random_short`` carried by
+       ``mcast_random_wide``
+     - the 16x16 list of ``make test-top``
+     - 349 and 262 (``random_short``), 1,278 and 847
+       (``mcast_random_wide``)
+     - 1,334 and 854
+   * - multicast share of 20 % instead of 30 % (not taken)
+     - merged ``mcast_random_wide`` on 16x16
+     - 1,334 and 854
+     - 1,385 and 905, with five broadcasts instead of three
+   * - far reads answered after 100 tile cycles instead of 300
+     - ``reorder`` on 8x8
+     - 809 and 128
+     - 509 and 77
+   * - none
+     - ``smoke`` on 8x8
+     - 760 and 124
+     - unchanged
+   * - none
+     - ``power_on`` on 8x8
+     - 325 and 50
+     - unchanged
+
+Two other ways were tried and not taken. A Verilator build of the 2x2
+network with assertions and without counters, at Verilator's default C++
+optimization, wrote 291 MB of C++ in 209 files after 173 s of Verilator's
+own time, and its first 18 files took about 90 processor seconds each, so it
+was stopped. The simulator builds the same network in 30 processor seconds.
+A Verilator build of the 8x8 network with counters grew past 7 GB while
+Verilator converted it and was ended by the machine's out-of-memory handler.
+The 1x1 build of section 8.5 shows the run-time side: its 14 tests took
+16.4 processor seconds on the simulator, 11.3 s on Verilator at ``-O1`` and
+81 s without optimization. The top-level tests therefore stay on the
+simulator.
+
+The rows of the cut miter, the tile checks and the functions kept out of
+line were measured with ``/usr/bin/time`` at load averages of 35 to 45, one make target at a time except the two
+multicast tree builds, which ran side by side. The lint and elaboration
+figures before the change are instead the recipe times of a CI run of the
+same tree, logged by ``.ci/recipe-time``. The tile top and
+the array of a build instantiate ``wn_tile`` with the same parameters, so for
+1x1 and 2x2, whose whole array is linted and checked, the tile checks
+repeated what the array checks cover. Verilator now lints default, 4x4, 1x7,
+3x5, 16x16 and 5x1 as one tile and 1x1 and 2x2 as the whole array, and slang
+takes the whole array of all eight builds, as before.
+
+Verilator inlines every function at each call, and the register test calls
+its address and rectangle functions thousands of times from unrolled loops.
+Kept out of line, they cut the C++ of its build with counters from 37.8 MB
+to 16.7 MB and Verilator's own time from 49 to 8 processor seconds. The
+functions of the multicast tree test's reference package, kept out of line
+in the same way, cut its build with counters from 65.3 MB to 41.4 MB of C++.
+The router testbench reads the same package, and its build with counters
+came out at the same 48.8 MB of C++ as before the change.
+Both tests give the same results and the same coverage data, point for
+point. Verilator refuses to keep a function out of line when it reads a
+variable of its module (``model_read`` of ``tb_csr`` stays inlined for this
+reason). The crossing test's largest inlined bodies are tasks of that kind,
+so the change was not tried there.
+
+Three other ways were tried and not taken. With ``--lint-only``, Verilator's
+``-O0`` took the 1x1 tile lint from 33 to 20 processor seconds and
+``-fno-dfg`` to 27 s, but both reported circular logic (``UNOPTFLAT``) that
+the default optimisation resolves, nine warnings and one, which the lint
+would then have had to waive. For the VC allocator rows M030 and M055, Yosys
+``equiv_make`` with ``equiv_simple`` proved about 2,200 of 6,233 equivalence
+cells in three processor minutes. eqy with its partitions merged per signal
+had used about 460 processor seconds on M055, with 13 of 187 partitions
+left and one of them (``fit``) still running after three processor minutes,
+so it was stopped. Both rows keep eqy with a partition per bit, at 657 and
+608 processor seconds.
+
+9.3 Cost of the assertions
+--------------------------
+
+Every top-level build with the design's assertions runs on the simulator's
+assertion engine. Its cost was traced to the concurrent assertions of each
+group of modules. In a copy outside the repository, the concurrent
+assertions of one group at a time were removed, the 2x2 build was made
+again, and ``random_mixed`` on 2x2 (1,981 cycles) was run four times, each
+run right after a run of the unchanged build, because the load of the
+shared machine moved single runs by up to 40 %. The table below gives the mean
+processor time of the changed build against the unchanged one. Differences
+of up to about 4 % are within the spread.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 14 14 14
+
+   * - Assertions removed
+     - Concurrent assertions
+     - Unchanged (s)
+     - Changed (s)
+     - Change
+   * - all, by the simulator's ``--no-assert``
+     - 268
+     - 4.62
+     - 1.59
+     - -66 %
+   * - every concurrent assertion of ``rtl/`` and the router checker
+     - 268
+     - 4.39
+     - 1.65
+     - -62 %
+   * - input buffer (``wn_inbuf``)
+     - 27
+     - 4.18
+     - 3.27
+     - -22 %
+   * - output port (``wn_outport``)
+     - 17
+     - 3.78
+     - 3.28
+     - -13 %
+   * - router top (``wn_router``)
+     - 18
+     - 3.41
+     - 3.03
+     - -11 %
+   * - crossing (``wn_cdc*``)
+     - 47
+     - 3.45
+     - 3.10
+     - -10 %
+   * - FIFO, arbiters and RAM wrapper (``rtl/common``)
+     - 13
+     - 4.60
+     - 4.16
+     - -10 %
+   * - matrix arbiter alone
+     - 5
+     - 3.34
+     - 3.12
+     - -7 %
+   * - VC allocation (``wn_vcalloc``)
+     - 14
+     - 3.53
+     - 3.21
+     - -9 %
+   * - initiator (``wn_ni_init*``)
+     - 36
+     - 3.45
+     - 3.28
+     - -5 %
+   * - RAM wrapper alone
+     - 3
+     - 3.21
+     - 3.07
+     - -4 %
+   * - link
+     - 4
+     - 3.60
+     - 3.47
+     - -3 %
+   * - switch allocation, registers, QoS, reorder buffer, target, split,
+       router checker
+     - 5, 6, 3, 28, 30, 5, 17
+     - 3.2 to 4.0
+     - 3.2 to 4.0
+     - -2 % to +4 %
+
+The engine's cost follows the router's assertions: those of the input
+buffer and the output port, of which every router holds five, of the router
+top and VC allocation, and of the arbiters they instantiate. Removed one
+group at a time, the input buffer, output port, router top and VC
+allocation each took 9 to 22 % off the run, together about 55 % of the 66 %
+that all assertions cost. The reorder buffer and the target, with about 30
+assertions each but one instance per tile, cost little.
+
+Probes on a small module then showed that the engine's cost depends on how
+many concurrent assertions it tracks in each instance, and hardly on what
+each of them checks. The module, a 64-bit shift register run for 400,000
+cycles, took about 0.25 processor seconds more with one assertion of one bit,
+about 0.8 s more with 16 of them, and about 0.3 s more with one assertion
+that joined 16 implications, eight of them ``|=>``. A default clocking
+block with a default ``disable iff`` saved nothing there, so every assertion
+keeps its own clocking and reset. Before the change, the
+elaborated 2x2 testbench held 9,768 concurrent assertions in its instances,
+most of them copies made by the generate loops of the router top (355 in
+each router) and of VC allocation (270), and the router checker held 35 in
+each router.
+
+The assertions were therefore rewritten to be tracked as fewer properties,
+without dropping a rule:
+
+- Each rule that a generate loop copied for every port, VC or output is
+  computed for all copies as a vector, one bit per copy, in a combinational
+  block of the assertion section, and one assertion requires every bit (for
+  example ``&one_admit`` for ``admit[o] |-> $onehot(va_gnt[o])``). The
+  vectors are named after the former assertions.
+- The rules of a module on the same antecedent or the same state are joined
+  in one assertion, such as the admission, release and count rules of the
+  output port, a read and the buffer access it makes in the input buffer,
+  and the grant rules of each arbiter.
+- The ``|=>`` rules of the router top (the stage-2 flit after a read), the
+  input buffer (a credit exactly after a freed flit) and the output port (a
+  released VC free on the next cycle) compare against a register of the
+  assertion section that reset clears, so they join the same-cycle groups.
+  An attempt of the former form that starts in reset is disabled, so both
+  forms check the same cycles.
+- The router checker checks each of its five port rules over all ports in
+  one assertion, and its three lone-packet rules, which share their
+  antecedent, in one.
+
+The handshake rules with ``$stable`` and the link's delay rules are
+unchanged. No assertion was removed as a duplicate. The output VC range of
+the router top follows from the router checker's framing rule, but the 16x16
+build and the unit testbenches run without the checker, so the router keeps
+its own. After the router changes the 2x2 testbench holds 1,536 concurrent
+assertions in its instances, and the router checker 12 in each router.
+
+The interfaces, the reorder buffer, the registers, QoS, the multicast split
+and the crossings were then rewritten in the same way. The same-cycle rules
+of each module are joined in one to three assertions, and the count rules
+that the initiator guard copied for each of its four epochs are computed as
+vectors. The ``|=>`` rules without ``$stable`` (the held write and read
+address of the initiator, the setup phase of the register port and the idle
+split after its last copy) compare against a register of the assertion
+section. The register port's two ``$stable`` rules on the same wait state are
+joined, and the other ``$stable`` rules are unchanged. The 19 changed modules
+held 130 assertion statements and now hold 49, and the initiator guard's 12
+elaborated assertions became 2. The asynchronous FIFO, the packer, the
+unpacker and the tile side of injection and ejection were left as they were.
+The elaborated total of the 2x2 testbench was not counted again. The formal jobs read the checkers' immediate
+assertions and not these sections.
+
+The table below gives the steps, each measured as above with paired runs of
+the changed build and the build of the unchanged sources, run as the rule of
+``build/top/<build>/<test>.result`` runs them. The machine's load average
+was between 18 and 46 during these runs, about three to four times the
+processor time of the table above for the same run, so only the ratios
+compare.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 14 14 16
+
+   * - Change
+     - Assertions in the 2x2 testbench
+     - Before (s)
+     - After (s)
+     - Run and pairs
+   * - loop copies of the router top folded
+     - 7,080
+     - 19.6
+     - 14.4 (-27 %)
+     - ``random_mixed`` on 2x2, 3
+   * - loop copies of VC allocation, the input buffer, the output port and
+       switch allocation folded, rules of the input buffer, output port,
+       arbiters and RAM wrapper joined, router checker folded
+     - 2,024
+     - 18.0
+     - 9.1 (-49 %)
+     - ``random_mixed`` on 2x2, 3
+   * - rules of the router top, VC allocation, input buffer, crossing RAM
+       FIFO and injection queue joined
+     - 1,536
+     - 19.3
+     - 8.9 (-54 %)
+     - ``random_mixed`` on 2x2, 5
+   * - all of the above
+     - 1,536
+     - 131
+     - 49 (-63 %)
+     - ``smoke`` on 8x8, 2
+   * - rules of the interfaces, reorder buffer, registers, QoS, multicast
+       split and crossings joined
+     - not counted
+     - 7.67
+     - 7.14 (-7 %)
+     - ``random_mixed`` on 2x2, 10
+   * - the same
+     - not counted
+     - 49.6
+     - 42.6 (-14 %)
+     - ``smoke`` on 8x8, 2
+
+With every assertion left out, ``random_mixed`` on 2x2 took 5.7 processor
+seconds against 8.7 s for the changed build over two pairs, so the engine
+now costs about a third of that run, where it cost about two thirds before.
+On 8x8, ``smoke`` took 23.8 processor seconds with every assertion left out
+against 52.3 s for the changed build (one pair), so there the engine still
+costs about half of the run, where it cost about four fifths before.
+An earlier probe that rewrote the same-cycle rules of the input buffer as
+immediate assertions saved 10 % of the same run. The grouped concurrent
+form saves more and keeps the concurrent assertions that the requirements
+ask for on handshakes, FIFOs and invariants, so immediate assertions were
+not used.
+
+The compared runs of ``random_mixed`` and ``smoke`` gave the same log on the
+changed and the unchanged build, line for line. After the change, ``make lint``, ``make elab``, the 65 runs of
+``make test-router``, the unit tests (``test-inbuf``, ``test-ram``,
+``test-cdc``, ``test-cdc-reset``, ``test-cdc-reset-cut``, ``test-targ``,
+``test-targ-netrst``, ``test-rob``, ``test-mctree``, ``test-xbar``,
+``test-link``, ``test-qos``, ``test-route`` and ``test-csr``), the 43
+top-level tests of 2x2 and the 31 of 4x4 passed, except ``qos_priority_load``
+on 4x4, which fails as listed in the known issues and gives the same log on
+the unchanged build. ``make formal-ci`` passed its nine jobs. The 17 mutant
+rows of the changed modules that a test kills (M001, M003, M023, M029, M031,
+M032, M051 to M053, M056, M057 and M060 to M065) were run by the script of
+``make mutants``, limited to these rows, and every one was killed again. The other top-level builds, the
+mutant rows of other modules and the waived row M028 were not run again.
+
+In the last two rows of the table above, the unchanged build is the one
+after the router changes, run in pairs on a machine with a load average of
+10 to 23. The ten pairs of ``random_mixed`` ranged from -29 % to +17 % and
+the two pairs of ``smoke`` gave -6 % and -22 %, so only the means are given. Both builds gave the same log in every compared run.
+After the rewrite of the interfaces and crossings, ``make lint``, the unit
+tests ``test-cdc``, ``test-cdc-reset``, ``test-cdc-reset-cut``,
+``test-targ``, ``test-targ-netrst``, ``test-rob``, ``test-rob-acks``,
+``test-qos``, ``test-csr`` and ``test-mctree``, the 42 top-level tests of
+2x2 and 11 of the 4x4 tests passed. The 13 mutant rows of the changed
+modules that a test kills and whose line is present (M010, M013, M014, M016,
+M018, M026, M027, M033, M043, M045 to M047 and M049) were run by the script
+of ``make mutants`` and every one was killed again. Rows M015 and M025 named
+lines that are no longer in the sources and have left the table (section 6). The equivalent
+rows of these modules, the formal jobs, the other 4x4 tests and the other
+top-level builds were not run again for this step.
+
+9.4 Two-core run
+----------------
+
+``.ci/run`` was run pinned to two cores on a clean clone of main after the
+cuts, with an empty home folder and nothing but the environment's path and
+the PDK and flow folders set::
+
+   env -i PATH=... HOME=$(mktemp -d) taskset -c 0,1 ./.ci/run
+
+Every check passed. The run took 100.7 minutes and 200.4 processor minutes,
+with a peak of 9.2 GB (the 16x16 build). For its first 80 minutes the
+measurement of section 9.1 ran on the other six cores of the machine. The
+run is within the 120 minutes after which CI stops, and 10.7 minutes over
+the 90 minutes that a two-core machine is given (Known Issues). The two
+throughput runs and the 16x16 build and run took the first 33 minutes, as
+``ci-builds`` and ``ci-first`` intend. The longest top-level runs of
+``TOP_LONG`` started only after 92 minutes, behind the router suite, the
+coverage builds, the formal jobs and the mutant proofs, which make reached
+first, so the run ended on them.

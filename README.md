@@ -56,11 +56,13 @@ registers) at the default configuration.
 | `make pnr`, `make eq` | layout of the whole tile and equivalence of its routed netlist (release only) |
 | `make gate` | the routed tile netlist from unknown values, alone and in the 8x8 array (release only) |
 
-The test command is `make test`. CI runs `.ci/run`, which checks its tools
-with `make tools-check` and then runs `make lint`, `make elab`, `make test`,
-`make coverage`, `make formal-ci`, `make mutants-equiv` and `make mutants` in
-one parallel make, the longest runs first (Verification, section 9). The
-team's tool commands are kept in `tools/` (see `tools/README.rst`).
+The test command is `make test`. CI runs `.ci/run` (41 minutes on six cores,
+101 minutes pinned to two; `doc/verification.rst`, section 9), which checks
+its tools with `make tools-check` and then runs `make lint`, `make elab`,
+`make test`, `make coverage`, `make formal-ci`, `make mutants-equiv` and `make
+mutants` in two parallel makes, the builds of the longest runs first and those
+runs next (Verification, section 9). The team's tool commands are kept in
+`tools/` (see `tools/README.rst`).
 
 The specification is in `doc/interface.rst`, the microarchitecture in
 `doc/architecture.rst`, and the register header in `sw/wn_regs.h`.
@@ -69,26 +71,35 @@ The specification is in `doc/interface.rst`, the microarchitecture in
 
 The figures below are on the default 8x8 request network with `tile_sync` set
 and no link stages, measured on fixed seeds by `make test` (which runs the
-`perf8x8` build) or `make perf`, and by `make synth` for timing. The targets
-are those of the requirements.
+`perf8x8` build) or `make perf`, and by `make synth` and `make pnr` for
+timing. The targets are those of the requirements.
 
 | Measure | Target | Measured | Make target |
 |---|---|---|---|
 | zero-load latency, reads, every distance H = 0 to 8 | 3H + 6 | 3H + 6 | `make perf` (`perf_latency`) |
 | zero-load latency, one-word and full 256-byte writes, H = 0 to 8 | 3H + 6 | 3H + 6 | `make perf` (`perf_latency`) |
-| accepted throughput, uniform random 256-byte writes | 0.6 | 0.662 | `make perf` (`perf_uniform`) |
-| accepted throughput, transpose | 0.45 | 0.519 | `make perf` (`perf_transpose`) |
+| accepted throughput, uniform random 256-byte writes | 0.6 | 0.678 | `make perf` (`perf_uniform`) |
+| accepted throughput, transpose | 0.45 | 0.515 | `make perf` (`perf_transpose`) |
 | 256-byte broadcast from every tile, links crossed | 63 | 63 | `make perf` (`perf_broadcast`) |
 | 256-byte broadcast, last W handshake at the source to last W beat at the last tile | 48 cycles | 48 cycles (last AW valid 39) | `make perf` (`perf_broadcast`) |
-| tile synthesis, 450 MHz and 300 MHz, slow corner | met | 300 MHz met; 450 MHz missed by 10 ps on the layout estimate, per-path report before repair -553 ps | `make synth` |
-| whole-tile layout, routed with no DRC and no negative slack at WC and BC | met | not met: detailed routing stopped with 5,074 violations; after global routing 450 MHz misses setup by 248 ps at WC on the link ports, 300 MHz and hold met; run on the RTL before the next-edge read | `make pnr` |
+| tile synthesis, 450 MHz and 300 MHz, slow corner | met | 300 MHz met; 450 MHz met by 8 ps on the layout estimate, per-path report before repair -222 ps | `make synth` |
+| whole-tile layout, routed with no DRC and no negative slack at WC and BC | met | met: 0 DRC violations; setup at WC +201.7 ps (450 MHz) and +515.8 ps (300 MHz); hold at BC +10.8 ps and +14.7 ps | `make pnr` |
+
+The layout of the tile (`make pnr`, five threads on a shared machine) has
+500,804 cells with 133 macros, 92,383 um2 of cell area at 50.0 % core
+utilization on a 440 um by 440 um die, and 5.37 m of wire. It took 81
+minutes to the sign-off report (floorplan and macro placement 15, placement
+30, clock trees 15, global routing 9, detailed routing 9, fill and report 3),
+88 minutes with the GDS merge, and at most 8.0 GB, in detailed routing. `doc/implementation.rst` gives the
+rest.
 
 Sustained 256-byte broadcasts on the same network, from `make perf`
-(`perf_mcast_stream`), have no target. One tile streaming them gets 11.4
-broadcasts accepted per 1,000 cycles, and with every tile broadcasting each
-gets 1.0 per 1,000 cycles, with 0.58 flits per tile per cycle reaching the
-target ports. One packet per multicast VC at a time sets this limit (known
-issue 3).
+(`perf_mcast_stream`), have no target. One tile streaming them gets 15.6
+broadcasts acknowledged per 1,000 cycles (11.4 delivered in the test's
+window), limited by its 64 write acks per broadcast at one per cycle. With
+every tile broadcasting each gets 1.01 per 1,000 cycles, with 0.58 flits per
+tile per cycle reaching the target ports, limited by one packet per multicast
+VC at a time (known issue 3).
 
 With the default asynchronous tile clock (300 MHz against 450 MHz), the same
 zero-load paths measure 12.5 network cycles at H = 0 and 3H + 14 beyond for
@@ -96,23 +107,41 @@ reads, 3H + 12.5 for one-word writes and 3H + 17 for full 256-byte writes
 (36.5 at six hops), from `make perf` (the `8x8` `perf_latency` run). These are
 figures, not targets.
 
+## Release 1.0
+
+This is release 1.0 of the block. It holds the RTL of the tile and the array
+(`rtl/`, with its `.f` file lists), the interface specification,
+microarchitecture, implementation, verification plan, design review and
+known issues (`doc/`), the register header (`sw/`), the testbench with its
+C++ reference model, the unit and router testbenches, the proof harnesses and
+the mutant table (`dv/`), and the synthesis and layout set-up (`syn/`).
+Every feature of the requirements is built, every target of the
+requirements is met by the figures above, and the tile is laid out whole,
+proved equal to its RTL and run at gate level. The open items are those of
+`doc/known_issues.rst`, none of which is a known data corruption, loss,
+duplication or hang.
+
 ## Verification
 
-The block has not been released. The figures below are those of the last
-runs of each target; `doc/verification.rst` gives the runs behind them.
+The figures below are those of the last runs of each target;
+`doc/verification.rst` gives the runs behind them.
 
 | Check | Figure | Make target |
 |---|---|---|
-| line and branch coverage of `rtl/` (unit, router and 1x1 top-level builds) | 98.4 % of lines, 98.1 % of branches, every cover point of the test plan hit | `make coverage` |
-| mutants (56 deliberate one-line faults) | 42 killed, 12 proved equivalent, 2 waived survivors | `make mutants`, `make mutants-equiv` |
+| line and branch coverage of `rtl/` (unit, router and 1x1 top-level builds) | 99.9 % of lines, 99.3 % of branches, every cover point of the test plan hit | `make coverage` |
+| mutants (59 deliberate one-line faults) | 45 killed, 13 proved equivalent, 1 waived survivor | `make mutants`, `make mutants-equiv` |
 | input buffer proofs | unbounded for the stage-2 valid, head flag and credit properties; bounded to depth 12 for the rest, and to depth 8 with a multicast pair | `make formal-ci`, `make formal` |
-| router proofs with a multicast pair (no loss or duplication, release after every branch, lone-packet delivery bound) | bounded to depth 6 | `make formal` |
-| 2x2 network proof | not decided | `make formal` |
+| router proofs with a multicast pair, reduced configuration (no loss or duplication, release after every branch, lone-packet delivery bound) | credit rules unbounded (k-induction); the rest bounded to depth 6, and not proved unbounded | `make formal-ci` |
+| 2x2 network proofs, reduced configuration | link credit rule unbounded (k-induction); every property bounded to depth 7, where no packet reaches another tile; lone-packet order, release and delivery bound to depth 11 with lone packets only, and to depth 12 with lone packets from one tile, which covers the delivery bound at the tile two links away | `make formal-ci`, `make formal` |
+| routed tile netlist against its RTL, register-file macros at their pins | equal, 20,419 compare points, none open | `make eq` |
+| routed tile netlist from unknown values, alone | pass, no unknown control output | `make gate` (`gate-reset`) |
+| 8x8 array with the routed tile netlist, random initial values, seeds 1 to 3 | pass, 840 transactions each, no difference from the RTL tile | `make gate` (`gate-top`) |
 
 ## Known issues
 
 Missed targets and known weaknesses are listed in `doc/known_issues.rst`. In
-short, the network clock is missed by the router's stage-1 paths before
-repair, the whole tile does not yet route cleanly or meet 450 MHz after
-layout, the network proofs are shallow, and high priority gains less than the
-stated margin at saturation.
+short, the network clock is missed by the router's stage-1 paths in the
+per-path report before repair (the routed tile meets it), the router and
+network proofs are bounded except for the credit rules, high priority gains
+less than the stated margin at saturation, and CI takes 101 minutes on two
+cores against the 90 that such a machine is given.
