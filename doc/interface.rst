@@ -14,12 +14,11 @@ named by the address, performed there as AXI bursts on the target port, and
 answered over the response network. Responses of one AXI ID return in issue
 order.
 
-Every value that verification needs is stated once in this document. The
-configuration, the ports, the address map, the port behaviour, the ordering
-outcomes, quality of service and the registers (sections 2 to 8, 10 and 12)
-are what a testbench drives and checks. The packet format
-and the observation points (sections 9 and 11) name what a testbench may read
-inside the design to check the network invariants.
+Every value that verification needs is stated once in this document. A
+testbench drives and checks the behaviour at the ports, which sections 2 to
+8, 10, 12 and 13 give. The packet format and the observation points
+(sections 9 and 11) name what a testbench may read inside the design to check
+the network invariants.
 
 2. Configuration
 ================
@@ -39,7 +38,7 @@ elaboration.
    * - ``num_x``, ``num_y``
      - 1 to 16 each
      - 8, 8
-     - torus size; a size of 1 is a dimension without links
+     - torus size, where a size of 1 is a dimension without links
    * - ``flit_width``
      - 128, 256, 512
      - 256
@@ -358,12 +357,17 @@ crossing is a synchronous FIFO with the same behaviour.
 
 Each domain has its own active-low reset input, asserted asynchronously. The
 design releases it on the second rising edge of the domain's clock after the
-input rises, and that edge is where the reset ends. While a reset is asserted,
-and until it ends, the ports behind it accept nothing: ``aw_ready``,
-``w_ready``, ``ar_ready``, ``b_valid`` and ``r_valid`` of the initiator port,
-``aw_valid``, ``w_valid``, ``ar_valid``, ``b_ready`` and ``r_ready`` of the
-target port and ``pready`` of the register port are low. ``pready`` rises at
-the first tile clock edge after the tile reset ends.
+input rises, and that edge is where the reset ends. While a tile reset is
+asserted, and until it ends, the tile's ports accept nothing. The outputs
+listed below are low in that time:
+
+- ``aw_ready``, ``w_ready``, ``ar_ready``, ``b_valid`` and ``r_valid`` of the
+  initiator port
+- ``aw_valid``, ``w_valid``, ``ar_valid``, ``b_ready`` and ``r_ready`` of the
+  target port
+- ``pready`` of the register port, and ``irq_o``
+
+``pready`` rises at the first tile clock edge after the tile reset ends.
 
 An initiator port also accepts nothing while the network is in reset, and
 opens only after both resets have ended. With ``tile_sync`` set it opens in
@@ -406,7 +410,7 @@ The outcome of each reset is given in the table below.
        requests that the tile issued before its reset are discarded by the
        network. A write of the tile cut off by the reset may be performed at
        its target with zero strobes for the missing bytes. The initiator port
-       reopens when the tile leaves reset; a write is held there, with any
+       reopens when the tile leaves reset. A write is held there, with any
        request behind it, until every request of an older reset epoch has
        been answered. It stays closed longer while responses of four resets
        earlier are still owed. The tile's registers, the error capture
@@ -450,7 +454,7 @@ the table below.
      - entry *n* enabled and ``(addr & MASK) == (BASE & MASK)``, lowest *n*
        first
      - writes go to every tile of the entry's set at local address
-       ``addr[local_addr_width-1:0]``; reads return SLVERR
+       ``addr[local_addr_width-1:0]``, and reads return SLVERR
    * - network
      - ``addr[axi_addr_width-1:L+8] == net_base[axi_addr_width-1:L+8]``,
        with *L* = ``local_addr_width``
@@ -519,8 +523,8 @@ sees one burst per packet (section 7).
 Exactly one B is returned for every write burst and exactly one R beat per
 read beat, with RLAST on the last beat of the burst only. Responses of one ID
 return in the order of their AR or AW, and read and write responses are
-independent. R beats of different IDs may interleave, but only at packet
-boundaries: the beats of one packet are returned without interruption.
+independent. R beats of different IDs may interleave only at packet
+boundaries, and the beats of one packet are returned without interruption.
 
 The status of a read beat is the status of its packet. A packet's status is
 the most severe status of the beats of its burst at the target (DECERR above
@@ -668,11 +672,11 @@ given in the table below.
      - performed at the target in issue order (the later one is held at the
        source until the earlier one has its response)
    * - same initiator, same ID, same direction, other tiles or blocks
-     - order at the targets is free; responses return in issue order
+     - order at the targets is free, and responses return in issue order
    * - same initiator, different IDs
      - order at the targets and of the responses is free
    * - same initiator, a read and a write to the same address
-     - order is free; the manager must wait for the first response
+     - order is free, so the manager must wait for the first response
    * - different initiators, same tile or same address
      - order at the target is free for each packet (each is one burst
        there), and every byte that both write ends with the value of one of
@@ -687,8 +691,8 @@ given in the table below.
      - performed at every tile that both reach in issue order (the later one
        is held at the source until the earlier one has all its acks)
    * - a network reset and the transactions in flight at one initiator
-     - each packet completes as usual or with SLVERR (section 6.5); no packet
-       of a transaction accepted before the reset is sent after it
+     - each packet completes as usual or with SLVERR (section 6.5), and no
+       packet of a transaction accepted before the reset is sent after it
    * - a tile reset and the requests of other tiles to that tile
      - each request is either performed and keeps its own response, or is
        answered with SLVERR without reaching the SRAM (section 4)
@@ -710,7 +714,8 @@ has no links, and its two ports are unused. In a dimension of size 2, both
 ports of a tile connect to the same neighbour over separate links.
 
 A link carries one flit per cycle (``flit_t``, section 3.3) downstream and
-one credit per cycle (``wn_credit_t``) upstream. A credit returns one freed flit of buffer space of that VC.
+one credit per cycle (``wn_credit_t``) upstream. A credit returns one freed
+flit of buffer space of that VC.
 
 9.2 Virtual channels
 --------------------
@@ -868,8 +873,8 @@ after the tile reset is asserted.
 ======================
 
 A testbench may read the signals below by hierarchical name to check the
-credit invariant. ``g_tile[i].u_tile`` is tile *i* of ``wn_noc``; *net* is
-``req`` or ``rsp``; *d* is 1 to 4; *p* is 0 to 4. Each is a count of
+credit invariant. ``g_tile[i].u_tile`` is tile *i* of ``wn_noc``, *net* is
+``req`` or ``rsp``, *d* is 1 to 4 and *p* is 0 to 4. Each is a count of
 ``wn_pkg::WnCntBits`` bits or a struct member.
 
 .. list-table::
@@ -914,16 +919,16 @@ in three forms:
 
 The registers are 32 bits wide at APB byte addresses. Reserved bits read as
 zero and ignore writes. An access to an unmapped address completes with
-PSLVERR. Network-domain settings (QoS) are quasi-static: they must be written
-only while the tile's injection paths are idle, and reach the network domain
-two to three network cycles after the write.
+PSLVERR. The network-domain settings (QoS) are quasi-static. They must be
+written only while the tile's injection paths are idle, and they reach the
+network domain two to three network cycles after the write.
 
 Registers are accessed as whole words at addresses that are multiples of 4.
 Any other address, and offsets 0x18 and 0x1C of a multicast entry, complete
 with PSLVERR. Writes honour PSTRB byte by byte in RW and W1C registers. A
 write to a read-only register is ignored and completes without error. PPROT
-is ignored. The port inserts no wait states. PREADY is low while the tile reset is
-asserted and rises at the first tile clock edge after it ends (section 4). ``MC_BASE`` and ``MC_MASK`` hold the address bits below
+is ignored. The port inserts no wait states once it has left reset (section
+4). ``MC_BASE`` and ``MC_MASK`` hold the address bits below
 ``axi_addr_width``, and ``MC_MAP`` holds the bits of existing tiles. The other
 bits are reserved. ``CONFIG`` reports the request network's configuration.
 
@@ -1031,10 +1036,10 @@ The map is given below.
    * - 0x020
      - ``ERR_STATUS``
      - W1C
-     - [0] DECODE: DECERR for an unmapped address; [1] MCAST_READ: read of a
-       multicast window, or write to a window whose set is empty; [2] RESP:
-       error response from a target; [3] NET_RESET: transactions ended by a
-       network reset
+     - [0] DECODE (DECERR for an unmapped address), [1] MCAST_READ (read of
+       a multicast window, or write to a window whose set is empty), [2] RESP
+       (error response from a target), [3] NET_RESET (transactions ended by a
+       network reset)
    * - 0x024
      - ``ERR_ADDR_LO``
      - RO
@@ -1051,7 +1056,7 @@ The map is given below.
    * - 0x030
      - ``IRQ_EN``
      - RW
-     - [3:0] enables for ``ERR_STATUS`` bits; ``irq_o`` is
+     - [3:0] enables for the ``ERR_STATUS`` bits, so that ``irq_o`` is
        ``|(ERR_STATUS & IRQ_EN)``
    * - 0x040
      - ``QOS_CTRL``
@@ -1089,8 +1094,8 @@ The map is given below.
    * - 0x414 + 0x40 n
      - ``MC_RECT``
      - RW
-     - [3:0] X0, [7:4] Y0, [11:8] X1, [15:12] Y1 (inclusive; X0 > X1 or
-       Y0 > Y1 wraps around the torus; section 5)
+     - [3:0] X0, [7:4] Y0, [11:8] X1, [15:12] Y1, inclusive bounds that
+       wrap around the torus when X0 > X1 or Y0 > Y1 (section 5)
    * - 0x420 + 0x40 n + 4 w
      - ``MC_MAP[w]``
      - RW
@@ -1102,8 +1107,8 @@ taken as ``max_pkt``.
 13. Performance
 ===============
 
-The targets are those of the requirements, on the default 8x8 request
-network.
+The targets of the requirements are listed below. They apply to the default
+8x8 request network.
 
 .. list-table::
    :header-rows: 1
@@ -1117,7 +1122,7 @@ network.
        source to the edge that raises AR or AW valid at the target
    * - accepted throughput, uniform random 256-byte writes
      - at least 0.6 flits per tile per cycle over 20,000 cycles after warm-up
-   * - accepted throughput, transpose
+   * - accepted throughput, transpose 256-byte writes
      - at least 0.45 flits per tile per cycle
    * - 256-byte broadcast at zero load
      - exactly 63 links crossed, last tile reached within 48 cycles, counted
