@@ -5,8 +5,8 @@ Waratah-NoC Design Review Record
 1. Findings
 ===========
 
-The plan was reviewed before design work by reviewers who had no part in it
-and read only the requirements and the plan. A second reading of the plan
+The plan was reviewed before design work, from the requirements and the plan
+alone. A second reading of the plan
 added the cases of section 2. Each row below gives the failing case, its
 severity, the fix taken into the design, and the test or run that covers it.
 A row whose covering test does not exist yet says so.
@@ -182,8 +182,8 @@ its outcome.
 =========================
 
 The multicast scheme of the microarchitecture, section 8, was reviewed before
-its RTL was written by a reviewer who read only the requirements and the
-microarchitecture. The findings are listed below with their outcome.
+its RTL was written, from the requirements and the microarchitecture alone.
+The findings are listed below with their outcome.
 
 .. list-table::
    :header-rows: 1
@@ -284,9 +284,9 @@ microarchitecture. The findings are listed below with their outcome.
 =================================================
 
 The reset scheme of the microarchitecture, section 7, and the cut-through
-write injection of sections 3.7 and 3.9 were reviewed by a reviewer who read
-only the requirements and the microarchitecture. The findings are listed
-below with their outcome.
+write injection of sections 3.7 and 3.9 were reviewed from the requirements
+and the microarchitecture alone. The findings are listed below with their
+outcome.
 
 .. list-table::
    :header-rows: 1
@@ -364,8 +364,8 @@ Two router changes and a new default were proposed to raise accepted
 throughput: a downstream VC released when its tail wins the switch, a
 per-input switch order that moves only on a tail, and two adaptive VCs with
 four shared packets as the default. They were measured on a router build
-without asynchronous multicast and reviewed by a reviewer who read only the
-requirements and the proposed text. The findings below were settled before
+without asynchronous multicast and reviewed from the requirements and the
+proposed text alone. The findings below were settled before
 the changes were built into the multicast router (section 6).
 
 .. list-table::
@@ -415,8 +415,8 @@ the changes were built into the multicast router (section 6).
        input ahead of the switch grant.
      - ``make synth-unit UNIT=wn_router``
 
-The reviewer also reported that the credit invariant, the VC of body flits
-and the shared-space repayment could fail as the text was worded. The design
+The review also found that the credit invariant, the VC of body flits and
+the shared-space repayment could fail as the text was worded. The design
 keeps the per-flit credit counter apart from the admission charge, writes
 the downstream VC into every flit in stage 2, and repays shared space per VC,
 so these are covered by rows 21 and 22 and by the credit checks of every run.
@@ -427,11 +427,11 @@ so these are covered by rows 21 and 22 and by the credit checks of every run.
 The two router changes of section 5 were written into the microarchitecture
 (sections 2, 3.6 and 4.1 to 4.3) for the router with asynchronous multicast,
 with two adaptive VCs as the new default. Four shared packets were chosen
-after the review, from the throughput measured with two, three and four. A reviewer
-who read only the requirements and that text worked the cases of section 5
-again, with full buffers, a claimed VC, escape fallback, a dateline pair and
-multicast beside unicast. The findings and their fixes are given in the
-table below.
+after the review, from the throughput measured with two, three and four.
+The cases of section 5 were then worked again from the requirements and that
+text alone, with full buffers, a claimed VC, escape fallback, a dateline
+pair and multicast beside unicast. The findings and their fixes are given
+in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -859,8 +859,9 @@ its item in the Waratah-NoC Known Issues.
      - M5 is blocked over a strip along the pin edge of every register-file
        macro, so each pin is left on M4 and its via to M5 is placed clear of
        the macro's supply rails. The sign-off check refuses any DRC line it
-       cannot parse. Open with row 74.
-     - ``make pnr``, not yet run on the current RTL
+       cannot parse. Detailed routing of the current RTL ended with no
+       violation (Implementation, section 3.3).
+     - ``make pnr``
    * - 76
      - The proofs did not reach the three required properties in full and
        ran in a reduced configuration.

@@ -192,9 +192,10 @@ the stage-2 and credit registers (Waratah-NoC Microarchitecture, section
 paths run from an output port's charge and credit registers through the
 admission outcome table and the VC grant to the same port's admit flags
 (``can_max``, ``can_one``). The tenth, 19 ps short, ends in an input
-buffer's packet summary, which the grant selects. An equivalent rewrite of the logic of those flags gave a worst path 223 ps
-short and 49.8 ns of total negative slack, so these figures move by that
-much with the mapping and are no margin.
+buffer's packet summary, which the grant selects. An equivalent rewrite of
+the logic of those flags gave a worst path 223 ps short and 49.8 ns of total
+negative slack, so these figures move by that much with the mapping and are
+no margin.
 
 The tile synthesized on the same RTL (last row of the first table) misses
 the network clock by 10 ps on the estimate, with 635 ns of total negative
@@ -294,9 +295,10 @@ further register bits were constant and left out by synthesis. Against the
 earlier division of this section, on the RTL before the next-edge read and
 the registered target (79,459 registers), the request router's rest gained
 895 registers and the response router's rest 585, mostly the registered
-targets of VC allocation, and each router's input buffers gained 60. The routers and their input buffers hold 39,374
-registers, the initiator port with its reorder buffer 13,021, the target
-port 8,189, the crossings 17,682 and the register block 2,795.
+targets of VC allocation, and each router's input buffers gained 60. The
+routers and their input buffers hold 39,374 registers, the initiator port
+with its reorder buffer 13,021, the target port 8,189, the crossings 17,682
+and the register block 2,795.
 
 2.2 Router alone and in the tile
 --------------------------------
@@ -361,10 +363,10 @@ The static timing puts about 300 ps of the difference in the mapping of the
 tile. The per-path report adds 706 ps of wire load and slew to the tile path,
 most of it on the same high-fan-out nets. The router alone was not timed
 that way on this path, because its report lists only the ten worst
-endpoints, and the path from the header flag is not among them. The cut was aimed at the logic and fan-out between the input
-register's header and the VC grant (Waratah-NoC Microarchitecture, section
-4.4), rather than at the output port's outcome table, which the router alone
-shows as its worst.
+endpoints, and the path from the header flag is not among them. The cut was
+aimed at the logic and fan-out between the input register's header and the
+VC grant (Waratah-NoC Microarchitecture, section 4.4), rather than at the
+output port's outcome table, which the router alone shows as its worst.
 
 2.3 Registered allocation target
 --------------------------------
@@ -495,7 +497,8 @@ asynchronous register pins are therefore left out of the floorplan repair
 only (``syn/floorplan_pre.tcl``), and the exception is taken back before the
 constraints pass to placement (``syn/floorplan_post.tcl``). The floorplan
 step deletes 32 unused cells between the two scripts, three registers among
-them, so the second script looks the pins up again. Every later step and the sign-off time them.
+them, so the second script looks the pins up again. Every later step and
+the sign-off time them.
 
 3.2 Sign-off checks
 -------------------
@@ -826,14 +829,16 @@ read applied on the next edge, and a broadcast from each of the 64 tiles
 (``perf_broadcast``) then crosses 63 links and reaches its last tile 48
 cycles after the last W. That change moves no grant or credit, and the
 throughput figures and every share of the breakdown are the same as before
-it. With the registered VC allocation target (last row) the latency and
-broadcast figures are unchanged, uniform throughput rises to 0.677 and
-transpose falls to 0.514, both above their targets. The uniform and
-transpose runs took 1,161 and 1,041 processor seconds, the latency and
-broadcast runs 155 and 134. The last row is the run of ``make test`` in the
-two-core CI run of Verification, section 9.4, after the claim fix of the
-Design review, section 9 (row 61), with latency and broadcast again met at
-every distance and from every tile.
+it. With the registered VC allocation target (row before last) the latency
+and broadcast figures are unchanged, uniform throughput rises to 0.677 and
+transpose falls to 0.514, both above their targets. In that measurement the
+uniform and transpose runs took 1,161 and 1,041 processor seconds, and the
+latency and broadcast runs 155 and 134. The last row is the run of ``make
+test`` in the two-core CI run of Verification, section 9.4, after the claim
+fix of the Design review, section 9 (row 61), with latency and broadcast
+again met at every distance and from every tile. Verification, section 9.1,
+gives the processor times of the same four tests in the CI measurement on
+six cores.
 
 4.2 Where the cycles go
 -----------------------

@@ -6,8 +6,9 @@ Waratah-NoC Known Issues
 =============
 
 The list below holds every feature not yet built, every missed target and
-every known weakness, one line and a reason each. Work may land with these
-open; a release has all its features and no known data corruption or hang.
+every known weakness, each with its reason and the runs behind it. No feature
+is missing. Work may land with items open, but a release has all its
+features and no known data corruption, loss, duplication or hang.
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +26,9 @@ open; a release has all its features and no known data corruption or hang.
        with paths up to 194 ps short and 21.4 ns of total negative slack.
        After routing (``make pnr``) the same RTL meets the network clock at
        WC with 201.7 ps to spare, on a path from a claim register of VC
-       allocation to an output port's shared count.
+       allocation to an output port's shared count. The 222 ps short is the
+       best per-path figure of any tile run so far, against 400 to 576 ps in
+       the earlier runs.
      - VC allocation now takes a waiting header's target from a register and
        the input register's header from the register itself, and no path
        from an input register's header is among the tile's ten worst, where
@@ -46,14 +49,17 @@ open; a release has all its features and no known data corruption or hang.
        checked to depth 6, which covers the first hop of one or two packets
        and the reuse of a multicast region but no full buffer. The network is
        checked to depth 7 under any traffic, where no packet reaches another
-       tile. With lone packets only it is checked to depth 11, and
-       with lone packets from one tile to depth 12, which covers the delivery
-       bound at the tile two links away. Loss, duplication and delivery
-       under load are unproved across the network. The service bound of the
-       microarchitecture, section 4.3, rules 1 to 3, under load is not
-       proved, only rule 4 for a packet alone in an idle router or network,
-       and that bounded. The multicast release rule of the input buffer is
-       proved to depth 8, not unbounded.
+       tile. With lone packets only it is checked to depth 11, and with lone
+       packets from one tile to depth 12, which covers the delivery bound at
+       the tile two links away (``make formal-ci`` and ``make formal``).
+       Loss, duplication and delivery under load are unproved across the
+       network. No loss or duplication has been found, by the proofs to
+       these depths or by the delivery checker of the top-level tests. The
+       service bound of the microarchitecture, section 4.3, rules 1 to 3,
+       under load is not proved, and rule 4 is checked only to these depths
+       for a packet alone in an idle router or network. The multicast
+       release rule of the input buffer is checked to depth 8 and not proved
+       unbounded.
      - Each step of the router model takes several times as long as the one
        before (step 5 takes more than half of the 283 processor seconds of
        ``router:bmc``), and the network model has about 42,000 registers.
@@ -63,11 +69,12 @@ open; a release has all its features and no known data corruption or hang.
        which are not written. The credit rules of every router port and of
        every link of the 2x2 network are proved by k-induction. Runs of abc
        pdr and of k-induction on the router's lone-packet rules, with lone
-       packets only, were stopped undecided after 36 and 20 minutes. Unbounded runs
-       of abc pdr on the multicast input buffer did not close within 23
-       minutes. The same router properties run as assertions bound into every
-       router test and top-level build (Verification, section 7.4), where the
-       lone-packet bound checks rule 4 at every router.
+       packets only, were stopped undecided after 36 and 20 minutes.
+       Unbounded runs of abc pdr on the multicast input buffer did not close
+       within 23 minutes. The same router properties run as assertions bound
+       into every router test and every top-level build but 16x16 and
+       perf8x8 (Verification, section 7.4), where the lone-packet bound
+       checks rule 4 at every router.
    * - 3
      - Sustained multicast is limited by the write acks from one source and by
        the multicast regions from many. On the default 8x8 (``make perf``,
@@ -92,13 +99,15 @@ open; a release has all its features and no known data corruption or hang.
      - A packet longer than one flit and shorter than the maximum waits for
        room for a maximum-size packet.
      - The registered admit flags exist for one flit and the maximum length
-       only, to keep stage 1 short.
+       only, to keep stage 1 short. The cost was not measured apart, because
+       the throughput tests send maximum-size writes and one-flit acks only.
    * - 5
      - Age is compared only among the headers of one input. Across inputs the
        allocators use a least-recently-served order.
-     - An age compare across inputs does not fit the 450 MHz stage. A header past
-       the age threshold ranks high, so the service bound of the microarchitecture,
-       section 4.3, holds.
+     - An age compare across inputs does not fit the 450 MHz stage. A header
+       past the age threshold ranks high, so the service bound of the
+       microarchitecture, section 4.3, holds. The effect on latency was not
+       measured apart. The priority tests of item 6 run with this order.
    * - 6
      - At saturation (``qos_priority_load``, 4x4, eight reads and eight writes
        outstanding per source) the mean request latency of the high class is
@@ -106,8 +115,8 @@ open; a release has all its features and no known data corruption or hang.
        10). The 4x4 run of ``make test-top`` (seed 53, 824 network cycles)
        gives 46.1 network cycles for the high class and 46.0 for the low
        class, where the allocation before the registered target gave 43.4
-       and 45.2. At two requests outstanding (``qos_priority``) the high
-       class is faster.
+       and 45.2. That 4.0 % is the best gap of a built design so far. At two
+       requests outstanding (``qos_priority``) the high class is faster.
      - The high class waits in the routers, mostly in the input VC queues and
        at the output of the last router, where both classes share each VC in
        arrival order. The interfaces hold a header for a cycle or two at this
@@ -129,29 +138,30 @@ open; a release has all its features and no known data corruption or hang.
        cores the same commit took 41.4 minutes and 218.4 processor minutes
        (section 9.1).
      - Two rounds of cuts took the run from 254 processor minutes to 200
-       on two cores and 218 on six without dropping a check (Verification, sections
-       9.2 and 9.3): regrouped assertions halve the assertion engine's cost,
-       and shorter stimulus, merged 16x16 runs and faster mutant proofs
-       remove the rest. What is left is mostly simulation that the
-       requirements fix: the top-level tests with assertions (59 processor
-       minutes), the two throughput runs over their 20,000-cycle windows
-       (38), the mutant proofs (30, of which M030 and M055 take 24 on
-       eqy), the formal jobs (17) and the 16x16 build and run (17). Fitting
-       90 minutes needs about 20 more processor minutes, for example a
-       faster proof of M030 and M055 and a cheaper coverage build of the
-       unit testbenches.
+       on two cores and 218 on six without dropping a check (Verification,
+       sections 9.2 and 9.3). Regrouped assertions halve the assertion
+       engine's cost, and shorter stimulus, merged 16x16 runs and faster
+       mutant proofs remove the rest. What is left is mostly simulation that
+       the requirements fix. The top-level tests with assertions take 59
+       processor minutes, the two throughput runs over their 20,000-cycle
+       windows 38, the mutant proofs 30 (of which M030 and M055 take 24 on
+       eqy), the formal jobs 17 and the 16x16 build and run 17. Two
+       cores give 180 processor minutes in 90 minutes, so fitting needs at
+       least 21 more processor minutes, and more if the cores idle at the
+       end. A faster proof of M030 and M055 and a cheaper coverage build of
+       the unit testbenches are candidates.
    * - 8
      - In the default tile, the output of the network reset synchronizer
        also drives data logic, through one inverter to 11,315 loads in the
        crossing (``mc_returned_q``). Before any buffering the floorplan step
-       shows that net 12.3 ns short at WC.
+       of ``make pnr`` shows that net 12.3 ns short at WC.
      - Placement builds a buffer tree for it, and the routed tile meets the
        network clock (Implementation, section 3.3). The use of the reset
        as a synchronous clear of that state was not changed, and its load
        was not reduced.
    * - 9
-     - The layout's floorplan step removes 32 unused cells of the synthesized
-       tile, three of them registers with no loads.
+     - The floorplan step of ``make pnr`` removes 32 unused cells of the
+       synthesized tile, three of them registers with no loads.
      - The three registers were not traced to their RTL lines. The
-       equivalence check of the routed netlist against the RTL passes, so
-       they change no output.
+       equivalence check of the routed netlist against the RTL (``make eq``)
+       passes, so they change no output.

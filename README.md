@@ -19,14 +19,14 @@ cut-through router, and a per-ID reorder buffer returns responses in AXI order.
 tile (both routers, their links, both interfaces, the crossings and the
 registers) at the default configuration.
 
-## Features
+## 1. Features
 
 - Torus of 1 to 16 tiles in each dimension, flits of 128, 256 or 512 bits.
 - Minimal adaptive unicast routing with Y-then-X escape channels and one
   dateline per direction.
 - Shared input buffers with one reserved packet per VC and whole-packet
-  admission; by default two adaptive VCs, one escape pair and one multicast
-  pair per input, and four shared packets.
+  admission, by default with two adaptive VCs, one escape pair and one
+  multicast pair per input, and four shared packets.
 - AXI4 INCR, WRAP and FIXED bursts, narrow and unaligned transfers, sparse
   strobes, 32 reads and 32 writes outstanding per initiator.
 - Per-ID reorder buffer, one B per burst, RLAST on the last beat only.
@@ -40,7 +40,9 @@ registers) at the default configuration.
   completion of every outstanding transaction after a network reset.
 - Token-bucket injection limits and two header priorities.
 
-## Use
+## 2. Use
+
+The make targets are listed below.
 
 | Command | What it does |
 |---|---|
@@ -50,47 +52,49 @@ registers) at the default configuration.
 | `make perf` | latency and throughput measurements |
 | `make model` | Murphi models of the ordering and admission rules (not part of CI) |
 | `make mutants` | deliberate one-line faults, each run against its catching test |
-| `make formal` | SymbiYosys proofs of the input buffer, router and 2x2 torus; `make formal-ci` runs the short ones |
+| `make formal` | SymbiYosys proofs of the input buffer, router and 2x2 torus, of which `make formal-ci` runs the short ones |
 | `make coverage` | line and branch coverage of the unit, router and 1x1 top-level tests, and the test plan's cover points per build |
 | `make synth` | synthesis of one tile at 450 MHz and 300 MHz |
 | `make pnr`, `make eq` | layout of the whole tile and equivalence of its routed netlist (release only) |
 | `make gate` | the routed tile netlist from unknown values, alone and in the 8x8 array (release only) |
 
-The test command is `make test`. CI runs `.ci/run` (41 minutes on six cores,
-101 minutes pinned to two; `doc/verification.rst`, section 9), which checks
-its tools with `make tools-check` and then runs `make lint`, `make elab`,
-`make test`, `make coverage`, `make formal-ci`, `make mutants-equiv` and `make
-mutants` in two parallel makes, the builds of the longest runs first and those
-runs next (Verification, section 9). The team's tool commands are kept in
-`tools/` (see `tools/README.rst`).
+The test command is `make test`. CI runs `.ci/run`, which checks its tools
+with `make tools-check` and then runs `make lint`, `make elab`, `make test`,
+`make coverage`, `make formal-ci`, `make mutants-equiv` and `make mutants` in
+two makes, one after the other, with a job per core. The builds of the
+longest runs start first and those runs next. The last run took 41 minutes on
+six cores and 101 minutes pinned to two (Waratah-NoC Verification, section
+9). The team's tool commands are kept in `tools/` (see `tools/README.rst`).
 
 The specification is in `doc/interface.rst`, the microarchitecture in
 `doc/architecture.rst`, and the register header in `sw/wn_regs.h`.
 
-## Measured results
+## 3. Measured results
 
 The figures below are on the default 8x8 request network with `tile_sync` set
-and no link stages, measured on fixed seeds by `make test` (which runs the
-`perf8x8` build) or `make perf`, and by `make synth` and `make pnr` for
-timing. The targets are those of the requirements.
+and no link stages, measured on fixed seeds. The performance runs of the
+`perf8x8` build are part of both `make test` and `make perf`, and the figures
+below are those of `make test` in the two-core CI run. Timing is measured by
+`make synth` and `make pnr`. The targets are those of the requirements.
 
 | Measure | Target | Measured | Make target |
 |---|---|---|---|
-| zero-load latency, reads, every distance H = 0 to 8 | 3H + 6 | 3H + 6 | `make perf` (`perf_latency`) |
-| zero-load latency, one-word and full 256-byte writes, H = 0 to 8 | 3H + 6 | 3H + 6 | `make perf` (`perf_latency`) |
-| accepted throughput, uniform random 256-byte writes | 0.6 | 0.678 | `make perf` (`perf_uniform`) |
-| accepted throughput, transpose | 0.45 | 0.515 | `make perf` (`perf_transpose`) |
-| 256-byte broadcast from every tile, links crossed | 63 | 63 | `make perf` (`perf_broadcast`) |
-| 256-byte broadcast, last W handshake at the source to last W beat at the last tile | 48 cycles | 48 cycles (last AW valid 39) | `make perf` (`perf_broadcast`) |
-| tile synthesis, 450 MHz and 300 MHz, slow corner | met | 300 MHz met; 450 MHz met by 8 ps on the layout estimate, per-path report before repair -222 ps | `make synth` |
-| whole-tile layout, routed with no DRC and no negative slack at WC and BC | met | met: 0 DRC violations; setup at WC +201.7 ps (450 MHz) and +515.8 ps (300 MHz); hold at BC +10.8 ps and +14.7 ps | `make pnr` |
+| zero-load latency, reads, every distance H = 0 to 8 | 3H + 6 | 3H + 6 | `make test` (`perf_latency`) |
+| zero-load latency, one-word and full 256-byte writes, H = 0 to 8 | 3H + 6 | 3H + 6 | `make test` (`perf_latency`) |
+| accepted throughput, uniform random 256-byte writes (flits per tile per cycle) | 0.6 | 0.678 | `make test` (`perf_uniform`) |
+| accepted throughput, transpose 256-byte writes (flits per tile per cycle) | 0.45 | 0.515 | `make test` (`perf_transpose`) |
+| 256-byte broadcast from every tile, links crossed | 63 | 63 | `make test` (`perf_broadcast`) |
+| 256-byte broadcast, last W handshake at the source to last W beat at the last tile | 48 cycles | 48 cycles | `make test` (`perf_broadcast`) |
+| tile synthesis, 450 MHz and 300 MHz, slow corner | met | 300 MHz met, 450 MHz met by 8 ps on the layout estimate (per-path report before repair -222 ps) | `make synth` |
+| whole-tile layout, routed with no DRC and no negative slack at WC and BC | met | met, with 0 DRC violations, setup at WC +201.7 ps (450 MHz) and +515.8 ps (300 MHz), and hold at BC +10.8 ps and +14.7 ps | `make pnr` |
 
 The layout of the tile (`make pnr`, five threads on a shared machine) has
 500,804 cells with 133 macros, 92,383 um2 of cell area at 50.0 % core
 utilization on a 440 um by 440 um die, and 5.37 m of wire. It took 81
 minutes to the sign-off report (floorplan and macro placement 15, placement
-30, clock trees 15, global routing 9, detailed routing 9, fill and report 3),
-88 minutes with the GDS merge, and at most 8.0 GB, in detailed routing. `doc/implementation.rst` gives the
+30, clock trees 15, global routing 9, detailed routing 9, fill and report 3)
+and 88 minutes for the whole `make pnr`, GDS merge included, with at most
+8.0 GB in detailed routing. Waratah-NoC Implementation, section 3, gives the
 rest.
 
 Sustained 256-byte broadcasts on the same network, from `make perf`
@@ -101,13 +105,15 @@ every tile broadcasting each gets 1.01 per 1,000 cycles, with 0.58 flits per
 tile per cycle reaching the target ports, limited by one packet per multicast
 VC at a time (known issue 3).
 
-With the default asynchronous tile clock (300 MHz against 450 MHz), the same
-zero-load paths measure 12.5 network cycles at H = 0 and 3H + 14 beyond for
-reads, 3H + 12.5 for one-word writes and 3H + 17 for full 256-byte writes
-(36.5 at six hops), from `make perf` (the `8x8` `perf_latency` run). These are
-figures, not targets.
+With the default asynchronous tile clock (300 MHz against 450 MHz), `make
+perf` also runs `perf_latency` on the `8x8` build, as a figure without a
+target. Its last recorded figures are 12.5 network cycles at H = 0 and
+3H + 14 beyond for reads, 3H + 12.5 for one-word writes and 3H + 17 for full
+256-byte writes, with 36.5 recorded at six hops. They were taken on an
+earlier RTL, before the allocation changes and the default of two adaptive
+VCs, and were not measured again.
 
-## Release 1.0
+## 4. Release 1.0
 
 This is release 1.0 of the block. It holds the RTL of the tile and the array
 (`rtl/`, with its `.f` file lists), the interface specification,
@@ -115,29 +121,30 @@ microarchitecture, implementation, verification plan, design review and
 known issues (`doc/`), the register header (`sw/`), the testbench with its
 C++ reference model, the unit and router testbenches, the proof harnesses and
 the mutant table (`dv/`), and the synthesis and layout set-up (`syn/`).
-Every feature of the requirements is built, every target of the
-requirements is met by the figures above, and the tile is laid out whole,
-proved equal to its RTL and run at gate level. The open items are those of
-`doc/known_issues.rst`, none of which is a known data corruption, loss,
-duplication or hang.
+Every feature of the requirements is built, and the tile is laid out whole,
+proved equal to its RTL and run at gate level. Every target in the table of
+section 3 is met. Two targets of the requirements are missed, the priority
+margin at saturation and the 90 minutes of CI on two cores (Waratah-NoC Known
+Issues, items 6 and 7). The open items are those of the known issues, none of
+which is a known data corruption, loss, duplication or hang.
 
-## Verification
+## 5. Verification
 
-The figures below are those of the last runs of each target;
-`doc/verification.rst` gives the runs behind them.
+The figures below are those of the last run of each target. Waratah-NoC
+Verification gives the runs behind them.
 
 | Check | Figure | Make target |
 |---|---|---|
 | line and branch coverage of `rtl/` (unit, router and 1x1 top-level builds) | 99.9 % of lines, 99.3 % of branches, every cover point of the test plan hit | `make coverage` |
 | mutants (59 deliberate one-line faults) | 45 killed, 13 proved equivalent, 1 waived survivor | `make mutants`, `make mutants-equiv` |
-| input buffer proofs | unbounded for the stage-2 valid, head flag and credit properties; bounded to depth 12 for the rest, and to depth 8 with a multicast pair | `make formal-ci`, `make formal` |
-| router proofs with a multicast pair, reduced configuration (no loss or duplication, release after every branch, lone-packet delivery bound) | credit rules unbounded (k-induction); the rest bounded to depth 6, and not proved unbounded | `make formal-ci` |
-| 2x2 network proofs, reduced configuration | link credit rule unbounded (k-induction); every property bounded to depth 7, where no packet reaches another tile; lone-packet order, release and delivery bound to depth 11 with lone packets only, and to depth 12 with lone packets from one tile, which covers the delivery bound at the tile two links away | `make formal-ci`, `make formal` |
+| input buffer proofs | unbounded for the stage-2 valid, head flag and credit properties (`make formal-ci`), bounded to depth 12 for the rest (`make formal`) and to depth 8 with a multicast pair (`make formal-ci`) | `make formal-ci`, `make formal` |
+| router proofs with a multicast pair, reduced configuration (no loss or duplication, release after every branch, lone-packet delivery bound) | credit rules unbounded (k-induction), the rest bounded to depth 6 and not proved unbounded | `make formal-ci` |
+| 2x2 network proofs, reduced configuration | link credit rule unbounded by k-induction (`make formal-ci`). Every property bounded to depth 7, where no packet reaches another tile. Lone-packet order, release and delivery bound to depth 11 with lone packets only, and to depth 12 with lone packets from one tile, which covers the delivery bound at the tile two links away (`make formal`) | `make formal-ci`, `make formal` |
 | routed tile netlist against its RTL, register-file macros at their pins | equal, 20,419 compare points, none open | `make eq` |
 | routed tile netlist from unknown values, alone | pass, no unknown control output | `make gate` (`gate-reset`) |
 | 8x8 array with the routed tile netlist, random initial values, seeds 1 to 3 | pass, 840 transactions each, no difference from the RTL tile | `make gate` (`gate-top`) |
 
-## Known issues
+## 6. Known issues
 
 Missed targets and known weaknesses are listed in `doc/known_issues.rst`. In
 short, the network clock is missed by the router's stage-1 paths in the
