@@ -115,8 +115,8 @@ features and no known data corruption, loss, duplication or hang.
        10). The 4x4 run of ``make test-top`` (seed 53, 824 network cycles)
        gives 46.1 network cycles for the high class and 46.0 for the low
        class, where the allocation before the registered target gave 43.4
-       and 45.2. That 4.0 % is the best gap of a built design so far. At two
-       requests outstanding (``qos_priority``) the high class is faster.
+       and 45.2, a gap of 4.0 % and the best of a built design so far. At
+       two requests outstanding (``qos_priority``) the high class is faster.
      - The high class waits in the routers, mostly in the input VC queues and
        at the output of the last router, where both classes share each VC in
        arrival order. The interfaces hold a header for a cycle or two at this
