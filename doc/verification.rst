@@ -138,7 +138,9 @@ port check of ``power_on`` starts at the second edge.
 ----------
 
 The parameter range is covered by the builds below, each a set of defines in
-``dv/configs``. Every value of the configuration fields of the requirements
+``dv/configs``. The table gives each build's own test list. The allocation,
+multicast and reset lists of sections 3.6 to 3.8 add their tests to several
+builds, which brings 2x2 to 42 CI tests, 4x4 to 31, 1x7 to 28 and 3x5 to 19. Every value of the configuration fields of the requirements
 appears in at least one build, and each AXI width meets each flit width in an
 asynchronous build. The tile clock of an asynchronous build runs at the period
 given (``+tile_period_ps``, or ``tile_period`` in a test file) against the
@@ -176,7 +178,8 @@ ratio to the network clock are all run.
      - 4
      - network
      - smoke, strobes, narrow, decerr, slverr, reorder, same_id, reset,
-       random_uniform, random_transpose, qos_*
+       random_uniform, random_transpose, qos_*, random_full, err_capture,
+       reset_mcast_target
    * - 1x7
      - 128
      - 64
@@ -185,7 +188,7 @@ ratio to the network clock are all run.
      - 1
      - 8
      - 3334
-     - power_on to random_mixed (15 tests)
+     - power_on to random_mixed (16 tests), err_capture, w_early
    * - 3x5
      - 512
      - 512
@@ -195,7 +198,8 @@ ratio to the network clock are all run.
      - 5
      - 3334
      - smoke, narrow, fixed_long, multi_packet, decerr, slverr, reorder,
-       backpressure, random_neighbour, random_mixed, regs_short
+       backpressure, random_neighbour, random_mixed, regs_short,
+       random_full, err_capture
    * - 16x16
      - 256
      - 256
@@ -213,7 +217,8 @@ ratio to the network clock are all run.
      - 0
      - 3
      - 3334
-     - power_on to random_mixed (18 tests), regs, qos_rate
+     - power_on to random_mixed (18 tests), regs, qos_rate, err_capture,
+       w_early, mcast_table_change, qos_tile_reset, reset_open_time
    * - 1x1
      - 256
      - 512
@@ -233,6 +238,24 @@ ratio to the network clock are all run.
      - 1500
      - smoke, widths, reorder, backpressure, random_uniform, random_mixed,
        regs_short
+   * - 4x3
+     - 128
+     - 512
+     - 1/1/1
+     - 2
+     - 0
+     - 6
+     - network
+     - smoke, random_uniform
+   * - 7x1
+     - 256
+     - 128
+     - 1/1/1
+     - 2
+     - 1
+     - 6
+     - network
+     - smoke, random_uniform
    * - 2x3
      - 128
      - 512
@@ -304,7 +327,7 @@ ratio to the network clock are all run.
      - 0
      - 6
      - network
-     - perf_latency, perf_uniform, perf_transpose
+     - perf_latency, perf_uniform, perf_transpose, perf_broadcast
 
 The 2x2 build sets ``targ_outstanding`` to 4 and 1x1 to 32, the others keep
 16. ID widths run from 2 to 16 bits, address widths from 32 to 64 bits and
@@ -1064,9 +1087,10 @@ file (``$(BUILD)/top/4x4/read_stream.result``).
 3.9 Statements without a test
 -----------------------------
 
-The statements of the interface specification listed below have no top-level
-test. Every other port, register field, error and reset outcome it names is
-checked by a test of this section.
+The statements of the interface specification listed in the first table
+below have no top-level test, and those of the second table are checked by a
+looser rule than the one stated. Every other port, register field, error and
+reset outcome it names is checked by a test of this section.
 
 .. list-table::
    :header-rows: 1
@@ -1150,6 +1174,44 @@ checked by a test of this section.
        against a clear written in the same cycle.
      - The cycle of a report inside the port is not visible, so a test cannot
        place two reports in one cycle.
+   * - 2
+     - ``age_threshold`` values other than 12, ``local_addr_width`` of 12,
+       ``axi_id_width`` of 1 and ``buf_packets`` of 5 to 7.
+     - No build sets them. Every build and proof harness uses an age
+       threshold of 12.
+   * - 7
+     - Each packet at a target port gets its own AXI ID.
+     - The SRAM model accepts any ID and checks the responses by ID only.
+   * - 11, 12
+     - The address captured for a multicast write whose ack carries an error,
+       and the ``MC_MAP`` bits of tiles 15 and above.
+     - The register tests run on builds of 15 tiles or fewer, and no test
+       makes one destination of a multicast answer with an error.
+
+The statements below are checked, but by a looser rule than the one stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 42 44
+
+   * - Section
+     - Statement
+     - Check
+   * - 4
+     - A port opens within 6 network and 3 tile cycles after the later of its
+       resets ends.
+     - The testbench allows 8 network and 7 tile cycles (4 cycles with
+       ``tile_sync``) from the later reset input rising.
+   * - 4, 12
+     - PREADY rises one tile edge after the tile reset ends, and a port stays
+       closed up to that edge.
+     - The testbench allows four tile periods for PREADY, and its closed-port
+       check ends at the first edge after the reset input rises.
+   * - 4
+     - A packet whose response had arrived before a network reset, or was in
+       the crossing at a tile reset, keeps that response.
+     - The reset model accepts OKAY or SLVERR for every packet that was
+       performed before the reset.
 
 4. Router tests
 ===============
@@ -2225,34 +2287,22 @@ shows that the bound checker runs.
 
 ``dv/formal/fv_bind_router.sv`` binds ``fv_router_check`` into every
 ``wn_router`` of the router testbench (``make test-router``) and of every
-top-level build, request and response networks alike. The environment rules
-become assertions on the neighbours, and every property of section 7.2 runs
-as a concurrent assertion except the marked-packet ones, because no
-testbench marks a packet. The lists ``ROUTER_CHECKERS`` and ``TOP_CHECKERS``
-hold the two files and can be emptied to build without them.
+top-level build except 16x16 and perf8x8, request and response networks
+alike. Those two builds go without it, because the throughput runs measure
+without assertions and the 16x16 build is the longest of CI. The
+environment rules become assertions on the neighbours, and every property of
+section 7.2 runs as a concurrent assertion except the marked-packet ones,
+because no testbench marks a packet. The lists ``ROUTER_CHECKERS`` and
+``TOP_CHECKERS`` hold the two files and can be emptied to build without them.
+The checker asserts ``a_up_left`` and keeps the downstream total of each
+output in its own counter (section 7.2).
 
-With the checker bound, all 63 runs of ``make test-router`` passed, among
-them the multicast runs of every router configuration. Copies of the checker
-with the hop bound lowered to two cycles, and with the multicast release
-compared one cycle earlier, failed ``single:race``, ``single:mc_order`` and
-``single:mc_random``, which shows that the lone-packet bound and the release
-check are exercised and are tight.
-
-Of the top-level builds, only the 4x4 build was run with the checker. The 23 of its 27
-tests that were run all passed, among them every multicast test but
-``mcast_hold``, two single-domain resets, ``saturate_mixed`` and ``random_uniform``. These ran before
-the registered read update. The rest of its
-list and the other builds were not run with it. After the registered read update of the input buffer, seven ``single``
-router tests (``random``, ``race``, ``reset`` and four multicast tests) and
-``make formal-sim`` passed with the checkers.
-
-The router checker now also asserts ``a_up_left`` and keeps the downstream
-total of each output in its own counter (section 7.2). With that checker,
-``single:race``, ``single:random:1``, ``single:mc_random`` with seeds 1 and 2
-(the second from a random register state), ``single:mc_order`` and
-``t3x3:random:1`` passed, and so did ``bursts``, ``mcast_table_change`` and
-``random_mixed`` of the 2x2 top-level build. The rest of ``make test-router``
-and of the top-level lists were not run with it.
+In the last CI run (section 9) all 66 runs of ``make test-router`` and every
+top-level CI test of the builds that carry the checker passed with it.
+Copies of the checker with the hop bound lowered to two cycles, and with the
+multicast release compared one cycle earlier, failed ``single:race``,
+``single:mc_order`` and ``single:mc_random``, which shows that the
+lone-packet bound and the release check are exercised and are tight.
 
 8. Coverage
 ===========
