@@ -399,9 +399,21 @@ void TestCase::directed(const Command& command, bool write) {
   }
 }
 
-void TestCase::sweep(int src, const std::string& dst) {
-  int      max  = env.cfg.max_size();
-  uint64_t page = 0;
+// With overlap, each run of 16 pairs is queued as its writes and then its
+// reads, so the pairs overlap. A page is written again only after the read of
+// its last pair. Without it every read follows its own write.
+void TestCase::sweep(int src, const std::string& dst, bool overlap) {
+  const size_t pages = 16;
+  int          max   = env.cfg.max_size();
+  uint64_t     page  = 0;
+
+  std::vector<std::pair<TxnPtr, TxnPtr>> batch;
+  auto flush = [&]() {
+    for (const auto& pair : batch) push(src, pair.first);
+    for (const auto& pair : batch) push(src, pair.second);
+    batch.clear();
+  };
+
   for (int burst : {kIncr, kWrap, kFixed}) {
     for (int size = 0; size <= max; ++size) {
       uint64_t         bytes = 1ull << size;
@@ -412,16 +424,19 @@ void TestCase::sweep(int src, const std::string& dst) {
       for (int len : lengths) {
         for (int shift : {0, 1}) {
           if (shift && (burst == kWrap || size == 0)) continue;
-          uint64_t local = 0x10000 + (page++ % 16) * 4096 + (burst == kWrap ? bytes * 3 : shift);
+          uint64_t local = 0x10000 + (page++ % pages) * 4096 + (burst == kWrap ? bytes * 3 : shift);
           if (burst == kIncr && shift) len = std::min(len, int(4096 / bytes) - 2);
-          uint64_t addr = dest_addr(dst, src, local);
-          uint32_t id   = uint32_t(env.rand_below(uint64_t(ids)));
-          push(src, make_txn(src, true, addr, len, size, burst, id, "random", 0, 0, 0, 0));
-          push(src, make_txn(src, false, addr, len, size, burst, id, "full", 0, 0, 0, 0));
+          uint64_t addr  = dest_addr(dst, src, local);
+          uint32_t id    = uint32_t(env.rand_below(uint64_t(ids)));
+          TxnPtr   write = make_txn(src, true, addr, len, size, burst, id, "random", 0, 0, 0, 0);
+          TxnPtr   read  = make_txn(src, false, addr, len, size, burst, id, "full", 0, 0, 0, 0);
+          batch.emplace_back(write, read);
+          if (!overlap || batch.size() == pages) flush();
         }
       }
     }
   }
+  flush();
 }
 
 void TestCase::run_group(const std::vector<Command>& group) {
@@ -465,7 +480,7 @@ void TestCase::run_group(const std::vector<Command>& group) {
         }
       }
     } else if (verb == "sweep") {
-      sweep(source_tile(words[1]), words[2]);
+      sweep(source_tile(words[1]), words[2], words.size() > 3 && words[3] == "overlap");
     } else if (verb == "saturate") {
       saturate(command);
     } else if (verb.rfind("mc_", 0) == 0) {

@@ -95,7 +95,7 @@ class TestCase {
   TxnPtr   random_txn(int src, int dst, const std::string& kind);
   void     push_wait(int src);
   void     directed(const Command& command, bool write);
-  void     sweep(int src, const std::string& dst);
+  void     sweep(int src, const std::string& dst, bool overlap);
   bool     mcast_parse(const Command& command);
   void     mcast_command(const Command& command);
   void     mcast_window(const Command& command);
