@@ -676,13 +676,11 @@ run by name.
 
 ``make test-top`` starts the runs of ``TOP_LONG`` in ``dv/top.mk`` first,
 longest first, so that a two-core run does not end on one of them alone. The
-list holds six of the eight 8x8 runs, ``err_capture`` on 3x5,
-``mcast_hold``, ``err_capture`` and ``qos_starve`` on 4x4 and
-``reset_long_hold`` on 2x2, in the order of their processor times in
-section 9.2 and in the table below, which gives the 8x8 runs measured at
-load averages of 30 to 50. ``smoke``, ``reorder`` and ``power_on`` were
-timed later, alone and at load averages of 17 to 35, on the 8x8 build of a
-CI measurement.
+list holds every run that took 35 processor seconds or more in the last
+measurement of section 9.2, in the order of its times there. The table below
+gives the 8x8 runs of an earlier measurement at load averages of 30 to 50.
+``smoke``, ``reorder`` and ``power_on`` were timed later, alone and at load
+averages of 17 to 35, on the 8x8 build of a CI measurement.
 
 .. list-table::
    :header-rows: 1
@@ -2949,6 +2947,34 @@ configuration or a measurement. Each was measured alone with
      - ``test-mctree-cov``
      - 536
      - 350
+   * - pairs of the ``bursts`` sweep queued 16 at a time, writes first
+     - ``make test-top``, ``bursts`` on 1x7, 2x2 and 1x1
+     - 38.7, 21.2 and 3.8 (12,636, 15,319 and 9,467 cycles)
+     - 19.6, 13.8 and 3.3 (8,141, 9,994 and 7,486 cycles)
+   * - 40 transactions per tile instead of 60 (``random_uniform``)
+     - ``make test-top``, ``random_uniform`` on 4x4, 4x3, 1x7, 2x2, 5x1 and
+       7x1
+     - 23.8, 19.4, 11.8, 6.4, 6.8 and 6.9 (1,856, 1,899, 3,599, 2,997, 2,256
+       and 1,973 cycles)
+     - 17.0, 13.5, 9.8, 4.3, 4.0 and 6.2 (1,325, 1,423, 2,397, 1,929, 1,115
+       and 1,636 cycles)
+   * - 20 transactions per tile instead of 40 (``random_hotspot``)
+     - ``make test-top``, ``random_hotspot`` on 1x7 and 2x2
+     - 11.3 and 6.1 (4,019 and 3,098 cycles)
+     - 4.3 and 2.4 (1,842 and 1,689 cycles)
+   * - 30 transactions per tile instead of 60 (``random_neighbour``)
+     - ``make test-top``, ``random_neighbour`` on 3x5 and 2x2
+     - 32.2 and 5.6 (2,897 and 2,022 cycles)
+     - 16.2 and 3.0 (1,717 and 1,980 cycles)
+   * - 18 blocks per tile and phase instead of 24 (``qos_rate``)
+     - ``make test-top``, ``qos_rate`` on 4x4 and 2x2
+     - 46.4 and 13.0 (4,936 and 8,414 cycles)
+     - 30.8 and 9.7 (3,287 and 6,011 cycles)
+   * - one 2 KB write and one 1 KB read from each tile to tile 0 instead of
+       two each (``reset_tile_targ``)
+     - ``make test-top``, ``reset_tile_targ`` on 4x4, 1x7 and 2x2
+     - 103.4, 13.9 and 4.2 (8,023, 5,660 and 2,703 cycles)
+     - 70.7, 15.1 and 5.2 (7,313, 5,270 and 2,544 cycles)
 
 The data of ``test-mctree-cov`` hit exactly the points that the build of all
 31 configurations hit in the run of section 9.1: 129 line and branch points
@@ -3064,6 +3090,81 @@ had used about 460 processor seconds on M055, with 13 of 187 partitions
 left and one of them (``fit``) still running after three processor minutes,
 so it was stopped. Both rows keep eqy with a partition per bit, at 657 and
 608 processor seconds.
+
+The rows of ``make test-top`` were measured on a working tree with ``make
+-j2`` and ``TOP_WRAP='/usr/bin/time -f "%U %S" -o $@.cpu'``, first all 184
+runs of the unchanged tests and then the changed runs, at load averages of 10
+to 20. Runs whose test file was edited while the first pass was still going
+were run again from the committed file. The 184 runs took 2,577 processor
+seconds (4x4 928, 3x5 391, 8x8 382, 1x7 293, 2x2 199, and 384 for the eleven
+smaller builds). The load moved single runs by up to about a third, so the
+cycles are again the sounder measure. Each binary runs one thread
+(``ps -L`` during a run). Every changed run passed with its own seed and hit
+every cover point that it hit before. Some hit further points:
+``same_id_read_overtakes``, ``same_id_read_returns_reversed``,
+``same_id_write_overtakes`` and ``same_id_write_returns_reversed`` in
+``bursts``.
+
+- ``bursts`` now sweeps with ``sweep 0 far overlap``. The pairs are made in
+  the same order and from the same random draws as before, and each run of 16
+  pairs, one per page, is queued as its writes and then its reads. The block
+  lock of the reference model holds every read until its own write has
+  completed, and a page is written again only after the read of its last
+  pair, so every read still checks the data of its own write.
+- ``random_uniform``, ``random_hotspot`` and ``random_neighbour`` send fewer
+  random transactions per tile. Their checks are those of every transaction,
+  and the cover points of each build were kept.
+- ``qos_rate`` sends 18 blocks per tile in each phase. Every tile still
+  empties its bucket (``qos_limited_request`` and ``qos_limited_response``
+  for all 16 tiles on 4x4) and is judged against half the programmed rate.
+- ``reset_tile_targ`` sends one 2 KB write and one 1 KB read from each tile
+  to tile 0 before the reset instead of two of each. The same-ID streams and
+  the FIXED reads are unchanged, and the reset at cycle 90 still falls in
+  their traffic.
+
+Every run also ends with a drain of 200 network cycles after its last
+register check. At the rates of this measurement that is about 260 of the
+2,577 processor seconds, 79 s of them on 8x8. It was not changed.
+``mcast_hold`` on 4x4 took 107 s for 10,473 cycles, nearly all of them the
+held branch of 10,000 cycles that the requirements give.
+
+The cuts below were tried on the same builds and not taken, because a run of
+the changed test no longer hit a cover point that it hit before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Change
+     - Cover point lost
+   * - 30 or 45 transactions per tile in ``random_transpose``
+     - ``same_id_read_overtakes`` on 4x4
+   * - 30 transactions per tile in ``random_uniform``
+     - ``multi_packet_WRAP`` on 5x1
+   * - 12 blocks per tile and phase in ``qos_rate``
+     - ``same_id_other_tile_overtakes`` and ``same_id_read_overtakes`` on 2x2
+   * - half or three quarters of the ``mc_random`` counts of
+       ``mcast_random``
+     - ``w_pause_early`` on 4x4, the ``multi_packet`` points on 1x7 and 2x2,
+       ``decerr_read`` on 7x1
+   * - 20 transactions per tile in ``saturate_mixed``
+     - ``mcast_broadcast_every_tile`` on 4x4 and 1x7
+   * - 32 writes per destination in ``write_stream``
+     - ``same_id_read_overtakes`` on 4x4
+   * - three 4 KB bursts per tile in ``multi_packet``
+     - ``same_id_write_overtakes`` on 1x7
+   * - 12 transactions per tile in ``backpressure``
+     - ``same_id_read_overtakes`` on 2x2
+   * - one write per tile into tile 1 in each section of
+       ``reset_mid_packet``, or two of 512 bytes
+     - ``same_id_write_overtakes`` on 4x4 and 2x2
+   * - overlapped sweeps in ``widths``, from both sources or from tile 0
+       alone
+     - ``same_id_other_tile_overtakes`` on 1x2
+
+The 64-beat multicast writes tried in ``mcast_storm`` gave the same run on
+the builds with 512-bit data, where the 256-beat bursts of the test are
+already cut at their 4 KB page, so that test was left as it is.
 
 9.3 Cost of the assertions
 --------------------------

@@ -80,9 +80,10 @@ TOP_ALL      := $(foreach config,$(TOP_CONFIGS), \
 
 # Runs of a few processor minutes each, listed longest first and started
 # ahead of the others, so that a two-core run does not end on one of them
-TOP_LONG     := 4x4/mcast_hold 8x8/mcast_hold_short 8x8/mcast_random_short 8x8/random_full \
-                3x5/err_capture 8x8/mcast_broadcast 8x8/smoke 4x4/err_capture \
-                8x8/reorder 4x4/qos_starve 2x2/reset_long_hold
+TOP_LONG     := 4x4/reset_mid_packet 4x4/mcast_hold 8x8/mcast_hold_short 3x5/mcast_random \
+                8x8/mcast_random_short 4x4/mcast_random 4x4/reset_tile_targ 8x8/random_full \
+                2x3/widths 8x8/mcast_broadcast 4x4/saturate_mixed 4x4/write_stream \
+                4x4/mcast_storm 3x2/widths 8x8/smoke 3x5/err_capture
 TOP_FIRST    := $(foreach run,$(TOP_LONG),$(filter $(TOP_DIR)/$(run).result,$(TOP_ALL)))
 TOP_RESULTS  := $(TOP_FIRST) $(filter-out $(TOP_FIRST),$(TOP_ALL))
 PERF_CI      := $(TOP_DIR)/$(PERF_CONFIG)/perf_latency.result \
