@@ -666,7 +666,9 @@ section 9.2 gives the measured cycles and processor times.
 requirements give for a held branch. ``mcast_hold_short`` keeps its hold of
 1,500 cycles. With 1,000 it failed,
 because the other traffic on 8x8 was still open at cycle 1,000 and had
-completed by cycle 1,100.
+completed by cycle 1,100. Starting the broadcast of tile 0 after 150 cycles
+instead of 400 did not help, because reads of two other tiles were still
+open at cycle 1,000.
 
 ``reset_response_crossing`` is no longer in the 2x2 list, because
 ``reset_open_time`` in that list runs its stimulus with the same seed and
