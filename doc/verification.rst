@@ -810,7 +810,8 @@ and every checker of section 2.
      - 2x2, 4x4
      - four resets of tile 1 while it writes full packets and every tile
        writes to it, so packets are cut at injection and ejection; then random
-       traffic and a read-back of every block written
+       traffic and a read-back by every tile of the first block written to
+       tile 1 in each section
    * - reset_held_response
      - 2x2
      - tile 0 is reset while two of its reads are held 3,000 tile cycles at
@@ -2977,6 +2978,12 @@ configuration or a measurement. Each was measured alone with
      - ``make test-top``, ``reset_tile_targ`` on 4x4, 1x7 and 2x2
      - 103.4, 13.9 and 4.2 (8,023, 5,660 and 2,703 cycles)
      - 70.7, 15.1 and 5.2 (7,313, 5,270 and 2,544 cycles)
+   * - one read-back per tile and section instead of two, the second of
+       which read a block that the section had not written
+       (``reset_mid_packet``)
+     - ``make test-top``, ``reset_mid_packet`` on 4x4 and 2x2
+     - 119.8 and 4.8 (9,845 and 2,957 cycles)
+     - 75.5 and 3.7 (7,509 and 2,340 cycles)
 
 The data of ``test-mctree-cov`` hit exactly the points that the build of all
 31 configurations hit in the run of section 9.1: 129 line and branch points
@@ -3123,6 +3130,10 @@ every cover point that it hit before. Some hit further points:
   to tile 0 before the reset instead of two of each. The same-ID streams and
   the FIXED reads are unchanged, and the reset at cycle 90 still falls in
   their traffic.
+- ``reset_mid_packet`` wrote two blocks per tile into tile 1 in each section,
+  at a stride of 256 bytes, and read back two at a stride of 1 KB, so its
+  second read-back found a block that the section had not written. Each tile
+  now reads back the first block only. The writes and resets are unchanged.
 
 Every run also ends with a drain of 200 network cycles after its last
 register check. At the rates of this measurement that is about 260 of the

@@ -80,8 +80,8 @@ TOP_ALL      := $(foreach config,$(TOP_CONFIGS), \
 
 # Runs of a few processor minutes each, listed longest first and started
 # ahead of the others, so that a two-core run does not end on one of them
-TOP_LONG     := 4x4/reset_mid_packet 4x4/mcast_hold 8x8/mcast_hold_short 3x5/mcast_random \
-                8x8/mcast_random_short 4x4/mcast_random 4x4/reset_tile_targ 8x8/random_full \
+TOP_LONG     := 4x4/mcast_hold 8x8/mcast_hold_short 3x5/mcast_random 8x8/mcast_random_short \
+                4x4/mcast_random 4x4/reset_mid_packet 4x4/reset_tile_targ 8x8/random_full \
                 2x3/widths 8x8/mcast_broadcast 4x4/saturate_mixed 4x4/write_stream \
                 4x4/mcast_storm 3x2/widths 8x8/smoke 3x5/err_capture
 TOP_FIRST    := $(foreach run,$(TOP_LONG),$(filter $(TOP_DIR)/$(run).result,$(TOP_ALL)))
