@@ -3104,8 +3104,8 @@ The rows of ``make test-top`` were measured on a working tree with ``make
 -j2`` and ``TOP_WRAP='/usr/bin/time -f "%U %S" -o $@.cpu'``, first all 184
 runs of the unchanged tests and then the changed runs, at load averages of 10
 to 20. Runs whose test file was edited while the first pass was still going
-were run again from the committed file. The 184 runs took 2,577 processor
-seconds (4x4 928, 3x5 391, 8x8 382, 1x7 293, 2x2 199, and 384 for the eleven
+were run again from the committed file. The 184 runs took 2,678 processor
+seconds (4x4 928, 3x5 441, 8x8 382, 1x7 292, 2x2 217, and 418 for the eleven
 smaller builds). The load moved single runs by up to about a third, so the
 cycles are again the sounder measure. Each binary runs one thread
 (``ps -L`` during a run). Every changed run passed with its own seed and hit
@@ -3137,7 +3137,7 @@ every cover point that it hit before. Some hit further points:
 
 Every run also ends with a drain of 200 network cycles after its last
 register check. At the rates of this measurement that is about 260 of the
-2,577 processor seconds, 79 s of them on 8x8. It was not changed.
+2,678 processor seconds, 79 s of them on 8x8. It was not changed.
 ``mcast_hold`` on 4x4 took 107 s for 10,473 cycles, nearly all of them the
 held branch of 10,000 cycles that the requirements give.
 
