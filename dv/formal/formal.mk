@@ -28,11 +28,27 @@ FORMAL_JOBS := $(FORMAL_CI_JOBS) \
                net:cover_lone \
                net:bmc_far
 
-FORMAL_DEPS := $(wildcard $(ROOT)/dv/formal/*.sv $(ROOT)/dv/formal/*.sby $(ROOT)/rtl/*/*.sv \
+FORMAL_DEPS := $(wildcard $(ROOT)/dv/formal/*.sv $(ROOT)/dv/formal/*.sby $(ROOT)/dv/formal/*.ys \
+                 $(ROOT)/rtl/*/*.sv \
                  $(ROOT)/rtl/include/*.svh)
 
 formal_name   = $(subst :,_,$(1))
 formal_result = $(FORMAL_DIR)/$(call formal_name,$(1)).result
+
+# ----------------------------------------------------------------------------
+# Router model shared by the router jobs
+# ----------------------------------------------------------------------------
+
+FORMAL_MODELS     := $(FORMAL_DIR)/models
+FORMAL_ROUTER_IL  := $(FORMAL_MODELS)/router.il
+FORMAL_ROUTER_USE := router:bmc router:cover router:prove_credits
+
+$(FORMAL_ROUTER_IL): $(FORMAL_DEPS)
+	@mkdir -p $(FORMAL_MODELS)
+	@echo "formal router model"
+	@cd $(ROOT)/dv/formal && yosys -ql $(FORMAL_MODELS)/router.log \
+	  -p 'script router.ys; write_rtlil $@.tmp'
+	@mv $@.tmp $@
 
 # ----------------------------------------------------------------------------
 # One SymbiYosys run per job
@@ -41,10 +57,10 @@ formal_result = $(FORMAL_DIR)/$(call formal_name,$(1)).result
 # Only a full pass counts. A failed, undecided or timed-out run leaves its
 # status word, and a run that never started leaves ERROR.
 define FORMAL_RULE
-$(call formal_result,$(1)): $(FORMAL_DEPS)
+$(call formal_result,$(1)): $(FORMAL_DEPS) $(if $(filter $(1),$(FORMAL_ROUTER_USE)),$(FORMAL_ROUTER_IL))
 	@mkdir -p $(FORMAL_DIR)
 	@echo "formal $(1)"
-	@cd $(ROOT)/dv/formal && timeout $(FORMAL_TIMEOUT) sby -f \
+	@cd $(ROOT)/dv/formal && WN_FORMAL_MODELS=$(FORMAL_MODELS) timeout $(FORMAL_TIMEOUT) sby -f \
 	  -d $(FORMAL_DIR)/$(call formal_name,$(1)) $(word 1,$(subst :, ,$(1))).sby \
 	  $(word 2,$(subst :, ,$(1))) > $(FORMAL_DIR)/$(call formal_name,$(1)).log 2>&1; \
 	  dir=$(FORMAL_DIR)/$(call formal_name,$(1)); \
