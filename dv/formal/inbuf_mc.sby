@@ -4,7 +4,8 @@
 
 # bmc checks every property to a fixed depth, the deepest that finishes in a
 # few minutes. Each prove task keeps one property for abc pdr. The data array
-# starts at zero so that its unused bits drop out of the model.
+# starts at zero so that its unused bits drop out of the model. bmc runs
+# CaDiCaL in abc bmc3, which took under half the time of the default solver.
 
 [tasks]
 bmc
@@ -27,7 +28,7 @@ cover: depth 7
 pdr: mode prove
 
 [engines]
-bmc: abc bmc3
+bmc: abc bmc3 -c
 cover: smtbmc yices
 pdr: abc pdr
 

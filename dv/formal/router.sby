@@ -12,7 +12,8 @@
 # The bmc, cover and prove_credits tasks read the model that make builds once
 # from router.ys and passes in WN_FORMAL_MODELS, because reading and
 # optimizing the router took most of their processor time. Run them through
-# make.
+# make. bmc runs CaDiCaL in abc bmc3, which took half the time of the default
+# solver.
 
 [tasks]
 bmc
@@ -33,7 +34,7 @@ kind_lone: mode prove
 kind_lone: depth 8
 
 [engines]
-bmc: abc bmc3
+bmc: abc bmc3 -c
 cover: smtbmc yices
 prove_credits: smtbmc yices
 prove_lone: abc pdr
