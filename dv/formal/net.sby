@@ -9,6 +9,10 @@
 # packets only, which is enough to reach the ejection at the far tile.
 # bmc_lone keeps the lone-packet rules of the network and of the four
 # routers, and cover_lone shows that lone packets reach the far tile.
+# prove_links drops the other assertions before prep, so that prep and opt
+# work only on the logic that the link rule and the assumptions read, and it
+# runs opt -fast in place of opt -full. The full pass cost about 75 processor
+# seconds more and did not shorten the induction.
 
 [tasks]
 bmc
@@ -40,13 +44,15 @@ bmc_far: abc bmc3
 ~lone: read_slang -D FORMAL -D WN_FORMAL_DATA_FLITS=1 -I . --top fv_net fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_next.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_net_check.sv fv_net.sv
 lone_all: read_slang -D FORMAL -D WN_FORMAL_DATA_FLITS=1 -I . -G LoneOnly=1 --top fv_net fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_next.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_net_check.sv fv_net.sv
 bmc_far: read_slang -D FORMAL -D WN_FORMAL_DATA_FLITS=1 -I . -G LoneOnly=1 -G Sources=1 --top fv_net fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_sync.sv wn_fifo.sv wn_rr_arb.sv wn_matrix_arb.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_next.sv wn_link.sv wn_xbar.sv wn_inbuf.sv wn_outport.sv wn_vcalloc.sv wn_swalloc.sv wn_router.sv fv_router_check.sv fv_net_check.sv fv_net.sv
+prove_links: chformal -assert -remove t:$check n:u_net_check.f_link_credits %d
+prove_links: opt_clean
 prep -top fv_net
 cover_lone: chformal -cover -remove t:$check n:u_net_check.c_net_lone_far n:u_net_check.c_net_lone_mcast %u %d
 lone: chformal -assert -remove t:$check n:u_net_check.f_net_lone_order n:u_net_check.f_net_lone_bound n:*u_check.f_lone_* %u %u %d
-prove_links: chformal -assert -remove t:$check n:u_net_check.f_link_credits %d
 memory_map
 setundef -init -zero
-opt -full
+~prove_links: opt -full
+prove_links: opt -fast
 opt_clean -purge
 
 [files]
