@@ -1789,7 +1789,7 @@ runs under a load average of 25 to 50, so the wall times are upper bounds.
      - stage-2 flit valid one cycle after each read, its head flag, credits
        only for freed flits, every credit returned on the next cycle
      - proved (abc pdr)
-     - 11 to 14 s each
+     - table below
    * - inbuf bmc
      - the above, and the marked flit read exactly once, whole and in VC
        order, occupancy, ready flags and header summary
@@ -1798,21 +1798,21 @@ runs under a load average of 25 to 50, so the wall times are upper bounds.
    * - inbuf_mc bmc
      - the multicast properties of section 7.1
      - bounded, depth 8
-     - 120 s
+     - table below
    * - inbuf_mc cover
      - a release while another live branch is ahead, a second packet in one
        region, and its header read in its arrival cycle
      - all reached by step 6
-     - 4 s
+     - table below
    * - router prove_credits
      - the credit rules of every input and output (``f_out_credits``,
        ``f_in_credits``) with the upstream count rule ``f_up_left``
      - proved (k-induction, depth 4)
-     - 229 processor s, 15 min
+     - table below
    * - router bmc
      - every property of section 7.2, traffic on three inputs
      - bounded, depth 6
-     - 283 processor s, 17 min
+     - table below
    * - router cover
      - a marked and a lone multicast packet of two or more branches leave
        completely, a marked multicast flit is freed while a branch is still
@@ -1822,7 +1822,7 @@ runs under a load average of 25 to 50, so the wall times are upper bounds.
    * - net prove_links
      - the credit rule of the 16 links (``f_link_credits``)
      - proved (k-induction, depth 3)
-     - 245 processor s, 9 min
+     - table below
    * - net bmc
      - every property of section 7.3 and of the four routers
      - bounded, depth 7
@@ -1857,12 +1857,84 @@ The three network properties are checked as follows:
   Only the lone-packet jobs of the network reach the ejection of a packet
   at another tile (section 7.3).
 
-Of ``make formal-ci``, the router and network jobs took 757 processor
-seconds (229, 283 and 245) and the six input buffer jobs about 110. Processor
-times move with the machine's load, and an earlier run of
-``net:prove_links`` took 362 seconds. A run of nine jobs with
-``router:cover`` in place of ``net:prove_links`` took 727 processor seconds
-in 18 minutes at ``-j3``.
+The jobs of ``make formal-ci`` were timed one recipe each with
+``.ci/recipe-time`` (section 9.1), running ``make -j2 formal-ci`` before and
+after the changes below on the shared machine, under a load average of
+about 10 both times. The table below gives the processor time of each job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 18 18
+
+   * - Job
+     - Before (s)
+     - After (s)
+   * - ``inbuf`` prove jobs (four)
+     - 9
+     - 7
+   * - ``inbuf_mc:bmc``
+     - 87
+     - 45
+   * - ``inbuf_mc:cover``
+     - 5
+     - 4
+   * - router model (``router.ys``)
+     - in each router job
+     - 91
+   * - ``router:prove_credits``
+     - 165
+     - 71
+   * - ``router:bmc``
+     - 311
+     - 128
+   * - ``net:prove_links``
+     - 404
+     - 278
+   * - total
+     - 981
+     - 624
+
+The total fell by 36 % against the run before, and by 41 % against the
+1,049 seconds of section 9.1. No property, depth or harness parameter was
+changed. The savings come from three changes:
+
+* The router jobs other than the lone ones read one model of the router
+  harness, which make builds from ``dv/formal/router.ys`` before them and
+  passes to SymbiYosys in ``WN_FORMAL_MODELS``. Reading and optimizing the
+  harness took 84 to 95 processor seconds in each job before.
+  ``router:prove_credits`` removes the other assertions from that model, and
+  its solver model has the same 25,519 cells as before.
+* ``inbuf_mc:bmc`` and ``router:bmc`` run ``abc bmc3`` with the CaDiCaL
+  solver (``-c``). On the same model, ``router:bmc`` took 84 solver seconds
+  against 173 with the default solver and 102 with Glucose, and smtbmc with
+  Yices and btormc had each used more than 150 seconds at step 5 when they
+  were stopped. ``inbuf_mc:bmc`` took 38 solver seconds against 86 with the
+  default solver and 61 with Glucose.
+* ``net:prove_links`` removes the other assertions before ``prep`` and runs
+  ``opt -fast`` in place of ``opt -full``. Its solver model grew from 119,982
+  to 131,073 cells, and the base case and the induction step took about 50
+  processor seconds as before.
+
+Six other settings were measured and left out. ``dc2`` before ``bmc3``
+made ``router:bmc`` slower, and ``scorr`` had not finished after two
+minutes. ``opt -fast`` in the router model cut its build from 90 to 48
+processor seconds, but ``router:prove_credits`` rose from 65 to 126. The
+``--keep-hierarchy`` option of ``read_slang`` gives each router of the
+network its own module, so it shares no work. For ``net:prove_links``,
+reading without ``prep`` doubled the solver model and the induction step
+took 58 seconds instead of about 21, and leaving out the optimization before
+``prep`` of SymbiYosys left the mapped read ports of the buffers undriven.
+
+Each changed job was run once more on a copy of the checkers with one
+property broken, and every run failed. With the flit on the link left out
+of ``f_out_credits``, ``router:bmc`` failed at step 4 and
+``router:prove_credits`` in its induction step. With the credit VC compared
+inverted in ``f_mc_credit``, ``inbuf_mc:bmc`` failed at step 4. With the
+flit on the link left out of ``f_link_credits``, ``net:prove_links`` failed
+in its induction step. ``router:cover`` reads the shared model as well. It
+passed with every cover reached by step 5 and took 37 processor seconds
+beside the model.
+
 The router and network jobs run in the reduced proof configuration of
 section 7.2. The credit rules are proved unbounded there, and every other
 router and network property is bounded. Their depths and what they leave out
@@ -2162,7 +2234,7 @@ k-induction of depth 3, with no strengthening rule. The credit count of an
 output port, the flit in its output register, the occupancy of the input
 buffer at the far end and the credit it returns move together, one step at
 a time, so the sum is preserved by every step of the two routers. Reading
-and flattening the four routers took 218 of its 245 processor seconds.
+and optimizing the four routers takes most of its processor time.
 
 The job ``net:bmc`` passed steps 0 to 6 (depth 7) in 639 processor seconds,
 516 of them for reading and flattening the four routers. In an earlier run
