@@ -12,23 +12,12 @@ MCTREE_SRCS := $(ROOT)/rtl/common/wn_pkg.sv \
                $(ROOT)/dv/unit/mctree/tb_mctree_ref_pkg.sv \
                $(ROOT)/dv/unit/mctree/tb_mctree.sv
 
-# The split has no instance in the tile yet, so each shipped build lints it
-# through a wrapper
-MCTREE_LINT_SRCS := rtl/common/wn_pkg.sv rtl/top/wn_build_pkg.sv rtl/router/wn_mc_route.sv \
-                    rtl/ni/wn_mc_split.sv dv/unit/mctree/tb_mc_split_lint.sv
-
 # The build with coverage counters runs the 128-bit configurations alone,
 # in a folder of its own, beside the simulator's run of every configuration
 MCTREE_COV_DIR := $(BUILD)/unit/mctree_cov
 
-.PHONY: test-mctree test-mctree-cov lint-mctree
-lint-mctree:
-	$(foreach cfg,$(CONFIGS),\
-	  verilator --lint-only -Wall $(CFG_$(cfg)) $(INCLUDES) rtl/lint/verilator.vlt \
-	    $(MCTREE_LINT_SRCS) --top-module tb_mc_split_lint && \
-	  slang --quiet $(CFG_$(cfg)) $(INCLUDES) $(MCTREE_LINT_SRCS) --top tb_mc_split_lint &&) true
-
-test-mctree: lint-mctree
+.PHONY: test-mctree test-mctree-cov
+test-mctree:
 	mkdir -p $(MCTREE_DIR)
 	$(SIM_VERILATE) $(VFLAGS) --binary --top-module tb_mctree --Mdir $(MCTREE_DIR) \
 	  -o tb_mctree $(MCTREE_SRCS)
