@@ -52,6 +52,7 @@ module tb_ni_targ_netrst #(
   logic        [                 W-1:0] req_be = '0;
   logic                                 req_last = 1'b0;
   logic                                 rsp_hdr_valid;
+  logic                                 rsp_hdr_ready = 1'b1;
   wn_pkt_hdr_t                          rsp_hdr;
   logic                                 rsp_data_valid;
   // Response payloads are only counted
@@ -84,7 +85,7 @@ module tb_ni_targ_netrst #(
       .req_be_i        (req_be),
       .req_last_i      (req_last),
       .rsp_hdr_valid_o (rsp_hdr_valid),
-      .rsp_hdr_ready_i (1'b1),
+      .rsp_hdr_ready_i (rsp_hdr_ready),
       .rsp_hdr_o       (rsp_hdr),
       .rsp_data_valid_o(rsp_data_valid),
       .rsp_data_ready_i(1'b1),
@@ -155,7 +156,7 @@ module tb_ni_targ_netrst #(
     end
   end
 
-  always @(posedge clk) if (rst_n && rsp_hdr_valid) rsp_count++;
+  always @(posedge clk) if (rst_n && rsp_hdr_valid && rsp_hdr_ready) rsp_count++;
 
   // --------------------------------------------------------------------------
   // Stimulus
@@ -265,6 +266,27 @@ module tb_ni_targ_netrst #(
     check(ar_count == 2, $sformatf("%0d reads issued", ar_count));
     check(rsp_count == 1 && rsp_hdr.hdr.tag == 8'h21, $sformatf(
           "one response for the reused tag, %0d seen", rsp_count));
+
+    // A response header held back by the network leaves once it is taken
+    rsp_count = 0;
+    rsp_hdr_ready <= 1'b0;
+    offer_header(make_hdr(1'b0, 8'h31));
+    waited = 0;
+    while (!rsp_hdr_valid && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (5) @(posedge clk);
+    check(rsp_hdr_valid && rsp_count == 0, "held response header stays offered");
+    rsp_hdr_ready <= 1'b1;
+    waited = 0;
+    while (rsp_count == 0 && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (40) @(posedge clk);
+    check(rsp_count == 1 && rsp_hdr.hdr.tag == 8'h31, $sformatf(
+          "held response sent once, %0d seen", rsp_count));
 
     $display("tile_sync %0d: %0d passed, %0d failed", TileSync, passed, failed);
     if (failed != 0) $fatal(1, "tb_ni_targ_netrst failed");
