@@ -9,12 +9,13 @@ module tb_mctree;
   import tb_mctree_ref_pkg::*;
 
   // The flit width changes no branch of these modules, so the build with
-  // coverage counters takes the shapes at one width to cut its compile
+  // coverage counters takes six shapes at one width to cut its compile. They
+  // reach every point of the modules that all 13 shapes reach.
 `ifdef TB_MCTREE_NARROW
-  localparam int NumCfgs = 13;
-  localparam int unsigned SizeX[NumCfgs] = '{1, 1, 7, 2, 3, 3, 5, 8, 16, 16, 16, 4, 2};
-  localparam int unsigned SizeY[NumCfgs] = '{1, 7, 1, 2, 5, 3, 3, 8, 16, 1, 3, 16, 15};
-  localparam int unsigned Width[NumCfgs] = '{13{128}};
+  localparam int NumCfgs = 6;
+  localparam int unsigned SizeX[NumCfgs] = '{1, 1, 7, 2, 3, 16};
+  localparam int unsigned SizeY[NumCfgs] = '{1, 7, 1, 2, 5, 16};
+  localparam int unsigned Width[NumCfgs] = '{6{128}};
 `else
   localparam int NumCfgs = 31;
   localparam int unsigned SizeX[NumCfgs] = '{
