@@ -4,7 +4,8 @@
 
 COV_DIR       := $(BUILD)/coverage
 COV_DATA      := $(COV_DIR)/data
-COV_FLAGS     := --coverage-line --coverage-user $(ROOT)/dv/coverage/coverage.vlt
+COV_FLAGS     := --coverage-line --coverage-user $(ROOT)/dv/coverage/coverage.vlt \
+                 --output-split 100000
 COV_THRESHOLD := 90
 COV_REPORT    := $(COV_DIR)/report.txt
 COV_PLAN      := $(ROOT)/dv/coverage/cover_points.txt
@@ -24,7 +25,10 @@ COV_PLAN_CONFIGS ?= 1x7 2x2 2x1 4x3 4x4 7x1
 
 # The C++ of these builds, the Verilator runtime included, is compiled
 # without optimization. Their runs are short, so the compile dominates, and
-# the runtime otherwise goes in at -Os in every build.
+# the runtime otherwise goes in at -Os in every build. Their C++ files are
+# five times Verilator's default size, because each compile first loads the
+# precompiled header. With fewer files the crossing reset build took a fifth
+# less processor time.
 COV_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Without optimization the multicast tree run took over 4 processor minutes,
