@@ -35,7 +35,7 @@ COV_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # so that build keeps -O1
 COV_OPT_mctree_cov := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
-COV_UNIT_BUILDS := ram link qos csr mctree_cov cdc_reset targ_netrst \
+COV_UNIT_BUILDS := ram link qos csr_cov mctree_cov cdc_reset targ_netrst \
                    $(addprefix rob_,$(COV_ROB_CONFIGS)) $(addprefix router_,$(COV_ROUTER_CONFIGS))
 
 # ----------------------------------------------------------------------------
@@ -65,11 +65,11 @@ endif
 # Runs that leave data
 # ----------------------------------------------------------------------------
 
-COV_UNIT_TESTS := test-ram test-link test-qos test-csr test-mctree-cov test-cdc-reset \
+COV_UNIT_TESTS := test-ram test-link test-qos test-csr-cov test-mctree-cov test-cdc-reset \
                   test-cdc-reset-cut test-targ-netrst test-rob \
                   test-router
 
-COV_UNIT_DATA := ram link qos csr mctree_cov cdc_reset cdc_reset_cut targ_netrst_sync0 \
+COV_UNIT_DATA := ram link qos csr_cov mctree_cov cdc_reset cdc_reset_cut targ_netrst_sync0 \
                  targ_netrst_sync1 \
                  $(foreach config,$(COV_ROB_CONFIGS),rob_$(config) rob_$(config)_perf) \
                  $(foreach run,$(ROUTER_RUNS),$(if $(filter $(word 1,$(subst :, ,$(run))), \

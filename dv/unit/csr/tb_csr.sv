@@ -9,7 +9,13 @@ module tb_csr;
 
   `WN_TYPEDEF_APB(apb)
 
+  // The build with coverage counters takes the first configuration alone.
+  // The top-level build reaches every other point of the register block.
+`ifdef TB_CSR_FIRST
+  localparam int NumCfgs = 1;
+`else
   localparam int NumCfgs = 3;
+`endif
   localparam int unsigned Seed = 32'd4099;
 
   import "DPI-C" function int unsigned wn_regs_value(input string name);
@@ -184,8 +190,8 @@ module tb_csr;
     return cfg;
   endfunction
 
-  localparam int unsigned StrapX[NumCfgs] = '{5, 2, 15};
-  localparam int unsigned StrapY[NumCfgs] = '{3, 4, 0};
+  localparam int unsigned StrapX[3] = '{5, 2, 15};
+  localparam int unsigned StrapY[3] = '{3, 4, 0};
 
   for (genvar c = 0; c < NumCfgs; c++) begin : g_cfg
     localparam wn_cfg_t Cfg = make_cfg(c);

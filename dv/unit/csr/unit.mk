@@ -18,4 +18,15 @@ test-csr:
 	  -CFLAGS -I$(ROOT)/sw -o tb_csr $(CSR_SRCS)
 	$(CSR_DIR)/tb_csr +verilator+rand+reset+2 +verilator+seed+1 $(call cov_data,csr)
 
+# The build with counters runs the first configuration alone, in a folder of
+# its own, beside the simulator's run of every configuration
+CSR_COV_DIR := $(BUILD)/unit/csr_cov
+
+.PHONY: test-csr-cov
+test-csr-cov:
+	mkdir -p $(CSR_COV_DIR)
+	$(call unit_verilate,csr_cov) $(VFLAGS) --binary --top-module tb_csr --Mdir $(CSR_COV_DIR) \
+	  -CFLAGS -I$(ROOT)/sw -o tb_csr +define+TB_CSR_FIRST $(CSR_SRCS)
+	$(CSR_COV_DIR)/tb_csr +verilator+rand+reset+2 +verilator+seed+1 $(call cov_data,csr_cov)
+
 TEST_TARGETS += test-csr
