@@ -1275,7 +1275,8 @@ written from the unit's contract.
        modes, an access in the first cycle after each reset, the guard
        counts, epoch discard and write hold, target error responses and the
        hold of new requests behind them, target bursts finished across a
-       network reset, the multicast queue credits
+       network reset, a target response header held back by the network,
+       the multicast queue credits
    * - ``test-cdc-reset-cut``
      - the error response case with the tile's answer cut in mid-packet behind
        complete ones and the response credits held, where a new request must
@@ -2279,10 +2280,9 @@ The builds with counters and their runs are listed below.
      - Runs
    * - unit testbenches
      - ``test-ram``, ``test-link``, ``test-qos``,
-       ``test-csr``, ``test-mctree-cov``, ``test-cdc``, ``test-cdc-reset``
-       with its cut run, ``test-targ``, ``test-targ-netrst`` in both clock
-       modes, and ``test-rob`` on the 2x2 configuration with its throughput
-       run
+       ``test-csr-cov``, ``test-mctree-cov``, ``test-cdc-reset`` with its
+       cut run, ``test-targ-netrst`` in both clock modes, and ``test-rob`` on
+       the 2x2 configuration with its throughput run
    * - router suite
      - the 15 runs of the single configuration
    * - top level
@@ -2290,16 +2290,27 @@ The builds with counters and their runs are listed below.
 
 A build with counters costs many times the processor time of the simulator's
 build (section 8.5), so only the builds above carry them. The route,
-crossbar and input buffer unit builds, the other configurations of
-``test-rob`` and its multi-ack test reached no point that these miss. The
+crossbar, input buffer, crossing (``test-cdc``) and target (``test-targ``)
+unit builds, the other configurations of ``test-rob`` and its multi-ack test
+reached no point that these miss. The
 builds with counters compile their C++, the Verilator runtime included, without
 optimization, because their runs are short and the compile takes most of
-their processor time. They share the runtime's objects through ccache.
-``test-mctree-cov`` keeps ``-O1``, because its run is long. It builds the
-multicast tree testbench with ``TB_MCTREE_NARROW``, which keeps the 13
-shapes of its 31 configurations at a flit width of 128 bits, because the
-flit width changes no branch of the split, route and rewrite modules. The
-simulator runs all 31 configurations in ``test-mctree`` as before.
+their processor time. Verilator writes their C++ in files of up to 100,000
+statements (``--output-split``), five times its default, because every
+file's compile first loads the precompiled header. They share the runtime's
+objects through ccache. ``test-mctree-cov`` keeps ``-O1``, because its run
+is long. It builds the multicast tree testbench with ``TB_MCTREE_NARROW``,
+which keeps six of the 13 shapes of its 31 configurations (1x1, 1x7, 7x1,
+2x2, 3x5 and 16x16) at a flit width of 128 bits, because the flit width
+changes no branch of the split, route and rewrite modules. The six shapes
+hit every line and branch of these modules that the 13 shapes hit. The
+simulator runs all 31 configurations in ``test-mctree`` as before. In the
+same way, ``test-csr-cov`` builds the register block testbench with
+``TB_CSR_FIRST``, which keeps the first of its three configurations, and
+the simulator runs all three in ``test-csr``. The top-level build reaches
+every point of the register block except the two arms of the wrapping
+rectangle (``wn_csr.sv`` lines 385 and 386), which the first configuration
+reaches.
 
 The report gives lines and branches per file, per unit group and in total,
 every line and branch that was not hit, the exclusions, and the cover points of
@@ -2949,6 +2960,38 @@ configuration or a measurement. Each was measured alone with
      - ``test-mctree-cov``
      - 536
      - 350
+   * - crossing test on the simulator, whose points the other builds with
+       counters all reach
+     - ``test-cdc``
+     - 253
+     - 7
+   * - a target response header held back in the network reset test, and
+       the target test on the simulator
+     - ``test-targ``, ``test-targ-netrst``
+     - 126 and 32
+     - 4 and 30
+   * - six shapes instead of 13 in the build with counters
+     - ``test-mctree-cov``
+     - 270
+     - 108, with the next row
+   * - C++ files of up to 100,000 statements instead of 20,000
+     - ``test-cdc-reset`` built alone
+     - 99
+     - 81
+   * - C++ files of up to 100,000 statements instead of 20,000
+     - ``test-cdc-reset``, ``test-rob-2x2``, router suite builds, 1x1
+       top-level build
+     - 121, 46, 187 and 275
+     - 87, 36, 156 and 254
+   * - lint of the multicast split left to the tile and array lint
+     - ``lint-mctree`` before ``test-mctree``
+     - 2
+     - none
+   * - first register block configuration alone in the build with
+       counters, all three on the simulator
+     - ``test-csr``, then ``test-csr`` and ``test-csr-cov``
+     - 62 in the run after the rows above
+     - 1.0 and 45, with the Verilator runtime compiled in the build
 
 The data of ``test-mctree-cov`` hit exactly the points that the build of all
 31 configurations hit in the run of section 9.1: 129 line and branch points
@@ -3064,6 +3107,42 @@ had used about 460 processor seconds on M055, with 13 of 187 partitions
 left and one of them (``fit``) still running after three processor minutes,
 so it was stopped. Both rows keep eqy with a partition per bit, at 657 and
 608 processor seconds.
+
+The rows of the first table from the crossing test to the lint of the
+multicast split were measured with the recipe timer on the unit tests, the
+router suite, the 1x1 build with its 14 tests and lint, as CI builds them::
+
+   make -k -j2 COVERAGE=1 SHELL='...' RECIPE_TIME_LOG=... test-cdc \
+     test-cdc-reset test-cdc-reset-cut test-targ test-targ-netrst test-csr \
+     test-inbuf test-link test-mctree test-mctree-cov test-qos test-ram \
+     test-rob test-route test-router test-xbar lint <the 1x1 results>
+
+The command ran once before the changes and once after them, each with an
+empty ccache folder, at load averages of about 10 to 19. These targets took
+2,168 processor seconds before and 1,452 after. ``test-mctree`` is missing
+from the first run, because its split lint failed there when the wrapper
+was removed in mid-run, and took 13 s in the second. Lint and the router
+suite's runs on the simulator, which the changes leave alone, came out 43
+and 39 s lower in the second run, which is the spread of the load, so about
+630 s of the difference comes from the changes. The row of
+``test-cdc-reset`` built alone compares the same Verilator build and run
+with both file sizes, timed with ``/usr/bin/time``. The register block row
+was measured after the second run, with each target made alone.
+
+The builds with counters were chosen from the data of the first run. Every
+line and branch that the crossing test hit was hit by another build with
+counters, and the target test alone hit one (``wn_ni_targ.sv`` line 444,
+a response header waiting to be taken). The network reset test now holds a
+response header back for five cycles and checks that it is offered
+throughout and sent once, which reaches that branch.
+Both tests pass on the simulator (7 and 4 processor seconds). The code part
+of the coverage report (lines and branches per file, per unit group and in
+total, and every point not hit) was written from the data of each run and
+was the same line for line, 1,564 of 1,565 lines and 1,037 of 1,044
+branches as in section 8.1. It was the same again with the data of
+``test-csr-cov`` in place of the three-configuration build. The cover
+points of the test plan come from top-level builds on the simulator that
+these changes leave alone, and were not run again.
 
 9.3 Cost of the assertions
 --------------------------
