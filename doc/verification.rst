@@ -3144,6 +3144,16 @@ branches as in section 8.1. It was the same again with the data of
 points of the test plan come from top-level builds on the simulator that
 these changes leave alone, and were not run again.
 
+Two other settings of the builds with counters were tried and not taken.
+With Verilator's module inlining off (``-fno-inline``) and the C++ in six
+groups (``--output-groups 6``), the router suite's build with counters took
+104 processor seconds against 124, timed alone with ``/usr/bin/time``. In a
+run of the targets above at a lower load, however, ``test-cdc-reset`` took
+127 s against 87, ``test-mctree-cov`` 117 against 108 and
+``test-targ-netrst`` 45 against 30, so the run was stopped. Six groups
+without ``-fno-inline`` took the router build to 127 s, no lower than the
+larger files alone.
+
 9.3 Cost of the assertions
 --------------------------
 
