@@ -13,9 +13,10 @@ COV_PLAN      := $(ROOT)/dv/coverage/cover_points.txt
 # Builds of make test that carry counters. Their runs serve both targets, and
 # every other build keeps the simulator. A build with counters costs many
 # times the processor time of the simulator's build, so only those below
-# carry them. The route, crossbar, input buffer, crossing (test-cdc) and
-# target (test-targ) builds and the other reorder buffer builds reached no
-# point that these miss.
+# carry them. The route, crossbar, input buffer and crossing (test-cdc)
+# builds and the other reorder buffer builds reached no point that these
+# miss. The target port test keeps its counters, so that it runs under
+# Verilator in CI and counts in coverage.
 COV_TOP_CONFIGS    ?= 1x1
 COV_ROUTER_CONFIGS ?= single
 COV_ROB_CONFIGS    ?= 2x2
@@ -35,7 +36,7 @@ COV_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # so that build keeps -O1
 COV_OPT_mctree_cov := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
-COV_UNIT_BUILDS := ram link qos csr_cov mctree_cov cdc_reset targ_netrst \
+COV_UNIT_BUILDS := ram link qos csr_cov mctree_cov cdc_reset targ targ_netrst \
                    $(addprefix rob_,$(COV_ROB_CONFIGS)) $(addprefix router_,$(COV_ROUTER_CONFIGS))
 
 # ----------------------------------------------------------------------------
@@ -66,10 +67,10 @@ endif
 # ----------------------------------------------------------------------------
 
 COV_UNIT_TESTS := test-ram test-link test-qos test-csr-cov test-mctree-cov test-cdc-reset \
-                  test-cdc-reset-cut test-targ-netrst test-rob \
+                  test-cdc-reset-cut test-targ test-targ-netrst test-rob \
                   test-router
 
-COV_UNIT_DATA := ram link qos csr_cov mctree_cov cdc_reset cdc_reset_cut targ_netrst_sync0 \
+COV_UNIT_DATA := ram link qos csr_cov mctree_cov cdc_reset cdc_reset_cut targ targ_netrst_sync0 \
                  targ_netrst_sync1 \
                  $(foreach config,$(COV_ROB_CONFIGS),rob_$(config) rob_$(config)_perf) \
                  $(foreach run,$(ROUTER_RUNS),$(if $(filter $(word 1,$(subst :, ,$(run))), \
