@@ -544,6 +544,31 @@ stall monitor off, gave the same log as the run before it, line for line.
      - 8.8, 31.1
      - 2.7, 8.1
      - cost of the assertion engine
+   * - ``--x-assign fast`` instead of ``unique``
+     - short uniform run, ``top-build-perf8x8``, side by side
+     - 94.3
+     - 87.9
+     - adopted
+   * - model optimisation ``-O1`` instead of ``-O2``
+     - short uniform run, ``top-build-perf8x8``
+     - 95.5
+     - 112.3
+     - perf8x8 keeps ``-O2``
+   * - model optimisation ``-O1`` instead of ``-O2``
+     - ``top-build-perf8x8``
+     - about 157
+     - 7
+     - perf8x8 keeps ``-O2``
+   * - model optimisation ``-O1`` instead of ``-O2``
+     - ``top-build-16x16``
+     - 696 in section 9.1
+     - stopped at 496 and 8.7 GB, unfinished
+     - 16x16 keeps ``-O2``
+   * - counting of the stall monitor left out (probe only)
+     - ``top-build-perf8x8`` with ``--x-assign fast``
+     - 157
+     - 160
+     - no build cost
 
 The ``--threads 2`` option was tried but not timed to the end, because at a
 load of 28 its threads waited on each other. CI fills every core with jobs,
@@ -551,6 +576,72 @@ so it would not lower the processor total. The perf8x8 build keeps ``-O2``,
 because its runs are the longest jobs of CI and took 9 % longer without it.
 The 16x16 build keeps it too, because its build without it has not finished
 (section 9).
+
+The short uniform run of the table is ``perf_uniform`` with a warm-up of 300
+cycles and a window of 1,000 (1,993 network cycles in all). With
+``--x-assign fast`` the simulator gives every X assignment of the design the
+value that is cheapest to compute instead of a random one. Only perf8x8 and
+its variants take it, because their runs measure rather than check
+function. Their registers still start from random values, as in every test,
+and the functional builds keep random X assignments. Every short run and the
+four CI runs below gave the same log with it as without it. The short run
+came out 7 % faster side by side, and 11 % and 14 % faster in two earlier
+pairs run one after the other. Over the four CI runs it saved 66 processor
+seconds (3 %), which is within the noise of the machine, because
+``perf_transpose`` came out 7 % slower and ``perf_broadcast`` 19 % faster.
+A model built at ``-O1`` took 7 processor seconds instead of about 157 but
+ran the short run 18 % slower, which over the four CI runs on perf8x8 costs
+more than the build saves. The built model runs in one thread (``Threads: 1`` in the process
+status during the short run), so no idle thread takes processor time beside
+it. A profile of the short run put 56 % of the samples in the built model
+and 43 % in the simulator's run-time library, which has no symbols to split
+them further.
+
+The throughput warm-up stays at 1,000 cycles. In the run of ``perf_uniform``
+below, the step from 500 to 1,000 cycles carried 0.655 flits per tile per
+cycle, 3.4 % below the rate of its window, and in ``perf_transpose`` 0.498,
+3.3 % below. A warm-up of 500 cycles would therefore count cycles that have
+not settled.
+
+The 16x16 build was not timed again. At ``-O2`` it held 9.6 GB after 540
+processor seconds, more memory than one job may take on the shared machine,
+so it was stopped, and ``mcast_random_wide`` was not run. Its run length was
+therefore not examined either.
+
+The four CI runs on perf8x8 were timed with ``/usr/bin/time`` before and after
+the change, two at a time, at load averages of 10 to 13. Each is the result
+file of its test in ``make test-top`` (``build/top/perf8x8/<test>.result``),
+and the figure that it prints is given beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 16 16 32
+
+   * - Run (``make test-top``)
+     - Network cycles
+     - Before (processor s)
+     - After (processor s)
+     - Figure, before and after
+   * - ``perf_uniform``
+     - 21,708
+     - 954
+     - 872
+     - 0.678 flits per tile per cycle, unchanged
+   * - ``perf_transpose``
+     - 21,734
+     - 825
+     - 881
+     - 0.515 flits per tile per cycle, unchanged
+   * - ``perf_latency``
+     - 9,827
+     - 178
+     - 169
+     - 3H + 6 met at every distance from 0 to 8 hops, unchanged
+   * - ``perf_broadcast``
+     - 7,416
+     - 160
+     - 130
+     - 63 links and 48 cycles from every tile, unchanged
 
 The builds and their CI tests are listed below. Every build except perf8x8
 runs with the design's assertions.
@@ -570,7 +661,8 @@ runs with the design's assertions.
      - ``-O2``, synchronous tile clock, AXI width 256
    * - perf8x8
      - 4
-     - ``-O2``, no assertions, the four performance tests of section 3.4
+     - ``-O2``, fast X assignments, no assertions, the four performance tests
+       of section 3.4
    * - 4x4, 1x7, 2x2
      - 31, 28, 42
      - none
@@ -2798,7 +2890,8 @@ makes have run.
 
 Simulation models are built without the simulator's model optimisation,
 except the throughput build, which runs without assertions, and the 16x16
-build, which did not finish without it. Both keep ``-O2``. The top-level
+build, which did not finish without it. Both keep ``-O2``, and the throughput
+build also gives X assignments their fastest value (section 3.5). The top-level
 builds share their compiled harness files through ccache, and the Verilator
 builds with coverage counters share the Verilator runtime through it.
 
