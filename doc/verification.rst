@@ -1352,8 +1352,8 @@ The outcome of the last run is given in the table below.
    * - killed by the catching test
      - 41
    * - proved equivalent (``make mutants-equiv``)
-     - M030 and M055 (eqy), and M004, M009, M021, M022, M036, M041, M048,
-       M050, M054, M058 and M059 (SymbiYosys miter, abc pdr)
+     - M004, M009, M021, M022, M030, M036, M041, M048, M050, M054, M055,
+       M058 and M059 (SymbiYosys miter, abc pdr)
    * - killed by a new check
      - M018, by the check of unused request header fields in ``test-rob``,
        M035, by ``test-xbar``, M045, by the error response case of
@@ -1512,18 +1512,33 @@ the next state of the tail bits of an empty VC's front and second elements,
 which no read sees. The proof now keeps those tail bits, the front, second and
 stage-1 view valid flags and the pending reads of both copies as registers
 from reset, and cuts every other register into a shared input and a compared
-output. Its make target took 127 processor seconds (218 s wall at a load of
-about 33), and it runs in CI with the other proofs.
+output. abc runs register correspondence (``&scorr``) on the miter ahead of
+pdr, and the make target takes 22 processor seconds, where pdr alone had
+taken 113.
 
 M041, M048 and M059 are proved by a miter built as for M050, which cuts
 every register of the unit into a shared input and a compared output, so the
 two copies must agree from any state. eqy proved them before by splitting
 the unit into one partition per matched bit and starting a Yosys process for
 each (2,814 partitions for ``wn_outport``), and the miter takes seconds where
-eqy took minutes. The two rows of the VC allocator, M030 and M055, stay on
-eqy. Their miter of the unit's 40,000 cells spent nine minutes of wall time
-in Yosys before abc pdr started, and pdr had not decided it two minutes
-later, when it was stopped.
+eqy took minutes. The two rows of the VC allocator, M030 and M055, are
+proved the same way. Each changes a loop of combinational logic only, so
+equal inputs and equal state give equal outputs and next state, and the
+copies stay equal from reset by induction. M030 reads the flag past the
+last VC only for a VC number that no caller forms in the default
+configuration. The allocator's own combinational blocks leave X on
+branches that no output reads. These cells are merged between the copies
+before every X becomes a free input, and an X that only the mutant reads
+stays a free input of its own. abc then runs SAT sweeping (``&fraig``,
+1,000 conflicts a node) ahead of pdr. The two make targets take 82 and 51
+processor seconds, where eqy took 530 and 484 in the same conditions. A
+miter without the merge was not decided by pdr in three minutes.
+
+The proofs of M004, M030, M054 and M055 were also run against copies of
+their units that carry a second, wrong change, and every one of them
+failed. The changes were a loop one step short (M030 and M055), a read past
+the end of an array that an output sees (M030 and M055) and a valid flag
+set in reset (M004 and M054).
 
 The waived rows and their reasons are listed in ``dv/mutants/waivers.tsv``.
 ``make mutants`` does not run a waived survivor, because its run cannot
@@ -1672,7 +1687,9 @@ reasons are given below.
   flit. The proof keeps the tail slots and front valid flags of both copies
   as registers from reset and cuts every other register into a shared input
   and a compared output. The registers are named before the cut, because
-  the muxes that model the asynchronous reset leave them unnamed.
+  the muxes that model the asynchronous reset leave them unnamed. abc
+  rewrites the miter (``dc2``) ahead of pdr, which takes the make target
+  from 102 to 57 processor seconds.
 - M055 runs the claim release scan of the VC allocator one output past its
   end. The extra step sets a release flag of a claim that does not exist.
 - M058 counts a switch read toward the per-input VC order also when no VC

@@ -7,7 +7,8 @@ mode prove
 timeout 900
 
 [engines]
-abc pdr
+# Register correspondence ahead of pdr, which alone took about 90 s
+abc &get; &scorr; &put; pdr
 
 [script]
 # Original and mutated top, each with its submodules. The input register's

@@ -7,7 +7,8 @@ mode prove
 timeout 900
 
 [engines]
-abc pdr
+# Logic rewriting ahead of pdr, which alone took about 60 s
+abc dc2; pdr
 
 [script]
 # Original and mutated top, each with its submodules and every register but

@@ -4,13 +4,11 @@
 
 EQUIV_DIR   := dv/mutants/equiv
 EQUIV_BUILD := $(BUILD)/mutants/equiv
-EQUIV_JOBS  ?= $(JOBS)
 
-# Rows proved by induction on a miter, and rows proved by eqy
-EQUIV_SBY := M004 M009 M021 M022 M036 M041 M048 M050 M054 M058 M059
-EQUIV_EQY := M030 M055
+# Rows proved on a miter of the original and the mutant
+EQUIV_SBY := M004 M009 M021 M022 M030 M036 M041 M048 M050 M054 M055 M058 M059
 
-EQUIV_TARGETS := $(addprefix mutants-equiv-,$(EQUIV_SBY) $(EQUIV_EQY))
+EQUIV_TARGETS := $(addprefix mutants-equiv-,$(EQUIV_SBY))
 
 .PHONY: mutants-equiv $(EQUIV_TARGETS)
 mutants-equiv: $(EQUIV_TARGETS)
@@ -30,9 +28,3 @@ $(addprefix mutants-equiv-,$(EQUIV_SBY)): mutants-equiv-%:
 	grep -q 'DONE (PASS, rc=0)' $(EQUIV_BUILD)/$*/sby.txt
 	@echo "$*: proved equivalent"
 
-$(addprefix mutants-equiv-,$(EQUIV_EQY)): mutants-equiv-%:
-	$(call equiv_setup,$*)
-	cd $(EQUIV_BUILD)/$* && eqy -f -j $(EQUIV_JOBS) $(ROOT)/$(EQUIV_DIR)/$*.eqy > eqy.txt 2>&1 \
-	  || { tail -20 eqy.txt; exit 1; }
-	grep -q 'DONE (PASS, rc=0)' $(EQUIV_BUILD)/$*/eqy.txt
-	@echo "$*: proved equivalent"
