@@ -1534,11 +1534,12 @@ stays a free input of its own. abc then runs SAT sweeping (``&fraig``,
 processor seconds, where eqy took 530 and 484 in the same conditions. A
 miter without the merge was not decided by pdr in three minutes.
 
-The proofs of M004, M030, M054 and M055 were also run against copies of
-their units that carry a second, wrong change, and every one of them
+The proofs of M004, M030, M050, M054 and M055 were also run against copies
+of their units that carry a second, wrong change, and every one of them
 failed. The changes were a loop one step short (M030 and M055), a read past
-the end of an array that an output sees (M030 and M055) and a valid flag
-set in reset (M004 and M054).
+the end of an array that an output sees (M030 and M055), a valid flag set
+in reset (M004 and M054) and a completion flag cleared instead of set
+(M050).
 
 The waived rows and their reasons are listed in ``dv/mutants/waivers.tsv``.
 ``make mutants`` does not run a waived survivor, because its run cannot
@@ -1579,7 +1580,8 @@ The rows of the second draw proved equivalent are explained below.
   flag, which is set only with a grant. The proof cuts every register into a
   shared input and a compared output, so it holds from any state. It took
   144 s, where eqy with a partition per bit had not finished after twenty
-  minutes.
+  minutes. abc now runs SAT sweeping ahead of pdr, as for M030, and the make
+  target takes 24 processor seconds instead of 49.
 
 M045 lets a request into a tile that is back up from reset while the last
 error response of that reset still waits in the guard's error register.

@@ -7,7 +7,8 @@ mode prove
 timeout 900
 
 [engines]
-abc pdr
+# SAT sweeping merges the equal nodes of the two copies ahead of pdr
+abc &get; &fraig -x -C 1000; &put; pdr
 
 [script]
 # Original and mutated unit with every register cut into a shared input and
