@@ -55,7 +55,7 @@ test: $(TEST_TARGETS)
 
 # Commands that CI runs, besides make, the compilers and Python. A missing one
 # fails CI before any check starts.
-CI_TOOLS := verilator verilator_coverage slang yosys yosys-abc sby eqy yices-smt2 $(TOOL_COMMANDS)
+CI_TOOLS := verilator verilator_coverage slang yosys yosys-abc sby yices-smt2 $(TOOL_COMMANDS)
 
 # The longest runs of make test and their builds, which CI starts ahead of
 # the rest. make starts a target whose prerequisite is still being built only

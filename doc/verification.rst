@@ -3024,7 +3024,7 @@ CI runs ``.ci/run`` on a clean clone with an empty home folder. The script
 installs from Debian's packages any of make, gcc, g++, Python, git, coreutils,
 gawk, Verilator and ccache that is missing, and ``make tools-check`` then
 stops the run when another command that CI needs is not on the path (slang,
-Yosys with ``read_slang``, yosys-abc, SymbiYosys, eqy, the Yices solver and
+Yosys with ``read_slang``, yosys-abc, SymbiYosys, the Yices solver and
 the tools named in ``tools/``). The checks then run in two makes with a job
 per core::
 
@@ -3373,8 +3373,9 @@ would then have had to waive. For the VC allocator rows M030 and M055, Yosys
 cells in three processor minutes. eqy with its partitions merged per signal
 had used about 460 processor seconds on M055, with 13 of 187 partitions
 left and one of them (``fit``) still running after three processor minutes,
-so it was stopped. Both rows keep eqy with a partition per bit, at 657 and
-608 processor seconds.
+so it was stopped. Both rows then kept eqy with a partition per bit, at 657
+and 608 processor seconds, until the register-cut miters of section 6
+replaced it.
 
 The rows of ``make test-top`` were measured on a working tree with ``make
 -j2`` and ``TOP_WRAP='/usr/bin/time -f "%U %S" -o $@.cpu'``, first all 184
