@@ -3059,12 +3059,14 @@ make's shell, which logs the user and system time of every recipe line, and
    .ci/recipe-table times.tsv
 
 The last measurement ran both makes of ``.ci/run`` this way on a clean clone
-of main after the cuts of sections 9.2 and 9.3, with an empty home folder
-and six jobs pinned to six cores, while the two-core run of section 9.4 ran
-on the other two. Every check passed. It took 41.4 minutes and 218.4
-processor minutes, against 254 processor minutes for the whole ``.ci/run``
-before the cuts (46 minutes on eight cores). The table below gives the
-targets in groups.
+of main, with an empty home folder and six jobs pinned to six cores, while
+the two-core run of section 9.4 started on the other two after 10 minutes.
+Every check passed. It took 28.7 minutes and 143.7 processor minutes, against
+218.4 processor minutes (41.4 minutes on six cores) before the cuts of the
+last rows of section 9.2. Between the two measurements the mutant proofs
+fell by 24 processor minutes, the formal jobs by 7, the unit tests and the
+router suite by 15 and the top-level tests by 16. These differences also
+hold the spread of the load, which was lower in the second run. The table below gives the targets in groups.
 
 .. list-table::
    :header-rows: 1
@@ -3075,44 +3077,44 @@ targets in groups.
      - Processor (s)
    * - top-level tests
      - the 184 CI runs of the 16 builds other than perf8x8 and 16x16, with
-       the design's assertions (4x4 1,077, 3x5 623, 8x8 428, 1x7 414, 2x2
-       300)
-     - 3,537
-   * - ``mutants-equiv``
-     - the 13 equivalence proofs (M030 705, M055 709, M054 139, M004 117)
-     - 1,784
-   * - unit tests
-     - unit testbenches, most of them with counters (``test-mctree-cov``
-       326, ``test-cdc`` 277, ``test-targ`` 165, ``test-cdc-reset`` 136,
-       ``test-csr`` 105)
-     - 1,177
+       the design's assertions (4x4 802, 3x5 513, 8x8 321, 1x7 259, 2x2
+       206)
+     - 2,578
    * - ``perf_uniform``, ``perf_transpose``
      - the two throughput runs on perf8x8, 21,000 cycles each
-     - 1,171 and 1,097
-   * - ``formal-ci``
-     - the nine proof jobs
-     - 1,049
+     - 990 and 917
    * - 16x16
-     - build at ``-O2`` (696) and ``mcast_random_wide`` (323)
-     - 1,019
+     - build at ``-O2`` (516) and ``mcast_random_wide`` (258)
+     - 774
+   * - ``formal-ci``
+     - the nine proof jobs and the shared router model (92)
+     - 647
+   * - top-level builds
+     - the other 17 builds (1x1 with counters 291, perf8x8 244)
+     - 589
+   * - unit tests
+     - unit testbenches, those of section 8 with counters
+       (``test-mctree-cov`` 123, ``test-targ`` 101, ``test-cdc-reset`` 82,
+       ``test-rob-2x2`` 43)
+     - 476
    * - router suite
      - 17 builds and 66 runs, the single configuration with counters
-     - 691
-   * - top-level builds
-     - the other 17 builds (1x1 with counters 312, perf8x8 231)
-     - 614
+     - 460
    * - ``lint``
      - Verilator and slang on every shipped build
-     - 354
+     - 362
+   * - ``mutants-equiv``
+     - the 13 equivalence proofs (M030 101, M054 85, M055 58)
+     - 361
    * - ``perf_latency``, ``perf_broadcast``
      - zero-load runs on perf8x8
-     - 215 and 179
+     - 159 and 145
    * - ``mutants``
      - the 45 rows that a test kills, each in its own copy
-     - 190
+     - 146
    * - ``elab``, ``coverage`` report
      - elaboration check of every shipped build, the merge and report
-     - 25
+     - 18
 
 9.2 Cuts
 --------
