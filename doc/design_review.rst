@@ -823,10 +823,11 @@ its item in the Waratah-NoC Known Issues.
      - major
      - Assertions regrouped so that the assertion engine costs half as much,
        shorter top-level stimulus, merged 16x16 runs and faster mutant
-       proofs (Verification, sections 9.2 and 9.3). The run pinned to two
-       cores passed in 100.7 minutes, within the 120-minute CI limit. The
-       rest is open, as the known issue "CI does not fit a two-core machine
-       within 90 minutes" states.
+       proofs (Verification, sections 9.2 and 9.3), then mutant proofs on
+       register-cut miters, a shared router model for the formal jobs,
+       fewer unit builds with counters and shorter top-level stimulus. The
+       run pinned to two cores passed in 79.1 minutes and 156.4 processor
+       minutes.
      - ``.ci/run`` pinned to two cores (Verification, section 9.4)
    * - 73
      - The router synthesized alone met its stage-1 estimate while the tile

@@ -131,26 +131,6 @@ features and no known data corruption, loss, duplication or hang.
        Keeping the classes apart in the VC queues would be the next step. The
        test is listed in ``TOP_KNOWN_FAIL``.
    * - 7
-     - CI does not fit a two-core machine within 90 minutes. ``.ci/run``
-       pinned to two cores on a clean clone with an empty home folder
-       passed in 100.7 minutes and 200.4 processor minutes (Verification,
-       section 9.4), within the 120 minutes after which CI stops. On six
-       cores the same commit took 41.4 minutes and 218.4 processor minutes
-       (section 9.1).
-     - Two rounds of cuts took the run from 254 processor minutes to 200
-       on two cores and 218 on six without dropping a check (Verification,
-       sections 9.2 and 9.3). Regrouped assertions halve the assertion
-       engine's cost, and shorter stimulus, merged 16x16 runs and faster
-       mutant proofs remove the rest. What is left is mostly simulation that
-       the requirements fix. The top-level tests with assertions take 59
-       processor minutes, the two throughput runs over their 20,000-cycle
-       windows 38, the mutant proofs 30 (of which M030 and M055 take 24 on
-       eqy), the formal jobs 17 and the 16x16 build and run 17. Two
-       cores give 180 processor minutes in 90 minutes, so fitting needs at
-       least 21 more processor minutes, and more if the cores idle at the
-       end. A faster proof of M030 and M055 and a cheaper coverage build of
-       the unit testbenches are candidates.
-   * - 8
      - In the default tile, the output of the network reset synchronizer
        also drives data logic, through one inverter to 11,315 loads in the
        crossing (``mc_returned_q``). Before any buffering the floorplan step
@@ -159,7 +139,7 @@ features and no known data corruption, loss, duplication or hang.
        network clock (Implementation, section 3.3). The use of the reset
        as a synchronous clear of that state was not changed, and its load
        was not reduced.
-   * - 9
+   * - 8
      - The floorplan step of ``make pnr`` removes 32 unused cells of the
        synthesized tile, three of them registers with no loads.
      - The three registers were not traced to their RTL lines. The

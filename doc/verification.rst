@@ -3763,13 +3763,10 @@ the PDK and flow folders set::
 
    env -i PATH=... HOME=$(mktemp -d) taskset -c 0,1 ./.ci/run
 
-Every check passed. The run took 100.7 minutes and 200.4 processor minutes,
-with a peak of 9.2 GB (the 16x16 build). For its first 80 minutes the
-measurement of section 9.1 ran on the other six cores of the machine. The
-run is within the 120 minutes after which CI stops, and 10.7 minutes over
-the 90 minutes that a two-core machine is given (Known Issues). The two
-throughput runs and the 16x16 build and run took the first 33 minutes, as
-``ci-builds`` and ``ci-first`` intend. The longest top-level runs of
-``TOP_LONG`` started only after 92 minutes, behind the router suite, the
-coverage builds, the formal jobs and the mutant proofs, which make reached
-first, so the run ended on them.
+Every check passed. The run took 79.1 minutes and 156.4 processor minutes,
+with a peak of 9.2 GB (the 16x16 build), within the 90 minutes that a
+two-core machine is given. For its first 20 minutes the measurement of
+section 9.1 ran on the other six cores of the machine, and for the next 73
+the bounded jobs of ``make formal`` ran on four of them. Before the cuts of
+the last rows of section 9.2 the same run took 100.7 minutes and 200.4
+processor minutes.

@@ -62,8 +62,8 @@ The test command is `make test`. CI runs `.ci/run`, which checks its tools
 with `make tools-check` and then runs `make lint`, `make elab`, `make test`,
 `make coverage`, `make formal-ci`, `make mutants-equiv` and `make mutants` in
 two makes, one after the other, with a job per core. The builds of the
-longest runs start first and those runs next. The last run took 41 minutes on
-six cores and 101 minutes pinned to two (Waratah-NoC Verification, section
+longest runs start first and those runs next. The last run took 29 minutes on
+six cores and 79 minutes pinned to two (Waratah-NoC Verification, section
 9). The team's tool commands are kept in `tools/` (see `tools/README.rst`).
 
 The specification is in `doc/interface.rst`, the microarchitecture in
@@ -123,9 +123,8 @@ C++ reference model, the unit and router testbenches, the proof harnesses and
 the mutant table (`dv/`), and the synthesis and layout set-up (`syn/`).
 Every feature of the requirements is built, and the tile is laid out whole,
 proved equal to its RTL and run at gate level. Every target in the table of
-section 3 is met. Two targets of the requirements are missed, the priority
-margin at saturation and the 90 minutes of CI on two cores (Waratah-NoC Known
-Issues, items 6 and 7). The open items are those of the known issues, none of
+section 3 is met. One target of the requirements is missed, the priority
+margin at saturation (Waratah-NoC Known Issues, item 6). The open items are those of the known issues, none of
 which is a known data corruption, loss, duplication or hang.
 
 ## 5. Verification
