@@ -2119,7 +2119,10 @@ are given in sections 7.2 and 7.3 and in the known issues.
 three lone-packet jobs of section 7.3 (``net:bmc_lone``,
 ``net:cover_lone`` and ``net:bmc_far``). The lone jobs are kept out of
 ``make formal-ci``, because each takes more processor time than the whole
-CI list, and none of them replaces a job there.
+CI list, and none of them replaces a job there. After the changes above,
+``inbuf:bmc`` (depth 12), ``net:bmc`` (depth 7), ``net:bmc_lone`` (depth
+11), ``net:bmc_far`` (depth 12) and ``net:cover_lone`` (every cover within
+depth 12) were run again on main and passed.
 
 7.1 Multicast input buffer
 --------------------------
