@@ -137,6 +137,10 @@ module tb_noc (
       .rst_noc_ni (rst_noc_ni),
       .clk_tile_i (clk_tile),
       .rst_tile_ni(rst_tile_n),
+`ifndef TB_GATE_TILE
+      .disabled_x_i('0),
+      .disabled_y_i('0),
+`endif
       .ini_req_i  (ini_req),
       .ini_resp_o (ini_resp),
       .targ_req_o (targ_req),

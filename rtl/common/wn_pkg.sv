@@ -228,6 +228,28 @@ package wn_pkg;
   } wn_err_event_t;
 
   // --------------------------------------------------------------------------
+  // Harvest map
+  // --------------------------------------------------------------------------
+
+  // One dimension of the map as every tile decodes it from its straps. A
+  // dimension with a disabled run is a line of count indices that starts at
+  // start, the first enabled index after the run. A ring has line clear,
+  // start 0 and count equal to its size.
+  typedef struct packed {
+    logic                   valid;
+    logic                   line;
+    logic [WnCoordBits-1:0] start;
+    logic [WnCoordBits:0]   count;
+    logic [WnMaxDim-1:0]    enabled;
+  } wn_dim_map_t;
+
+  typedef struct packed {
+    logic        valid;
+    wn_dim_map_t x;
+    wn_dim_map_t y;
+  } wn_harvest_t;
+
+  // --------------------------------------------------------------------------
   // Derived values
   // --------------------------------------------------------------------------
 
@@ -348,6 +370,60 @@ package wn_pkg;
     if (cfg.targ_outstanding < 4 || cfg.targ_outstanding > 32) ok = 1'b0;
     if (cfg.age_threshold < 1 || cfg.age_threshold >= 2 ** WnAgeBits) ok = 1'b0;
     return ok;
+  endfunction
+
+  // Valid when the disabled indices form at most one run around the ring
+  // and leave an index enabled. Bits at and above size are ignored.
+  function automatic wn_dim_map_t dim_map(input logic [WnMaxDim-1:0] disabled,
+                                          input int unsigned size);
+    wn_dim_map_t                map;
+    logic        [WnMaxDim-1:0] off;
+    int unsigned                runs;
+    map  = '0;
+    off  = disabled & ({WnMaxDim{1'b1}} >> (WnMaxDim - size));
+    runs = 0;
+    for (int unsigned index = 0; index < size; index++) begin
+      logic prior;
+      prior = off[(index==0)?size-1 : index-1];
+      if (off[index] && !prior) runs++;
+      if (!off[index] && prior) map.start = WnCoordBits'(index);
+      map.enabled[index] = !off[index];
+    end
+    for (int unsigned index = 0; index < size; index++) begin
+      map.count = map.count + (WnCoordBits + 1)'(map.enabled[index]);
+    end
+    map.line  = (off != '0);
+    map.valid = (runs <= 1) && (map.count != '0);
+    return map;
+  endfunction
+
+  function automatic wn_harvest_t harvest_map(input wn_cfg_t cfg,
+                                              input logic [WnMaxDim-1:0] disabled_x,
+                                              input logic [WnMaxDim-1:0] disabled_y);
+    wn_harvest_t map;
+    map.x     = dim_map(disabled_x, cfg.num_x);
+    map.y     = dim_map(disabled_y, cfg.num_y);
+    map.valid = map.x.valid && map.y.valid;
+    return map;
+  endfunction
+
+  // Position of index c in its line, (c - start) mod size; the index itself
+  // in a ring
+  function automatic logic [WnCoordBits-1:0] line_pos(
+      input wn_dim_map_t map, input logic [WnCoordBits-1:0] index, input int unsigned size);
+    logic [WnCoordBits:0] diff;
+    diff = {1'b0, index} - {1'b0, map.start};
+    if (diff[WnCoordBits]) diff = diff + (WnCoordBits + 1)'(size);
+    return diff[WnCoordBits-1:0];
+  endfunction
+
+  // Physical index of line position p, (start + p) mod size
+  function automatic logic [WnCoordBits-1:0] line_index(
+      input wn_dim_map_t map, input logic [WnCoordBits-1:0] pos, input int unsigned size);
+    logic [WnCoordBits:0] sum;
+    sum = {1'b0, map.start} + {1'b0, pos};
+    if (sum >= (WnCoordBits + 1)'(size)) sum = sum - (WnCoordBits + 1)'(size);
+    return sum[WnCoordBits-1:0];
   endfunction
 
   // --------------------------------------------------------------------------

@@ -16,6 +16,9 @@ module wn_cdc
     input  logic                          rst_noc_ni,
     input  logic        [WnCoordBits-1:0] tile_x_i,
     input  logic        [WnCoordBits-1:0] tile_y_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wn_harvest_t                   harvest_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                          net_up_o,
     output logic                          net_ready_o,
     output logic                          mc_room_o,

@@ -27,6 +27,9 @@ module wn_csr
     input  logic                            rst_noc_ni,
     input  logic          [WnCoordBits-1:0] tile_x_i,
     input  logic          [WnCoordBits-1:0] tile_y_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wn_harvest_t                     harvest_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  apb_req_t                        apb_req_i,
     output apb_resp_t                       apb_resp_o,
     input  wn_err_event_t [            1:0] err_event_i,

@@ -16,6 +16,9 @@ module wn_ni_init
     input  logic                            rst_ni,
     input  logic          [WnCoordBits-1:0] tile_x_i,
     input  logic          [WnCoordBits-1:0] tile_y_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wn_harvest_t                     harvest_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            net_ready_i,
     input  logic                            net_up_i,
     input  logic                            mc_room_i,

@@ -16,6 +16,9 @@ module wn_ni_targ
     input  logic                          rst_ni,
     input  logic        [WnCoordBits-1:0] tile_x_i,
     input  logic        [WnCoordBits-1:0] tile_y_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wn_harvest_t                   harvest_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          net_up_i,
     output targ_req_t                     axi_req_o,
     input  targ_resp_t                    axi_resp_i,

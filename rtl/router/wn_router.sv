@@ -15,16 +15,19 @@ module wn_router
       logic [Cfg.flit_width-1:0]   data;
     }
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic       [WnCoordBits-1:0]                my_x_i,
-    input  logic       [WnCoordBits-1:0]                my_y_i,
-    input  flit_t      [ WnNumPorts-1:0]                in_flit_i,
-    output wn_credit_t [ WnNumPorts-1:0]                in_credit_o,
-    output flit_t      [ WnNumPorts-1:0]                out_flit_o,
-    input  wn_credit_t [ WnNumPorts-1:0]                out_credit_i,
-    output logic       [ WnNumPorts-1:0][WnCntBits-1:0] out_credits_o,
-    output logic       [ WnNumPorts-1:0][WnCntBits-1:0] in_occupancy_o
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic        [WnCoordBits-1:0]                my_x_i,
+    input  logic        [WnCoordBits-1:0]                my_y_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wn_harvest_t                                  harvest_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  flit_t       [ WnNumPorts-1:0]                in_flit_i,
+    output wn_credit_t  [ WnNumPorts-1:0]                in_credit_o,
+    output flit_t       [ WnNumPorts-1:0]                out_flit_o,
+    input  wn_credit_t  [ WnNumPorts-1:0]                out_credit_i,
+    output logic        [ WnNumPorts-1:0][WnCntBits-1:0] out_credits_o,
+    output logic        [ WnNumPorts-1:0][WnCntBits-1:0] in_occupancy_o
 );
 
   localparam int unsigned Ports = WnNumPorts;

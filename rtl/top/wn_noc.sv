@@ -16,17 +16,19 @@ module wn_noc
     parameter  type         apb_resp_t  = logic,
     localparam int unsigned NumTiles    = Cfg.num_x * Cfg.num_y
 ) (
-    input  logic                      clk_noc_i,
-    input  logic                      rst_noc_ni,
-    input  logic       [NumTiles-1:0] clk_tile_i,
-    input  logic       [NumTiles-1:0] rst_tile_ni,
-    input  ini_req_t   [NumTiles-1:0] ini_req_i,
-    output ini_resp_t  [NumTiles-1:0] ini_resp_o,
-    output targ_req_t  [NumTiles-1:0] targ_req_o,
-    input  targ_resp_t [NumTiles-1:0] targ_resp_i,
-    input  apb_req_t   [NumTiles-1:0] apb_req_i,
-    output apb_resp_t  [NumTiles-1:0] apb_resp_o,
-    output logic       [NumTiles-1:0] irq_o
+    input  logic                       clk_noc_i,
+    input  logic                       rst_noc_ni,
+    input  logic       [ NumTiles-1:0] clk_tile_i,
+    input  logic       [ NumTiles-1:0] rst_tile_ni,
+    input  logic       [Cfg.num_x-1:0] disabled_x_i,
+    input  logic       [Cfg.num_y-1:0] disabled_y_i,
+    input  ini_req_t   [ NumTiles-1:0] ini_req_i,
+    output ini_resp_t  [ NumTiles-1:0] ini_resp_o,
+    output targ_req_t  [ NumTiles-1:0] targ_req_o,
+    input  targ_resp_t [ NumTiles-1:0] targ_resp_i,
+    input  apb_req_t   [ NumTiles-1:0] apb_req_i,
+    output apb_resp_t  [ NumTiles-1:0] apb_resp_o,
+    output logic       [ NumTiles-1:0] irq_o
 );
 
   `WN_TYPEDEF_FLIT(flit_t, Cfg.flit_width)
@@ -116,9 +118,26 @@ module wn_noc
   // Tiles
   // --------------------------------------------------------------------------
 
+  // Each tile drives its raw outputs. Links carry them to the neighbours,
+  // which isolate a disabled tile themselves, and the ports below carry
+  // them only from an enabled tile.
   for (genvar tile = 0; tile < NumTiles; tile++) begin : g_tile
     localparam logic [WnCoordBits-1:0] TileX = WnCoordBits'(tile % Cfg.num_x);
     localparam logic [WnCoordBits-1:0] TileY = WnCoordBits'(tile / Cfg.num_x);
+
+    logic      tile_on;
+    logic      noc_rst_n;
+    logic      tile_rst_n;
+    ini_resp_t raw_ini_resp;
+    targ_req_t raw_targ_req;
+    apb_resp_t raw_apb_resp;
+    logic      raw_irq;
+
+    // The straps are static, so the gated resets never toggle while the
+    // array runs; a disabled tile stays in reset for good
+    assign tile_on    = !disabled_x_i[tile%Cfg.num_x] && !disabled_y_i[tile/Cfg.num_x];
+    assign noc_rst_n  = rst_noc_ni && tile_on;
+    assign tile_rst_n = rst_tile_ni[tile] && tile_on;
 
     wn_tile #(
         .Cfg        (Cfg),
@@ -131,18 +150,20 @@ module wn_noc
         .apb_resp_t (apb_resp_t)
     ) u_tile (
         .clk_noc_i       (clk_noc_i),
-        .rst_noc_ni      (rst_noc_ni),
+        .rst_noc_ni      (noc_rst_n),
         .clk_tile_i      (clk_tile_i[tile]),
-        .rst_tile_ni     (rst_tile_ni[tile]),
+        .rst_tile_ni     (tile_rst_n),
         .tile_x_i        (TileX),
         .tile_y_i        (TileY),
+        .disabled_x_i    (disabled_x_i),
+        .disabled_y_i    (disabled_y_i),
         .ini_req_i       (ini_req_i[tile]),
-        .ini_resp_o      (ini_resp_o[tile]),
-        .targ_req_o      (targ_req_o[tile]),
+        .ini_resp_o      (raw_ini_resp),
+        .targ_req_o      (raw_targ_req),
         .targ_resp_i     (targ_resp_i[tile]),
         .apb_req_i       (apb_req_i[tile]),
-        .apb_resp_o      (apb_resp_o[tile]),
-        .irq_o           (irq_o[tile]),
+        .apb_resp_o      (raw_apb_resp),
+        .irq_o           (raw_irq),
         .req_out_flit_o  (req_out_flit[tile]),
         .req_out_credit_i(req_out_credit[tile]),
         .req_in_flit_i   (req_in_flit[tile]),
@@ -152,6 +173,19 @@ module wn_noc
         .rsp_in_flit_i   (rsp_in_flit[tile]),
         .rsp_in_credit_o (rsp_in_credit[tile])
     );
+
+    // Ports of a disabled tile: AXI idle, APB answered at once with PSLVERR
+    always_comb begin
+      ini_resp_o[tile] = tile_on ? raw_ini_resp : '0;
+      targ_req_o[tile] = tile_on ? raw_targ_req : '0;
+      irq_o[tile]      = tile_on && raw_irq;
+      apb_resp_o[tile] = raw_apb_resp;
+      if (!tile_on) begin
+        apb_resp_o[tile]         = '0;
+        apb_resp_o[tile].pready  = 1'b1;
+        apb_resp_o[tile].pslverr = 1'b1;
+      end
+    end
   end
 
 endmodule

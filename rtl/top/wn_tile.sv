@@ -20,6 +20,8 @@ module wn_tile
     input  logic                         rst_tile_ni,
     input  logic       [WnCoordBits-1:0] tile_x_i,
     input  logic       [WnCoordBits-1:0] tile_y_i,
+    input  logic       [  Cfg.num_x-1:0] disabled_x_i,
+    input  logic       [  Cfg.num_y-1:0] disabled_y_i,
     input  ini_req_t                     ini_req_i,
     output ini_resp_t                    ini_resp_o,
     output targ_req_t                    targ_req_o,
@@ -69,6 +71,32 @@ module wn_tile
   );
 
   // --------------------------------------------------------------------------
+  // Harvest map
+  // --------------------------------------------------------------------------
+
+  // Decoded from the straps without a register, so the map holds from the
+  // first cycle after either reset ends
+  wn_harvest_t                  harvest;
+  logic        [WnNumPorts-1:1] neighbour_on;
+
+  assign harvest = harvest_map(Cfg, WnMaxDim'(disabled_x_i), WnMaxDim'(disabled_y_i));
+
+  always_comb begin
+    logic [WnCoordBits-1:0] east_x;
+    logic [WnCoordBits-1:0] west_x;
+    logic [WnCoordBits-1:0] north_y;
+    logic [WnCoordBits-1:0] south_y;
+    east_x                    = (32'(tile_x_i) == Cfg.num_x - 1) ? '0 : tile_x_i + 1'b1;
+    west_x                    = (tile_x_i == '0) ? WnCoordBits'(Cfg.num_x - 1) : tile_x_i - 1'b1;
+    north_y                   = (32'(tile_y_i) == Cfg.num_y - 1) ? '0 : tile_y_i + 1'b1;
+    south_y                   = (tile_y_i == '0) ? WnCoordBits'(Cfg.num_y - 1) : tile_y_i - 1'b1;
+    neighbour_on[WnPortEast]  = harvest.x.enabled[east_x] && harvest.y.enabled[tile_y_i];
+    neighbour_on[WnPortWest]  = harvest.x.enabled[west_x] && harvest.y.enabled[tile_y_i];
+    neighbour_on[WnPortNorth] = harvest.x.enabled[tile_x_i] && harvest.y.enabled[north_y];
+    neighbour_on[WnPortSouth] = harvest.x.enabled[tile_x_i] && harvest.y.enabled[south_y];
+  end
+
+  // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
 
@@ -89,6 +117,7 @@ module wn_tile
       .rst_noc_ni   (noc_rst_n),
       .tile_x_i     (tile_x_i),
       .tile_y_i     (tile_y_i),
+      .harvest_i    (harvest),
       .apb_req_i    (apb_req_i),
       .apb_resp_o   (apb_resp_o),
       .err_event_i  (err_event),
@@ -134,6 +163,7 @@ module wn_tile
       .rst_ni          (tile_rst_n),
       .tile_x_i        (tile_x_i),
       .tile_y_i        (tile_y_i),
+      .harvest_i       (harvest),
       .net_ready_i     (net_ready),
       .net_up_i        (net_ready),
       .mc_room_i       (mc_room),
@@ -191,6 +221,7 @@ module wn_tile
       .rst_ni          (tile_rst_n),
       .tile_x_i        (tile_x_i),
       .tile_y_i        (tile_y_i),
+      .harvest_i       (harvest),
       .net_up_i        (net_up),
       .axi_req_o       (targ_req_o),
       .axi_resp_i      (targ_resp_i),
@@ -247,6 +278,7 @@ module wn_tile
       .rst_noc_ni           (noc_rst_n),
       .tile_x_i             (tile_x_i),
       .tile_y_i             (tile_y_i),
+      .harvest_i            (harvest),
       .net_up_o             (net_up),
       .net_ready_o          (net_ready),
       .mc_room_o            (mc_room),
@@ -320,6 +352,7 @@ module wn_tile
       .rst_ni        (noc_rst_n),
       .my_x_i        (tile_x_i),
       .my_y_i        (tile_y_i),
+      .harvest_i     (harvest),
       .in_flit_i     (req_router_in_flit),
       .in_credit_o   (req_router_in_credit),
       .out_flit_o    (req_router_out_flit),
@@ -331,12 +364,18 @@ module wn_tile
   for (genvar port = 1; port < WnNumPorts; port++) begin : g_req_link
     // Observation only: the testbench reads the counts by hierarchical name
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [WnCntBits-1:0] flits_in_flight;
-    logic [WnCntBits-1:0] credits_in_flight;
+    logic       [WnCntBits-1:0] flits_in_flight;
+    logic       [WnCntBits-1:0] credits_in_flight;
     /* verilator lint_on UNUSEDSIGNAL */
+    wn_credit_t                 req_link_credit;
 
-    assign req_router_in_flit[port] = req_in_flit_i[port];
-    assign req_in_credit_o[port]    = req_router_in_credit[port];
+    // A disabled neighbour may drive anything
+    always_comb begin
+      req_router_in_flit[port] = req_in_flit_i[port];
+      req_router_in_flit[port].valid = req_in_flit_i[port].valid && neighbour_on[port];
+      req_link_credit = req_out_credit_i[port] & {$bits(wn_credit_t) {neighbour_on[port]}};
+    end
+    assign req_in_credit_o[port] = req_router_in_credit[port];
 
     wn_link #(
         .Cfg   (Cfg),
@@ -346,7 +385,7 @@ module wn_tile
         .rst_ni             (noc_rst_n),
         .in_flit_i          (req_router_out_flit[port]),
         .out_flit_o         (req_out_flit_o[port]),
-        .credit_i           (req_out_credit_i[port]),
+        .credit_i           (req_link_credit),
         .credit_o           (req_router_out_credit[port]),
         .flits_in_flight_o  (flits_in_flight),
         .credits_in_flight_o(credits_in_flight)
@@ -375,6 +414,7 @@ module wn_tile
       .rst_ni        (noc_rst_n),
       .my_x_i        (tile_x_i),
       .my_y_i        (tile_y_i),
+      .harvest_i     (harvest),
       .in_flit_i     (rsp_router_in_flit),
       .in_credit_o   (rsp_router_in_credit),
       .out_flit_o    (rsp_router_out_flit),
@@ -386,12 +426,18 @@ module wn_tile
   for (genvar port = 1; port < WnNumPorts; port++) begin : g_rsp_link
     // Observation only: the testbench reads the counts by hierarchical name
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [WnCntBits-1:0] flits_in_flight;
-    logic [WnCntBits-1:0] credits_in_flight;
+    logic       [WnCntBits-1:0] flits_in_flight;
+    logic       [WnCntBits-1:0] credits_in_flight;
     /* verilator lint_on UNUSEDSIGNAL */
+    wn_credit_t                 rsp_link_credit;
 
-    assign rsp_router_in_flit[port] = rsp_in_flit_i[port];
-    assign rsp_in_credit_o[port]    = rsp_router_in_credit[port];
+    // A disabled neighbour may drive anything
+    always_comb begin
+      rsp_router_in_flit[port] = rsp_in_flit_i[port];
+      rsp_router_in_flit[port].valid = rsp_in_flit_i[port].valid && neighbour_on[port];
+      rsp_link_credit = rsp_out_credit_i[port] & {$bits(wn_credit_t) {neighbour_on[port]}};
+    end
+    assign rsp_in_credit_o[port] = rsp_router_in_credit[port];
 
     wn_link #(
         .Cfg   (RspCfg),
@@ -401,7 +447,7 @@ module wn_tile
         .rst_ni             (noc_rst_n),
         .in_flit_i          (rsp_router_out_flit[port]),
         .out_flit_o         (rsp_out_flit_o[port]),
-        .credit_i           (rsp_out_credit_i[port]),
+        .credit_i           (rsp_link_credit),
         .credit_o           (rsp_router_out_credit[port]),
         .flits_in_flight_o  (flits_in_flight),
         .credits_in_flight_o(credits_in_flight)
