@@ -132,7 +132,8 @@ if {$whole_tile} {
 
   # Resets and straps are false paths below, and get delays only so that
   # every port carries both limits.
-  input_budget [get_ports {rst_noc_ni tile_x_i* tile_y_i*}] clk_noc  0.5 $noc_reference
+  input_budget [get_ports {rst_noc_ni tile_x_i* tile_y_i* disabled_x_i* disabled_y_i*}] \
+    clk_noc 0.5 $noc_reference
   input_budget [get_ports rst_tile_ni]                       clk_tile 0.5 $tile_reference
 
 } else {
@@ -166,8 +167,10 @@ if {[llength $reset_ports]} {
   set_false_path -from $reset_ports
 }
 
-# Tile coordinates are straps, constant after power-up
-set strap_ports [get_ports -quiet {tile_x_i* tile_y_i* my_x_i* my_y_i*}]
+# Tile coordinates and the harvest map are straps, constant after power-up.
+# A unit synthesized alone gets the decoded map as harvest_i.
+set strap_ports [get_ports -quiet {tile_x_i* tile_y_i* my_x_i* my_y_i* disabled_x_i* disabled_y_i*
+                                   harvest_i*}]
 if {[llength $strap_ports]} {
   set_false_path -from $strap_ports
 }

@@ -70,7 +70,8 @@ foreach {link edge} $link_edges {
 
 set tile_names {}
 foreach pattern {ini_req_i* ini_resp_o* targ_req_o* targ_resp_i* apb_req_i* apb_resp_o*
-                 irq_o clk_noc_i clk_tile_i rst_noc_ni rst_tile_ni tile_x_i* tile_y_i*} {
+                 irq_o clk_noc_i clk_tile_i rst_noc_ni rst_tile_ni tile_x_i* tile_y_i*
+                 disabled_x_i* disabled_y_i*} {
   foreach port [get_ports -quiet $pattern] {
     lappend tile_names [get_name $port]
   }
