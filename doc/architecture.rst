@@ -1528,3 +1528,433 @@ held.
 A multicast VC carries at most one packet per region lifetime, about
 ``max_pkt`` plus the credit loop cycles per packet per VC. This is a throughput
 limit of the scheme, chosen to keep the cursors and the release rule simple.
+
+9. Harvested dies
+=================
+
+A harvested die has whole rows and whole columns of tiles switched off. The
+tile is the unit of harvest, routers included, so a disabled tile forwards
+nothing and its outputs cannot be trusted. Traffic is routed around it over
+the enabled tiles, and software sees the enabled tiles as a smaller dense
+grid. A die with no disabled row or column behaves exactly as sections 1 to 8
+give, with the same figures.
+
+9.1 Harvest map
+---------------
+
+``wn_noc`` has two static inputs, ``disabled_x_i`` with one bit per column
+and ``disabled_y_i`` with one bit per row, and passes both to every tile as
+straps. A tile is disabled when its column or its row is disabled. Each
+``wn_tile`` decodes the straps combinationally with
+``wn_pkg::harvest_map`` into a ``wn_harvest_t``, which holds one
+``wn_dim_map_t`` per dimension and a ``valid`` bit that is the AND of the
+two dimensions' ``valid``. The fields of ``wn_dim_map_t`` are listed below
+for a dimension of size *k*.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``valid``
+     - 1
+     - the disabled indices form at most one run, contiguous around the
+       ring, and at least one index is enabled
+   * - ``line``
+     - 1
+     - at least one index of the dimension is disabled
+   * - ``start``
+     - 4
+     - first enabled index after the disabled run (0 in a ring)
+   * - ``count``
+     - 5
+     - number of enabled indices (*k* in a ring)
+   * - ``enabled``
+     - 16
+     - bit *i* set when index *i* is enabled. Bits at and above *k* are zero.
+
+A run may contain index *k*-1 and index 0 together, because it is taken
+around the ring. Strap bits at and above the dimension size are ignored. A
+map with two or more runs in a dimension, or with every index of a dimension
+disabled, is invalid. Every enabled tile then reports ``MAP_INVALID`` in its
+error status with the interrupt enabled from reset, and its initiator
+answers every network and multicast window address with DECERR and sends no
+packet. The map reaches ``wn_router`` (both networks), ``wn_cdc``,
+``wn_ni_init``, ``wn_ni_targ`` and ``wn_csr`` on their ``harvest_i`` ports.
+
+9.2 Disabled tiles and isolation
+--------------------------------
+
+``wn_noc`` ANDs the network reset and the tile reset of each tile with the
+tile's enable from the straps, so a disabled tile is held in both resets for
+as long as the die runs. A disabled tile may be defective and drive any value
+on any output, so it is isolated at its neighbours and at the ports of
+``wn_noc``, never inside itself. The isolation points and what each one
+forces are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Point
+     - Forced value
+   * - input port of an enabled tile whose neighbour is disabled
+     - flit ``valid`` zero, ahead of the router's input register
+   * - credit input of an enabled tile's output port towards a disabled
+       neighbour
+     - credit zero, at the link's credit input ahead of the return stages of
+       ``wn_link``
+   * - ``ini_resp_o`` and ``targ_req_o`` of a disabled tile
+     - all zero
+   * - ``irq_o`` of a disabled tile
+     - low
+   * - ``apb_resp_o`` of a disabled tile
+     - ``pready`` 1, ``pslverr`` 1, ``prdata`` 0
+
+``neighbour_on`` in ``wn_tile`` holds one flag per network port, set when
+the neighbour on that port is enabled. An output port towards a disabled
+neighbour is never a routing candidate (section 9.4) and never sends, which
+every router asserts. The credit invariant of such a link does not hold,
+because nothing returns credits, and its checks are disabled by the straps.
+An APB access to a disabled tile completes at once with PSLVERR, so a scan
+of every tile's registers does not hang.
+
+9.3 Lines
+---------
+
+A dimension with a disabled run becomes a line. Its enabled indices are taken
+in ring order from ``start``, and index *c* has the line position ``p(c) = (c
+- start) mod k`` (``wn_pkg::line_pos``). Position *p* is the index ``(start +
+p) mod k`` (``wn_pkg::line_index``). When the run is not at an edge of the
+array, the line runs through the physical wraparound link between index *k*-1
+and index 0, and that link stays in use. The links that touch the run are
+never used. A dimension with no disabled index stays a ring, with ``start`` 0
+and ``count`` *k*, and every rule of sections 5 and 8 applies to it unchanged.
+
+9.4 Unicast routing
+-------------------
+
+``wn_route`` keeps its lookahead form and takes the offset
+``o = (dst - cur) mod k`` in each dimension, where *cur* is the router that
+receives the header. The productive directions are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Dimension
+     - Plus (east or north)
+     - Minus (west or south)
+   * - ring
+     - ``o != 0`` and ``o <= floor(k/2)``
+     - ``o != 0`` and ``o >= ceil(k/2)``
+   * - line
+     - ``o != 0`` and ``o <= count - 1 - p(cur)``
+     - ``o != 0`` and ``o >= k - p(cur)``
+
+The ring rule is that of section 5.1, with both directions at exactly
+*k*/2. In a line, exactly one direction holds for an enabled destination:
+plus when ``p(dst) > p(cur)`` and minus when ``p(dst) < p(cur)``. The packet
+then crosses ``|p(dst) - p(cur)|`` links in that dimension, which is the only
+path over enabled tiles and so the shortest. A unicast path therefore never
+enters a disabled tile and never uses an output towards one. The initiator
+never sends a packet to a disabled tile (section 9.6), and the routers
+assert it.
+
+The adaptive choice among the productive outputs of both dimensions is that of
+section 5.1, and escape routing stays Y then X. The dateline rule of section
+5.2 is kept as it is: a plus hop uses VC1 when ``cur > dst`` and a minus hop
+when ``cur < dst``. A line that runs through the wraparound link therefore
+puts the hops up to and including the crossing on VC1, as a ring does. In a
+line the links that one direction uses form a single chain from one end of the
+line to the other, with no link back from the far end to the near end, so each
+direction's channel graph is acyclic whichever VC of the pair a hop takes. VC1
+is not needed in a line, and its use is only conservative. The reservation and
+fallback rules of section 5.3 are unchanged, so the argument for deadlock
+freedom given there holds on a harvested die.
+
+9.5 Multicast
+-------------
+
+Copy headers and row maps stay physical. A copy carries its rows as masks of
+``num_x`` physical columns, nearest row first, as section 8.2 gives.
+``wn_mc_split`` splits the set by line order in Y, with *ys* the source row
+and *Y* = ``num_y``. The halves are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 34 28 26
+
+   * - Half
+     - Rows
+     - Slot *t*
+     - Number of slots
+   * - A (north)
+     - ``p(r) >= p(ys)``, the source row included
+     - row ``(ys + t) mod Y``
+     - ``count - p(ys)``
+   * - B (south)
+     - ``p(r) < p(ys)``
+     - row ``(ys - 1 - t) mod Y``
+     - ``p(ys)``
+
+In a ring the halves keep the rows of section 8.1, ``ceil(Y/2)`` slots
+north and ``floor(Y/2)`` south. A half of a line can hold up to *Y*-1 rows,
+which can exceed the F rows of one header even with 256-bit and 512-bit
+flits. Such a half is sent as bands by the scheme of section 8.1. Half B is
+sent first when its trunk is at least as long as half A's, which always
+holds in a ring.
+
+At a trunk router *cur* of a line in X, the east branch takes the set
+columns with ``p(c) > p(cur)`` and the west branch those with
+``p(c) < p(cur)``. In a ring the branches keep the half-rows of section 8.3.
+
+The multicast dateline rule of section 8.3 is kept, with the ends of a line
+in place of the ends of the half or half-row. The ends go into ``dst_x`` and
+``dst_y`` of each copy and are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Copy
+     - End in a line
+     - End in a ring
+   * - north trunk
+     - row ``line_index(count - 1)``
+     - row ``(ys + ceil(Y/2) - 1) mod Y``
+   * - south trunk
+     - row ``start``
+     - row ``(ys + ceil(Y/2)) mod Y``
+   * - east branch
+     - column ``line_index(count - 1)``
+     - column ``(xs + floor(X/2)) mod X``
+   * - west branch
+     - column ``start``
+     - column ``(xs + floor(X/2) + 1) mod X``
+
+The multicast channels of a line form the same chains as the escape
+channels of section 9.4, so they stay acyclic. Every router asserts that no
+set bit of a copy lies in a disabled row or column. A broadcast to every
+enabled tile crosses exactly one link per enabled tile other than the
+source when each half fits in one copy. A half sent as bands crosses its
+trunk links again for each band.
+
+9.6 Logical coordinates
+-----------------------
+
+Software sees the enabled tiles as a dense grid of ``ex`` by ``ey`` logical
+tiles, where ``ex`` and ``ey`` are the ``count`` of X and Y. The logical
+index *l* of a dimension is the physical index ``line_index(l)``, so it is
+the line position, and in a ring it is the physical index itself.
+``wn_ni_init`` translates the logical coordinates when it decodes a burst.
+
+- The X and Y fields of a network address are logical. An index at or above
+  ``ex`` or ``ey`` returns DECERR with no packet. In a ring this is the
+  existing rule for an index at or above ``num_x`` or ``num_y``.
+- Multicast sets are taken on the logical grid. Bit *b* of a bitmap entry is
+  the logical tile (``b mod num_x``, ``b div num_x``), in the same register
+  layout, and bits of logical tiles outside the grid are ignored. A
+  rectangle takes the columns below ``ex`` from X0 to X1, wrapping at
+  ``ex`` when X0 > X1, and the rows likewise with ``ey``. A bound at or
+  above ``ex`` or ``ey`` therefore names no column or row.
+- The logical set is translated to physical tiles before its destinations
+  are counted for the acks. A set that is empty after this is answered as
+  the empty set of section 8.1.
+- With an invalid map, every network address and every multicast window
+  address returns DECERR (kind DECODE) with no packet.
+
+Headers carry physical coordinates, so routers, targets and responses are
+unchanged. Every coordinate that software reads back is logical. These are
+the X and Y of the tile that answered a failing multicast ack in the error
+capture, and the tile's own logical coordinates in the ``LOGICAL``
+register. ``COORD``, ``SIZE`` and ``DATELINE`` stay physical. The
+translation may add tile-clock cycles to the decode of a multicast burst,
+and the Waratah-NoC Interface Specification, section 5, gives their number.
+
+9.7 Derived state and resets
+----------------------------
+
+The straps must be stable before the network reset of the array ends and
+must not change while any tile is out of reset. They are false paths in the
+constraints, as ``tile_x_i`` and ``tile_y_i`` are. The map, the line
+positions, the neighbour flags, the route limits, the enabled counts and the
+logical coordinates are derived from the straps and are never held in a
+register that resets to a fixed value. The initiator can accept a request
+in the first cycle after a reset ends, and a register reset to zero would
+decode that request with a wrong map.
+
+A disabled tile stays in both resets for good. The isolation of section 9.2
+cuts its links at every enabled neighbour, so the credit and VC state on
+those links is never used, and nothing in an enabled tile depends on the
+disabled tile's reset or outputs. The reset rules of section 7 hold for the
+enabled tiles as they are.
+
+9.8 Budget
+----------
+
+The route limits ``count - 1 - p(cur)`` and ``k - p(cur)`` of section 9.4
+depend only on the straps and on the coordinates of the router that receives
+the header. Each output's lookahead is computed for a fixed neighbour, so
+the limits are static and are computed away from the header path, for
+example as limits or as a direction mask per destination. The header then
+meets one compare per direction, as in a ring, and the header path keeps its
+depth. The multicast masks of section 9.5 are static in the same way. The
+latency budget of section 6 applies with H counted over enabled tiles.
+Because the router and the initiator change, the tile is synthesized and
+laid out again.
+
+9.9 Example on 8x8
+------------------
+
+Column 2 and row 5 of an 8x8 array are disabled. Both dimensions are lines,
+and the map is valid. The decoded fields are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 12 48
+
+   * - Dimension
+     - ``start``
+     - ``count``
+     - ``line``
+     - Indices in line order
+   * - X
+     - 3
+     - 7
+     - 1
+     - 3, 4, 5, 6, 7, 0, 1
+   * - Y
+     - 6
+     - 7
+     - 1
+     - 6, 7, 0, 1, 2, 3, 4
+
+Software sees ``ex`` = 7 and ``ey`` = 7, so 49 logical tiles. Both lines run
+through the wraparound link, X between columns 7 and 0 and Y between rows 7
+and 0. The physical index of some logical indices is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Logical index
+     - Physical column
+     - Physical row
+   * - 0
+     - 3
+     - 6
+   * - 1
+     - 4
+     - 7
+   * - 2
+     - 5
+     - 0
+   * - 4
+     - 7
+     - 2
+   * - 5
+     - 0
+     - 3
+   * - 6
+     - 1
+     - 4
+
+A logical X or Y of 7 or more returns DECERR. A rectangle entry with X0 = 5
+and X1 = 1 takes logical columns 5, 6, 0 and 1, which are physical columns 0,
+1, 3 and 4.
+
+A unicast packet goes from physical tile (1, 0), logical (6, 2), to
+physical tile (3, 7), logical (0, 1). On the full torus it would take 3
+links through column 2. The hops in X are given below, with dst = 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 14 22 22 14
+
+   * - *cur*
+     - ``p(cur)``
+     - *o*
+     - Plus limit
+     - Minus limit
+     - Hop
+   * - 1
+     - 6
+     - 2
+     - 2 <= 0 fails
+     - 2 >= 2 holds
+     - 1 to 0
+   * - 0
+     - 5
+     - 3
+     - 3 <= 1 fails
+     - 3 >= 3 holds
+     - 0 to 7
+   * - 7
+     - 4
+     - 4
+     - 4 <= 2 fails
+     - 4 >= 4 holds
+     - 7 to 6
+   * - 6
+     - 3
+     - 5
+     - 5 <= 3 fails
+     - 5 >= 5 holds
+     - 6 to 5
+   * - 5
+     - 2
+     - 6
+     - 6 <= 4 fails
+     - 6 >= 6 holds
+     - 5 to 4
+   * - 4
+     - 1
+     - 7
+     - 7 <= 5 fails
+     - 7 >= 7 holds
+     - 4 to 3
+
+In Y at row 0 the offset is 7 and ``p(0)`` is 2. The plus limit
+(7 <= 4) fails and the minus limit (7 >= 6) holds, so the packet takes one
+hop south from row 0 to row 7 over the Y wraparound link. The path has 7
+links, 6 west and 1 south, and the latency budget of section 6 gives
+3 x 7 + 6 = 27 cycles at zero load. The escape route takes the south hop
+first, on VC1 because ``cur`` 0 is below ``dst`` 7. In X the west hops from
+column 1 to 0 and from 0 to 7 use VC1, and the hops from column 7 onwards
+use VC0.
+
+A broadcast goes from physical tile (0, 1), logical (5, 3), to every enabled
+tile. With ``p(1)`` = 3 in Y, half A holds rows 1, 2, 3 and 4 and half B
+holds rows 0, 7 and 6. With the default 256-bit flits each half fits in one
+copy. Both trunks are 3 links long, so half B is sent first. The copies are
+given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 18 22 24
+
+   * - Copy
+     - Rows in slot order
+     - Trunk links
+     - Trunk end (``dst_y``)
+     - Dateline VC per hop
+   * - B (south)
+     - 0, 7, 6
+     - 1 to 0, 0 to 7, 7 to 6
+     - 6 (``start``)
+     - VC1, VC1, VC0
+   * - A (north)
+     - 1, 2, 3, 4
+     - 1 to 2, 2 to 3, 3 to 4
+     - 4 (position 6)
+     - VC0, VC0, VC0
+
+With ``p(0)`` = 5 in X, every trunk router sends an east branch to column 1
+(1 link, end column 1, VC0) and a west branch to columns 7, 6, 5, 4 and 3
+(5 links, end column 3). The west branch crosses the X wraparound link on its
+first hop from column 0 to 7, on VC1, and takes VC0 from column 7 onwards.
+The broadcast crosses 6 trunk links and 7 x 6 = 42 branch links, 48 links
+for the 48 enabled tiles other than the source.
