@@ -91,7 +91,8 @@ PERF_CI      := $(TOP_DIR)/$(PERF_CONFIG)/perf_latency.result \
                 $(TOP_DIR)/$(PERF_CONFIG)/perf_transpose.result \
                 $(TOP_DIR)/$(PERF_CONFIG)/perf_broadcast.result
 PERF_RESULTS := $(PERF_CI) $(TOP_DIR)/8x8/perf_latency.result \
-                $(TOP_DIR)/$(PERF_CONFIG)/perf_mcast_stream.result
+                $(TOP_DIR)/$(PERF_CONFIG)/perf_mcast_stream.result \
+                $(TOP_DIR)/$(PERF_CONFIG)/perf_mixed.result
 
 # A prefix for every run, such as a timer (TOP_WRAP='/usr/bin/time -o $@.cpu')
 TOP_WRAP ?=
