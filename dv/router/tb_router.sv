@@ -66,6 +66,7 @@ module tb_router;
   localparam int unsigned NumVcs = num_vcs(Cfg);
   localparam int unsigned UnicastVcs = Cfg.vc_adaptive + 2 * Cfg.vc_escape;
   localparam int unsigned CreditLoop = credit_loop(Cfg);
+  localparam wn_harvest_t NoHarvest = harvest_map(Cfg, '0, '0);
 
   // Router under test in single mode, away from the datelines
   localparam int unsigned DutX = 5;
@@ -186,6 +187,7 @@ module tb_router;
         .rst_ni        (rst_n),
         .my_x_i        (WnCoordBits'(DutX)),
         .my_y_i        (WnCoordBits'(DutY)),
+        .harvest_i     (NoHarvest),
         .in_flit_i     (rt_in_flit[0]),
         .in_credit_o   (rt_in_credit[0]),
         .out_flit_o    (rt_out_flit[0]),
@@ -262,6 +264,7 @@ module tb_router;
           .rst_ni        (rst_n),
           .my_x_i        (WnCoordBits'(X)),
           .my_y_i        (WnCoordBits'(Y)),
+          .harvest_i     (NoHarvest),
           .in_flit_i     (rt_in_flit[n]),
           .in_credit_o   (rt_in_credit[n]),
           .out_flit_o    (rt_out_flit[n]),
@@ -1466,6 +1469,8 @@ module tb_router;
     geom.size_x = NumX;
     geom.size_y = NumY;
     geom.fit    = mc_rows_fit(Cfg);
+    geom.off_x  = '0;
+    geom.off_y  = '0;
     xs          = src % NumX;
     ys          = src / NumX;
     tb_mctree_ref_pkg::make_copies(geom, set, xs, ys, copies);

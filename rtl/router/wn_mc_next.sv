@@ -8,16 +8,20 @@ module wn_mc_next
     parameter wn_cfg_t  Cfg  = WnCfgDefault,
     parameter wn_port_e Port = WnPortNorth
 ) (
-    input  logic   [WnCoordBits-1:0] cur_x_i,
-    input  logic   [WnCoordBits-1:0] cur_y_i,
-    input  wn_mc_t                   mc_i,
-    input  logic   [WnMcMapBits-1:0] map_i,
-    input  logic   [WnCoordBits-1:0] dst_x_i,
-    input  logic   [WnCoordBits-1:0] dst_y_i,
-    output wn_mc_t                   mc_o,
-    output logic   [WnMcMapBits-1:0] map_o,
-    output logic   [WnCoordBits-1:0] dst_x_o,
-    output logic   [WnCoordBits-1:0] dst_y_o
+    input  logic        [WnCoordBits-1:0] cur_x_i,
+    input  logic        [WnCoordBits-1:0] cur_y_i,
+    input  wn_mc_t                        mc_i,
+    input  logic        [WnMcMapBits-1:0] map_i,
+    input  logic        [WnCoordBits-1:0] dst_x_i,
+    input  logic        [WnCoordBits-1:0] dst_y_i,
+    // Branches read the column map alone
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wn_harvest_t                   harvest_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wn_mc_t                        mc_o,
+    output logic        [WnMcMapBits-1:0] map_o,
+    output logic        [WnCoordBits-1:0] dst_x_o,
+    output logic        [WnCoordBits-1:0] dst_y_o
 );
 
   localparam int unsigned SizeX = Cfg.num_x;
@@ -29,13 +33,26 @@ module wn_mc_next
   // Columns around the router
   // --------------------------------------------------------------------------
 
+  // A line splits its enabled columns by line order around the router, and
+  // its branches end at the last and first index of the line
   logic [      SizeX-1:0] own_col;
   logic [      SizeX-1:0] east_cols;
   logic [      SizeX-1:0] west_cols;
+  logic [      SizeX-1:0] east_side;
+  logic [      SizeX-1:0] west_side;
+  logic [      SizeX-1:0] line_east;
+  logic [      SizeX-1:0] line_west;
+  logic [   SpanBits-1:0] line_pos_x;
+  logic [   SpanBits-1:0] east_last;
+  logic [   SpanBits-1:0] west_first;
   logic [   SpanBits-1:0] east_sum;
   logic [   SpanBits-1:0] west_sum;
   logic [WnCoordBits-1:0] east_end;
   logic [WnCoordBits-1:0] west_end;
+
+  assign line_pos_x = {1'b0, line_pos(harvest_i.x, cur_x_i, SizeX)};
+  assign east_last  = harvest_i.x.count - line_pos_x - 1'b1;
+  assign west_first = SpanX - line_pos_x;
 
   always_comb begin
     for (int x = 0; x < int'(SizeX); x++) begin
@@ -46,13 +63,27 @@ module wn_mc_next
       own_col[x]   = (offset == '0);
       east_cols[x] = (offset != '0) && (offset <= HalfX);
       west_cols[x] = (offset > HalfX);
+      line_east[x] = (offset != '0) && (offset <= east_last);
+      line_west[x] = (offset != '0) && (offset >= west_first);
     end
   end
 
   assign east_sum = {1'b0, cur_x_i} + HalfX;
   assign west_sum = {1'b0, cur_x_i} + HalfX + 1'b1;
-  assign east_end = WnCoordBits'((east_sum >= SpanX) ? east_sum - SpanX : east_sum);
-  assign west_end = WnCoordBits'((west_sum >= SpanX) ? west_sum - SpanX : west_sum);
+
+  always_comb begin
+    if (harvest_i.x.line) begin
+      east_end = line_index(harvest_i.x, WnCoordBits'(harvest_i.x.count - 1'b1), SizeX);
+      west_end = harvest_i.x.start;
+    end else begin
+      east_end = WnCoordBits'((east_sum >= SpanX) ? east_sum - SpanX : east_sum);
+      west_end = WnCoordBits'((west_sum >= SpanX) ? west_sum - SpanX : west_sum);
+    end
+  end
+
+  // Ring or line masks, chosen by the straps
+  assign east_side = harvest_i.x.line ? line_east : east_cols;
+  assign west_side = harvest_i.x.line ? line_west : west_cols;
 
   // --------------------------------------------------------------------------
   // Rewrite
@@ -86,7 +117,7 @@ module wn_mc_next
           mc_o.kind        = (Port == WnPortEast) ? WnMcBranchEast : WnMcBranchWest;
           mc_o.band        = '0;
           mc_o.rows        = 5'd1;
-          map_o[SizeX-1:0] = row & ((Port == WnPortEast) ? east_cols : west_cols);
+          map_o[SizeX-1:0] = row & ((Port == WnPortEast) ? east_side : west_side);
           dst_x_o          = (Port == WnPortEast) ? east_end : west_end;
           dst_y_o          = cur_y_i;
         end else begin

@@ -7,16 +7,70 @@ module wn_route
 #(
     parameter wn_cfg_t Cfg = WnCfgDefault
 ) (
-    input  logic      [WnCoordBits-1:0] cur_x_i,
-    input  logic      [WnCoordBits-1:0] cur_y_i,
-    input  logic      [WnCoordBits-1:0] dst_x_i,
-    input  logic      [WnCoordBits-1:0] dst_y_i,
-    output wn_route_t                   route_o
+    input  logic        [WnCoordBits-1:0] cur_x_i,
+    input  logic        [WnCoordBits-1:0] cur_y_i,
+    input  logic        [WnCoordBits-1:0] dst_x_i,
+    input  logic        [WnCoordBits-1:0] dst_y_i,
+    // Each dimension's flag is read, and the map's flag repeats both
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wn_harvest_t                   harvest_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wn_route_t                     route_o
 );
 
   localparam int unsigned SpanBits = WnCoordBits + 1;
   localparam logic [SpanBits-1:0] SizeX = SpanBits'(Cfg.num_x);
   localparam logic [SpanBits-1:0] SizeY = SpanBits'(Cfg.num_y);
+
+  // --------------------------------------------------------------------------
+  // Direction masks
+  // --------------------------------------------------------------------------
+
+  // Bit d of each mask is the direction towards index d. The masks depend on
+  // the straps and the router's coordinate only, which are static, so the
+  // header's dst field only selects a bit of them.
+  typedef struct packed {
+    logic [WnMaxDim-1:0] plus;
+    logic [WnMaxDim-1:0] minus;
+  } dim_dirs_t;
+
+  // In a ring the offset is compared with k/2 as 2*offset against k, so odd
+  // sizes need no rounding and no divide. A line goes plus up to its last
+  // index and minus down to its first, wraparound link included.
+  function automatic dim_dirs_t dim_dirs(input wn_dim_map_t map, input logic [WnCoordBits-1:0] cur,
+                                         input logic [SpanBits-1:0] size);
+    dim_dirs_t                dirs;
+    logic      [SpanBits-1:0] pos;
+    logic      [SpanBits-1:0] plus_last;
+    logic      [SpanBits-1:0] minus_first;
+
+    pos         = {1'b0, line_pos(map, cur, int'(size))};
+    plus_last   = map.count - pos - 1'b1;
+    minus_first = size - pos;
+
+    for (int d = 0; d < WnMaxDim; d++) begin
+      logic [SpanBits-1:0] diff;
+      logic [SpanBits-1:0] offset;
+      logic [SpanBits-1:0] twice;
+      diff   = SpanBits'(d) - {1'b0, cur};
+      offset = diff[SpanBits-1] ? diff + size : diff;
+      twice  = {offset[SpanBits-2:0], 1'b0};
+      if (map.line) begin
+        dirs.plus[d]  = (offset != '0) && (offset <= plus_last);
+        dirs.minus[d] = (offset != '0) && (offset >= minus_first);
+      end else begin
+        dirs.plus[d]  = (offset != '0) && (twice <= size);
+        dirs.minus[d] = (offset != '0) && (twice >= size);
+      end
+    end
+    return dirs;
+  endfunction
+
+  dim_dirs_t dirs_x;
+  dim_dirs_t dirs_y;
+
+  assign dirs_x = dim_dirs(harvest_i.x, cur_x_i, SizeX);
+  assign dirs_y = dim_dirs(harvest_i.y, cur_y_i, SizeY);
 
   // --------------------------------------------------------------------------
   // Per-dimension direction
@@ -29,22 +83,11 @@ module wn_route
     logic wrap_minus;
   } dim_route_t;
 
-  // The offset is compared with k/2 as 2*offset against k, so odd sizes need
-  // no rounding and no divide.
-  function automatic dim_route_t dim_route(input logic [WnCoordBits-1:0] cur,
-                                           input logic [WnCoordBits-1:0] dst,
-                                           input logic [SpanBits-1:0] size);
-    dim_route_t                result;
-    logic       [SpanBits-1:0] diff;
-    logic       [SpanBits-1:0] offset;
-    logic       [SpanBits-1:0] twice;
-
-    diff              = {1'b0, dst} - {1'b0, cur};
-    offset            = diff[SpanBits-1] ? diff + size : diff;
-    twice             = {offset[SpanBits-2:0], 1'b0};
-
-    result.plus       = (offset != '0) && (twice <= size);
-    result.minus      = (offset != '0) && (twice >= size);
+  function automatic dim_route_t dim_route(input dim_dirs_t dirs, input logic [WnCoordBits-1:0] cur,
+                                           input logic [WnCoordBits-1:0] dst);
+    dim_route_t result;
+    result.plus       = dirs.plus[dst];
+    result.minus      = dirs.minus[dst];
     result.wrap_plus  = (cur > dst);
     result.wrap_minus = (cur < dst);
     return result;
@@ -53,8 +96,8 @@ module wn_route
   dim_route_t route_x;
   dim_route_t route_y;
 
-  assign route_x = dim_route(cur_x_i, dst_x_i, SizeX);
-  assign route_y = dim_route(cur_y_i, dst_y_i, SizeY);
+  assign route_x = dim_route(dirs_x, cur_x_i, dst_x_i);
+  assign route_y = dim_route(dirs_y, cur_y_i, dst_y_i);
 
   // --------------------------------------------------------------------------
   // Candidate outputs
@@ -109,15 +152,37 @@ module wn_route
     else $fatal(1, "wn_route: torus size out of range");
   end
 
-  // Coordinates outside the torus are filtered at the interfaces
+  // Both ends enabled, where a ring enables every index inside the torus
+  logic on_x;
+  logic on_y;
+
+  assign on_x = harvest_i.x.line ?
+      harvest_i.x.valid && harvest_i.x.enabled[cur_x_i] && harvest_i.x.enabled[dst_x_i] :
+      {1'b0, cur_x_i} < SizeX && {1'b0, dst_x_i} < SizeX;
+  assign on_y = harvest_i.y.line ?
+      harvest_i.y.valid && harvest_i.y.enabled[cur_y_i] && harvest_i.y.enabled[dst_y_i] :
+      {1'b0, cur_y_i} < SizeY && {1'b0, dst_y_i} < SizeY;
+
+  logic line_one_x;
+  logic line_one_y;
+
+  assign line_one_x = !(harvest_i.x.line && on_x) ||
+      ((cur_x_i == dst_x_i) ? !route_x.plus && !route_x.minus : route_x.plus != route_x.minus);
+  assign line_one_y = !(harvest_i.y.line && on_y) ||
+      ((cur_y_i == dst_y_i) ? !route_y.plus && !route_y.minus : route_y.plus != route_y.minus);
+
+  // Coordinates outside the torus are filtered at the interfaces, and no
+  // route leads to or from a disabled index
   always_comb begin
-    if ({1'b0, cur_x_i} < SizeX && {1'b0, dst_x_i} < SizeX &&
-        {1'b0, cur_y_i} < SizeY && {1'b0, dst_y_i} < SizeY) begin
+    if (on_x && on_y) begin
       a_cand_nonzero : assert final (route_o.cand != '0);
       a_local_alone : assert final (!at_dest || route_o.cand == WnNumPorts'(1));
       a_esc_in_cand : assert final (route_o.cand[route_o.esc_port]);
       a_local_vc0 : assert final (route_o.esc_port != WnPortLocal || !route_o.esc_vc);
     end
+
+    // A line offers exactly one direction towards any other enabled index
+    a_line_one_dir : assert final (line_one_x && line_one_y);
   end
 `endif
 

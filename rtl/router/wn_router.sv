@@ -19,9 +19,7 @@ module wn_router
     input  logic                                         rst_ni,
     input  logic        [WnCoordBits-1:0]                my_x_i,
     input  logic        [WnCoordBits-1:0]                my_y_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wn_harvest_t                                  harvest_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  flit_t       [ WnNumPorts-1:0]                in_flit_i,
     output wn_credit_t  [ WnNumPorts-1:0]                in_credit_o,
     output flit_t       [ WnNumPorts-1:0]                out_flit_o,
@@ -449,6 +447,7 @@ module wn_router
       .out_vc_i  (s2_vc_q),
       .my_x_i    (my_x_i),
       .my_y_i    (my_y_i),
+      .harvest_i (harvest_i),
       .out_flit_o(xbar_flit)
   );
 
@@ -606,6 +605,113 @@ module wn_router
                      branch_held, branch_granted, pick_held, admit_unheld, admit_live});
   a_busy_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &busy_owned);
+
+  // Harvested die
+  localparam int unsigned NumX = Cfg.num_x;
+  localparam int unsigned NumY = Cfg.num_y;
+  localparam int unsigned MapRows = mc_rows_fit(Cfg);
+  localparam int unsigned MaxHops = 2 * WnMaxDim;
+
+  typedef logic [WnCoordBits-1:0] coord_t;
+
+  // Row reached from row y after some hops in one direction, without a divide
+  function automatic coord_t row_after(input coord_t y, input int unsigned hops, input bit north);
+    coord_t row;
+    row = y;
+    for (int unsigned hop = 0; hop < MaxHops; hop++) begin
+      if (hop < hops) begin
+        if (north) row = (32'(row) == NumY - 1) ? '0 : row + 1'b1;
+        else row = (row == '0) ? coord_t'(NumY - 1) : row - 1'b1;
+      end
+    end
+    return row;
+  endfunction
+
+  // Both checks run only where a run of indices is disabled. On a ring
+  // every neighbour and every row and column inside the torus is enabled.
+  logic             harvested;
+  logic [Ports-1:1] neighbour_on;
+  logic [Ports-1:1] neighbour_quiet;
+  logic [Ports-1:0] arrival_on;
+
+  assign harvested = harvest_i.valid && (harvest_i.x.line || harvest_i.y.line) &&
+                     32'(my_x_i) < NumX && 32'(my_y_i) < NumY;
+
+  always_comb begin
+    coord_t east_x;
+    coord_t west_x;
+    coord_t north_y;
+    coord_t south_y;
+    east_x                    = (32'(my_x_i) == NumX - 1) ? '0 : my_x_i + 1'b1;
+    west_x                    = (my_x_i == '0) ? coord_t'(NumX - 1) : my_x_i - 1'b1;
+    north_y                   = (32'(my_y_i) == NumY - 1) ? '0 : my_y_i + 1'b1;
+    south_y                   = (my_y_i == '0) ? coord_t'(NumY - 1) : my_y_i - 1'b1;
+    neighbour_on[WnPortEast]  = harvest_i.x.enabled[east_x] && harvest_i.y.enabled[my_y_i];
+    neighbour_on[WnPortWest]  = harvest_i.x.enabled[west_x] && harvest_i.y.enabled[my_y_i];
+    neighbour_on[WnPortNorth] = harvest_i.x.enabled[my_x_i] && harvest_i.y.enabled[north_y];
+    neighbour_on[WnPortSouth] = harvest_i.x.enabled[my_x_i] && harvest_i.y.enabled[south_y];
+  end
+
+  // An output towards a disabled neighbour is never a candidate of an
+  // arriving or waiting header, never admits and never sends. Both checks
+  // read a few fields of the arriving header.
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    for (int o = 1; o < Ports; o++) begin
+      logic wanted;
+      wanted = va_gnt[o] != '0 || xfer[o] != '0 || out_flit_o[o].valid;
+      for (int i = 0; i < Ports; i++) begin
+        wn_hdr_t hdr;
+        hdr = hdr_of(in_flit_i[i].data[WnHdrBits-1:0]);
+        if (in_flit_i[i].valid && in_flit_i[i].head && hdr.route.cand[o]) wanted = 1'b1;
+        for (int v = 0; v < NumVcs; v++) begin
+          if (vc_branch[i][v][o]) wanted = 1'b1;
+          if (!McMask[v] && vc_ready[i][v] && vc_head[i][v] && vc_info[i][v].route.cand[o])
+            wanted = 1'b1;
+        end
+      end
+      neighbour_quiet[o] = !harvested || neighbour_on[o] || !wanted;
+    end
+  end
+
+  // An arriving unicast header goes to an enabled tile, and every set bit of
+  // an arriving multicast map lies in an enabled row and column. Row j of a
+  // trunk map is band + j hops away in its direction, and a branch map holds
+  // the router's own row alone.
+  always_comb begin
+    for (int i = 0; i < Ports; i++) begin
+      logic    [Cfg.flit_width+Cfg.flit_width/8-1:0] bits;
+      wn_hdr_t                                       hdr;
+      logic                                          trunk;
+      logic                                          row_on;
+      coord_t                                        row;
+      bits          = {in_flit_i[i].be, in_flit_i[i].data};
+      hdr           = hdr_of(bits[WnHdrBits-1:0]);
+      trunk         = (hdr.mc.kind == WnMcTrunkPlus) || (hdr.mc.kind == WnMcTrunkMinus);
+      row           = my_y_i;
+      row_on        = 1'b0;
+      arrival_on[i] = 1'b1;
+      if (harvested && in_flit_i[i].valid && in_flit_i[i].head) begin
+        if (hdr.ptype != WnPktMcastWrite) begin
+          arrival_on[i] = harvest_i.x.enabled[hdr.dst_x] && harvest_i.y.enabled[hdr.dst_y];
+        end else begin
+          for (int j = 0; j < int'(MapRows); j++) begin
+            row =
+                row_after(my_y_i, trunk ? int'(hdr.mc.band) + j : 0, hdr.mc.kind == WnMcTrunkPlus);
+            row_on = (trunk || j == 0) && harvest_i.y.enabled[row];
+            for (int x = 0; x < int'(NumX); x++) begin
+              if (bits[WnHdrBits+j*NumX+x] && !(row_on && harvest_i.x.enabled[x]))
+                arrival_on[i] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  a_harvest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &{neighbour_quiet, arrival_on});
 `endif
 
 endmodule

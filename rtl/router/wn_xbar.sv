@@ -15,12 +15,13 @@ module wn_xbar
       logic [Cfg.flit_width-1:0]   data;
     }
 ) (
-    input  flit_t [ WnNumPorts-1:0]                 in_flit_i,
-    input  logic  [ WnNumPorts-1:0][WnNumPorts-1:0] sel_i,
-    input  logic  [ WnNumPorts-1:0][  WnVcBits-1:0] out_vc_i,
-    input  logic  [WnCoordBits-1:0]                 my_x_i,
-    input  logic  [WnCoordBits-1:0]                 my_y_i,
-    output flit_t [ WnNumPorts-1:0]                 out_flit_o
+    input  flit_t       [ WnNumPorts-1:0]                 in_flit_i,
+    input  logic        [ WnNumPorts-1:0][WnNumPorts-1:0] sel_i,
+    input  logic        [ WnNumPorts-1:0][  WnVcBits-1:0] out_vc_i,
+    input  logic        [WnCoordBits-1:0]                 my_x_i,
+    input  logic        [WnCoordBits-1:0]                 my_y_i,
+    input  wn_harvest_t                                   harvest_i,
+    output flit_t       [ WnNumPorts-1:0]                 out_flit_o
 );
 
   localparam logic [WnCoordBits-1:0] LastX = WnCoordBits'(Cfg.num_x - 1);
@@ -98,39 +99,42 @@ module wn_xbar
     wn_route #(
         .Cfg(Cfg)
     ) u_route (
-        .cur_x_i(next_x[o]),
-        .cur_y_i(next_y[o]),
-        .dst_x_i(picked_hdr[o].dst_x),
-        .dst_y_i(picked_hdr[o].dst_y),
-        .route_o(next_route[o])
+        .cur_x_i  (next_x[o]),
+        .cur_y_i  (next_y[o]),
+        .dst_x_i  (picked_hdr[o].dst_x),
+        .dst_y_i  (picked_hdr[o].dst_y),
+        .harvest_i(harvest_i),
+        .route_o  (next_route[o])
     );
 
     wn_mc_next #(
         .Cfg (Cfg),
         .Port(wn_port_e'(o))
     ) u_mc_next (
-        .cur_x_i(my_x_i),
-        .cur_y_i(my_y_i),
-        .mc_i   (picked_hdr[o].mc),
-        .map_i  (picked_map[o]),
-        .dst_x_i(picked_hdr[o].dst_x),
-        .dst_y_i(picked_hdr[o].dst_y),
-        .mc_o   (mc_next[o]),
-        .map_o  (map_next[o]),
-        .dst_x_o(dst_x_next[o]),
-        .dst_y_o(dst_y_next[o])
+        .cur_x_i  (my_x_i),
+        .cur_y_i  (my_y_i),
+        .mc_i     (picked_hdr[o].mc),
+        .map_i    (picked_map[o]),
+        .dst_x_i  (picked_hdr[o].dst_x),
+        .dst_y_i  (picked_hdr[o].dst_y),
+        .harvest_i(harvest_i),
+        .mc_o     (mc_next[o]),
+        .map_o    (map_next[o]),
+        .dst_x_o  (dst_x_next[o]),
+        .dst_y_o  (dst_y_next[o])
     );
 
     wn_mc_route #(
         .Cfg(Cfg)
     ) u_mc_route (
-        .cur_x_i(next_x[o]),
-        .cur_y_i(next_y[o]),
-        .mc_i   (mc_next[o]),
-        .map_i  (map_next[o]),
-        .dst_x_i(dst_x_next[o]),
-        .dst_y_i(dst_y_next[o]),
-        .route_o(mc_route[o])
+        .cur_x_i  (next_x[o]),
+        .cur_y_i  (next_y[o]),
+        .mc_i     (mc_next[o]),
+        .map_i    (map_next[o]),
+        .dst_x_i  (dst_x_next[o]),
+        .dst_y_i  (dst_y_next[o]),
+        .harvest_i(harvest_i),
+        .route_o  (mc_route[o])
     );
   end
 

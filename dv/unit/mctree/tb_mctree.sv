@@ -119,8 +119,10 @@ module tb_mctree;
   };
 `endif
   localparam int unsigned Seed = 32'd7919;
-  localparam int WatchdogCycles = 70_000;
+  localparam int WatchdogCycles = 90_000;
   localparam int RandomSets = 150;
+  localparam int LineSources = 12;
+  localparam int LineSets = 40;
 
   int passed = 0;
   int failed = 0;
@@ -156,33 +158,34 @@ module tb_mctree;
 
     `WN_TYPEDEF_FLIT(flit_t, FlitWidth)
 
-    geom_t                                         geom;
-    string                                         name;
+    geom_t                                           geom;
+    string                                           name;
 
-    logic                                          clk = 1'b0;
-    logic                                          rst_n;
-    logic                                          start;
-    logic      [   WnMaxTiles-1:0]                 set;
-    logic      [  WnCoordBits-1:0]                 src_x;
-    logic      [  WnCoordBits-1:0]                 src_y;
-    logic                                          busy;
-    logic                                          copy_valid;
-    logic                                          copy_ready;
-    wn_mc_t                                        copy_mc;
-    logic      [  WnMcMapBits-1:0]                 copy_map;
-    logic      [WnRespCntBits-1:0]                 copy_count;
-    logic      [  WnCoordBits-1:0]                 copy_dst_x;
-    logic      [  WnCoordBits-1:0]                 copy_dst_y;
-    wn_route_t                                     copy_route;
-    logic                                          copy_last;
-    logic      [WnRespCntBits-1:0]                 total;
+    logic                                            clk = 1'b0;
+    logic                                            rst_n;
+    logic                                            start;
+    logic        [   WnMaxTiles-1:0]                 set;
+    logic        [  WnCoordBits-1:0]                 src_x;
+    logic        [  WnCoordBits-1:0]                 src_y;
+    wn_harvest_t                                     harvest;
+    logic                                            busy;
+    logic                                            copy_valid;
+    logic                                            copy_ready;
+    wn_mc_t                                          copy_mc;
+    logic        [  WnMcMapBits-1:0]                 copy_map;
+    logic        [WnRespCntBits-1:0]                 copy_count;
+    logic        [  WnCoordBits-1:0]                 copy_dst_x;
+    logic        [  WnCoordBits-1:0]                 copy_dst_y;
+    wn_route_t                                       copy_route;
+    logic                                            copy_last;
+    logic        [WnRespCntBits-1:0]                 total;
 
-    flit_t     [   WnNumPorts-1:0]                 in_flit;
-    logic      [   WnNumPorts-1:0][WnNumPorts-1:0] sel;
-    logic      [   WnNumPorts-1:0][  WnVcBits-1:0] out_vc;
-    logic      [  WnCoordBits-1:0]                 my_x;
-    logic      [  WnCoordBits-1:0]                 my_y;
-    flit_t     [   WnNumPorts-1:0]                 out_flit;
+    flit_t       [   WnNumPorts-1:0]                 in_flit;
+    logic        [   WnNumPorts-1:0][WnNumPorts-1:0] sel;
+    logic        [   WnNumPorts-1:0][  WnVcBits-1:0] out_vc;
+    logic        [  WnCoordBits-1:0]                 my_x;
+    logic        [  WnCoordBits-1:0]                 my_y;
+    flit_t       [   WnNumPorts-1:0]                 out_flit;
 
     always #5 clk = !clk;
 
@@ -195,6 +198,7 @@ module tb_mctree;
         .set_i       (set),
         .src_x_i     (src_x),
         .src_y_i     (src_y),
+        .harvest_i   (harvest),
         .busy_o      (busy),
         .copy_valid_o(copy_valid),
         .copy_ready_i(copy_ready),
@@ -217,6 +221,7 @@ module tb_mctree;
         .out_vc_i  (out_vc),
         .my_x_i    (my_x),
         .my_y_i    (my_y),
+        .harvest_i (harvest),
         .out_flit_o(out_flit)
     );
 
@@ -456,6 +461,8 @@ module tb_mctree;
             WnPortNorth: next.y = wrap(here.y + 1, SizeY[c]);
             default:     next.y = wrap(here.y - 1, SizeY[c]);
           endcase
+          check(tile_on(geom, next.x, next.y), $sformatf(
+                "%s: copy sent on %s to disabled tile (%0d,%0d)", name, link, next.x, next.y));
           queue.push_back(next);
         end
       end
@@ -552,15 +559,17 @@ module tb_mctree;
         do begin
           links_total += links[l];
           check(want_links.exists(l) && want_links[l] == links[l], $sformatf(
-              "%s: link %s crossed %0d times, tree %0d",
-              where,
-              l,
-              links[l],
-              want_links.exists(
-                  l
-              ) ? want_links[l] : 0
-              ));
-        end while (links.next(l));
+                "%s: link %s crossed %0d times, tree %0d",
+                where,
+                l,
+                links[l],
+                want_links.exists(
+                    l
+                ) ? want_links[l] : 0
+                ));
+        end while (links.next(
+            l
+        ));
       end
     endtask
 
@@ -588,17 +597,74 @@ module tb_mctree;
           3: tiles[t] = (x == x0);
           default: tiles[t] = (t == y0 * SizeX[c] + x0);
         endcase
+        tiles[t] &= tile_on(geom, x, y);
       end
       return tiles;
     endfunction
 
-    initial begin
+    // Broadcast to every enabled tile from every enabled source, or from a
+    // few of them, then random sets from random enabled sources
+    task automatic run_map(input int sources, input int sets);
       tile_set_t all;
+      int        enabled = 0;
       int        links_total;
-      geom.size_x = SizeX[c];
-      geom.size_y = SizeY[c];
+      foreach (all[t]) all[t] = (t < Tiles) && tile_on(geom, t % SizeX[c], t / SizeX[c]);
+      foreach (all[t]) enabled += all[t];
+      for (int n = 0; n < Tiles; n++) begin
+        int    s = (sources >= Tiles) ? n : $urandom_range(Tiles - 1);
+        copy_t want                                                   [$];
+        bit    one_each = 1;
+        if (n >= sources || !all[s]) continue;
+        make_copies(geom, all, s % SizeX[c], s / SizeX[c], want);
+        foreach (want[i]) if (i > 0 && want[i].north == want[i-1].north) one_each = 0;
+        run_set(all, s % SizeX[c], s / SizeX[c], 100, links_total);
+        if (one_each)
+          check(links_total == enabled - 1, $sformatf(
+                "%s: broadcast from (%0d,%0d) crosses %0d links, %0d tiles enabled",
+                name,
+                s % SizeX[c],
+                s / SizeX[c],
+                links_total,
+                enabled
+                ));
+      end
+
+      for (int n = 0; n < sets; n++) begin
+        automatic int xs;
+        automatic int ys;
+        do begin
+          xs = $urandom_range(SizeX[c] - 1);
+          ys = $urandom_range(SizeY[c] - 1);
+        end while (!tile_on(
+            geom, xs, ys
+        ));
+        run_set(random_set($urandom_range(4)), xs, ys, $urandom_range(20, 100), links_total);
+      end
+    endtask
+
+    function automatic bit [WnMaxDim-1:0] run_of(input int first, input int length, input int size);
+      bit [WnMaxDim-1:0] cut = '0;
+      for (int i = 0; i < length; i++) cut[wrap(first+i, size)] = 1'b1;
+      return cut;
+    endfunction
+
+    task automatic set_map(input bit [WnMaxDim-1:0] off_x, input bit [WnMaxDim-1:0] off_y);
+      geom.off_x = off_x;
+      geom.off_y = off_y;
+      harvest    = harvest_map(Cfg, off_x, off_y);
+      name       = $sformatf("%0dx%0d/%0d off %h/%h", SizeX[c], SizeY[c], FlitWidth, off_x, off_y);
+    endtask
+
+    initial begin
+      tile_set_t none;
+      int        links_total;
+      int        size_x;
+      int        size_y;
+      size_x      = SizeX[c];
+      size_y      = SizeY[c];
+      geom.size_x = size_x;
+      geom.size_y = size_y;
       geom.fit    = mc_rows_fit(Cfg);
-      name        = $sformatf("%0dx%0d/%0d", SizeX[c], SizeY[c], FlitWidth);
       rst_n       = 1'b0;
       start       = 1'b0;
       set         = '0;
@@ -610,33 +676,36 @@ module tb_mctree;
       out_vc      = '0;
       my_x        = '0;
       my_y        = '0;
+      set_map('0, '0);
       repeat (3) @(negedge clk);
       rst_n = 1'b1;
 
-      // Broadcast from every source
-      foreach (all[t]) all[t] = (t < Tiles);
-      for (int s = 0; s < Tiles; s++) begin
-        run_set(all, s % SizeX[c], s / SizeX[c], 100, links_total);
-        if (SizeX[c] == 8 && SizeY[c] == 8 && FlitWidth >= 256)
-          check(links_total == 63, $sformatf(
-                "%s: broadcast from (%0d,%0d) crosses %0d links",
-                name,
-                s % SizeX[c],
-                s / SizeX[c],
-                links_total
-                ));
-      end
+      // Ring, as in release 1.0
+      run_map(Tiles, RandomSets);
 
-      // Random sets, sources and backpressure
-      for (int n = 0; n < RandomSets; n++) begin
-        automatic int xs = $urandom_range(SizeX[c] - 1);
-        automatic int ys = $urandom_range(SizeY[c] - 1);
-        run_set(random_set($urandom_range(4)), xs, ys, $urandom_range(20, 100), links_total);
+      // Lines: a column at the edge, rows across the wraparound, two columns
+      // left, one row left, and runs in the middle of both
+      if (size_x >= 2) begin
+        set_map(run_of(0, 1, size_x), '0);
+        run_map(LineSources, LineSets);
+      end
+      if (size_y >= 2) begin
+        set_map('0, run_of(size_y - 1, (size_y >= 3) ? 2 : 1, size_y));
+        run_map(LineSources, LineSets);
+      end
+      if (size_x >= 3 && size_y >= 2) begin
+        set_map(run_of(1, size_x - 2, size_x), run_of(size_y / 2 + 1, size_y - 1, size_y));
+        run_map(LineSources, LineSets);
+      end
+      if (size_x >= 5 && size_y >= 5) begin
+        set_map(run_of(size_x / 3, size_x / 3, size_x), run_of(size_y / 2, size_y / 3, size_y));
+        run_map(LineSources, LineSets);
       end
 
       // An empty set sends nothing
-      foreach (all[t]) all[t] = 0;
-      run_set(all, 0, 0, 100, links_total);
+      set_map('0, '0);
+      foreach (none[t]) none[t] = 0;
+      run_set(none, 0, 0, 100, links_total);
       finished++;
     end
   end
@@ -653,12 +722,12 @@ module tb_mctree;
     $finish;
   end
 
-  // Cycle watchdog at about four times the length of the whole run (17,400
+  // Cycle watchdog at about four times the length of the whole run (22,300
   // cycles), so that a fault that keeps a copy walking fails in good time
   initial begin
     repeat (WatchdogCycles) @(posedge g_cfg[0].clk);
-    $display("FAIL: watchdog after %0d cycles with %0d of %0d configurations done",
-             WatchdogCycles, finished, NumCfgs);
+    $display("FAIL: watchdog after %0d cycles with %0d of %0d configurations done", WatchdogCycles,
+             finished, NumCfgs);
     $fatal(1);
   end
 

@@ -9,10 +9,13 @@ package tb_mctree_ref_pkg;
   // Torus geometry
   // --------------------------------------------------------------------------
 
+  // off_x and off_y hold the disabled columns and rows of a harvested die
   typedef struct {
-    int size_x;
-    int size_y;
-    int fit;
+    int                size_x;
+    int                size_y;
+    int                fit;
+    bit [WnMaxDim-1:0] off_x;
+    bit [WnMaxDim-1:0] off_y;
   } geom_t;
 
   // Every function of this package stays out of line in Verilator builds,
@@ -24,16 +27,82 @@ package tb_mctree_ref_pkg;
     return (result < 0) ? result + size : result;
   endfunction
 
-  // Columns east of x in its half-row take offsets 1 to X/2, the west ones the rest
+  // --------------------------------------------------------------------------
+  // Harvested lines
+  // --------------------------------------------------------------------------
+
+  function automatic bit dim_off(input geom_t g, input bit in_y, input int index);
+    /*verilator no_inline_task*/
+    return in_y ? g.off_y[index] : g.off_x[index];
+  endfunction
+
+  function automatic bit dim_line(input geom_t g, input bit in_y);
+    /*verilator no_inline_task*/
+    return in_y ? (g.off_y != '0) : (g.off_x != '0);
+  endfunction
+
+  // True when index to is reached from index from in one direction without
+  // passing a disabled index
+  function automatic bit reaches(input geom_t g, input bit in_y, input int from, input int to,
+                                 input bit plus);
+    /*verilator no_inline_task*/
+    int size = in_y ? g.size_y : g.size_x;
+    int pos = from;
+    for (int step = 0; step < size; step++) begin
+      if (pos == to) return 1;
+      pos = plus ? wrap(pos + 1, size) : wrap(pos - 1, size);
+      if (dim_off(g, in_y, pos)) return 0;
+    end
+    return pos == to;
+  endfunction
+
+  // Ends of a line: the enabled index before the disabled run, and the one
+  // after it
+  function automatic int line_last(input geom_t g, input bit in_y);
+    /*verilator no_inline_task*/
+    int size = in_y ? g.size_y : g.size_x;
+    for (int i = 0; i < size; i++)
+    if (!dim_off(g, in_y, i) && dim_off(g, in_y, wrap(i + 1, size))) return i;
+    return 0;
+  endfunction
+
+  function automatic int line_first(input geom_t g, input bit in_y);
+    /*verilator no_inline_task*/
+    int size = in_y ? g.size_y : g.size_x;
+    for (int i = 0; i < size; i++)
+    if (!dim_off(g, in_y, i) && dim_off(g, in_y, wrap(i - 1, size))) return i;
+    return 0;
+  endfunction
+
+  function automatic bit tile_on(input geom_t g, input int x, input int y);
+    /*verilator no_inline_task*/
+    return !g.off_x[x] && !g.off_y[y];
+  endfunction
+
+  // Columns east of x in its half-row take offsets 1 to X/2, the west ones
+  // the rest. In a line they are the enabled columns reached going east or
+  // going west.
   function automatic bit east_of(input geom_t g, input int x, input int col);
     /*verilator no_inline_task*/
     int offset = wrap(col - x, g.size_x);
+    if (dim_line(g, 0)) return col != x && reaches(g, 0, x, col, 1'b1);
     return offset >= 1 && offset <= g.size_x / 2;
   endfunction
 
   function automatic bit west_of(input geom_t g, input int x, input int col);
     /*verilator no_inline_task*/
+    if (dim_line(g, 0)) return col != x && reaches(g, 0, x, col, 1'b0);
     return wrap(col - x, g.size_x) > g.size_x / 2;
+  endfunction
+
+  function automatic int east_end(input geom_t g, input int x);
+    /*verilator no_inline_task*/
+    return dim_line(g, 0) ? line_last(g, 0) : wrap(x + g.size_x / 2, g.size_x);
+  endfunction
+
+  function automatic int west_end(input geom_t g, input int x);
+    /*verilator no_inline_task*/
+    return dim_line(g, 0) ? line_first(g, 0) : wrap(x + g.size_x / 2 + 1, g.size_x);
   endfunction
 
   // True when stepping from cur towards stop in one direction crosses the
@@ -51,11 +120,13 @@ package tb_mctree_ref_pkg;
 
   function automatic int north_end(input geom_t g, input int ys);
     /*verilator no_inline_task*/
+    if (dim_line(g, 1)) return line_last(g, 1);
     return wrap(ys + (g.size_y + 1) / 2 - 1, g.size_y);
   endfunction
 
   function automatic int south_end(input geom_t g, input int ys);
     /*verilator no_inline_task*/
+    if (dim_line(g, 1)) return line_first(g, 1);
     return wrap(ys + (g.size_y + 1) / 2, g.size_y);
   endfunction
 
@@ -89,7 +160,14 @@ package tb_mctree_ref_pkg;
     int upper = (g.size_y + 1) / 2;
     rows = {};
     hops = {};
-    if (north) begin
+    if (dim_line(g, 1)) begin
+      for (int r = north ? 0 : 1; r < g.size_y; r++) begin
+        int row = wrap(ys + (north ? r : -r), g.size_y);
+        if (dim_off(g, 1, row)) break;
+        rows.push_back(row);
+        hops.push_back(r);
+      end
+    end else if (north) begin
       for (int r = 0; r < upper; r++) begin
         rows.push_back(wrap(ys + r, g.size_y));
         hops.push_back(r);
@@ -105,12 +183,22 @@ package tb_mctree_ref_pkg;
   function automatic void make_copies(input geom_t g, input tile_set_t set, input int xs,
                                       input int ys, output copy_t copies[$]);
     /*verilator no_inline_task*/
+    int north_rows  [$];
+    int south_rows  [$];
+    int unused      [$];
+    bit south_first;
     copies = {};
     foreach (copies[i]) copies[i].row_y = {};
+
+    // Half B goes first unless its trunk is shorter than that of half A
+    half_rows(g, ys, 1'b1, north_rows, unused);
+    half_rows(g, ys, 1'b0, south_rows, unused);
+    south_first = (south_rows.size() >= north_rows.size() - 1);
+
     for (int pass = 0; pass < 2; pass++) begin
-      bit north = (pass == 1);
-      int rows                [$];
-      int hops                [$];
+      bit north = (pass == 1) == south_first;
+      int rows                               [$];
+      int hops                               [$];
       int i = 0;
       half_rows(g, ys, north, rows, hops);
       while (i < rows.size()) begin
@@ -226,10 +314,8 @@ package tb_mctree_ref_pkg;
         if (h.mc.kind == WnMcTrunkPlus) r.cand[WnPortNorth] = 1;
         else r.cand[WnPortSouth] = 1;
       end
-      if (r.cand[WnPortEast])
-        r.mc_vc[WnPortEast] = crosses(x, wrap(x + g.size_x / 2, g.size_x), g.size_x, 1);
-      if (r.cand[WnPortWest])
-        r.mc_vc[WnPortWest] = crosses(x, wrap(x + g.size_x / 2 + 1, g.size_x), g.size_x, 0);
+      if (r.cand[WnPortEast]) r.mc_vc[WnPortEast] = crosses(x, east_end(g, x), g.size_x, 1);
+      if (r.cand[WnPortWest]) r.mc_vc[WnPortWest] = crosses(x, west_end(g, x), g.size_x, 0);
     end else begin
       r.cand[WnPortLocal] = row_bit(g, h, 0, x);
       for (int col = 0; col < g.size_x; col++) begin
@@ -271,9 +357,8 @@ package tb_mctree_ref_pkg;
         next.mc.kind = (port == WnPortEast) ? WnMcBranchEast : WnMcBranchWest;
         next.mc.band = 0;
         next.mc.rows = 1;
-        next.dst_x = (port == WnPortEast) ? wrap(x + g.size_x / 2, g.size_x) :
-            wrap(x + g.size_x / 2 + 1, g.size_x);
-        next.dst_y = y;
+        next.dst_x   = (port == WnPortEast) ? east_end(g, x) : west_end(g, x);
+        next.dst_y   = y;
         for (int col = 0; col < g.size_x; col++) begin
           if (row_bit(
                   g, h, 0, col

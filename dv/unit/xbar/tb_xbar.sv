@@ -61,6 +61,7 @@ module tb_xbar;
         .out_vc_i  (out_vc),
         .my_x_i    (my_x),
         .my_y_i    (my_y),
+        .harvest_i (harvest_map(Cfg, '0, '0)),
         .out_flit_o(out_flit)
     );
 
@@ -117,6 +118,8 @@ module tb_xbar;
           geom.size_x = SizeX[c];
           geom.size_y = SizeY[c];
           geom.fit    = mc_rows_fit(Cfg);
+          geom.off_x  = '0;
+          geom.off_y  = '0;
           bits        = {flit.be, flit.data};
           h.mc        = hdr.mc;
           h.map       = '0;
