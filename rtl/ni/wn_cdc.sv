@@ -16,9 +16,7 @@ module wn_cdc
     input  logic                          rst_noc_ni,
     input  logic        [WnCoordBits-1:0] tile_x_i,
     input  logic        [WnCoordBits-1:0] tile_y_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wn_harvest_t                   harvest_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                          net_up_o,
     output logic                          net_ready_o,
     output logic                          mc_room_o,
@@ -91,29 +89,84 @@ module wn_cdc
   // Link resets and port openings
   // --------------------------------------------------------------------------
 
-  // Either reset empties every crossing. The link reset of each domain is
-  // asserted by either reset and released in that domain's clock, and it is
-  // also the level that tells each side that the other is up. With two
-  // clocks the guards take the tile level through a synchronizer of their
-  // own, because the link reset falls asynchronously to the network clock.
+  // Either reset empties every crossing. Each link reset comes from a
+  // synchronizer of its own, so no gate follows a reset register.
+  //
+  // The tile half is cleared at once by either reset, because the tile's
+  // ports stop offering at that moment and its ejection outputs must be low
+  // during a tile reset. Its synchronizer alone takes both resets.
+  //
+  // The network half is cleared by the network reset and loaded with the
+  // tile level, which the tile reset clears at once. It therefore follows a
+  // tile reset within one network clock, ahead of any pointer step through
+  // the two-stage pointer synchronizers.
   logic tile_open;
   logic tile_up;
   logic link_tile_n;
   logic link_noc_n;
+  logic link_up;
   logic ini_guard_open;
   logic ini_open;
 
   if (Sync) begin : g_open_sync
+
+    // With one clock both resets are already synchronized to it, and the
+    // port opens in the first cycle after both have ended
     assign net_up_o    = rst_noc_ni && rst_tile_ni;
     assign tile_open   = rst_noc_ni && rst_tile_ni;
+    assign tile_up     = tile_open;
     assign net_ready_o = ini_open;
 
-    // With one clock the tile reset is already synchronized to this clock
-    assign tile_up     = tile_open;
+    wn_sync #(
+        .Width (1),
+        .Stages(1)
+    ) u_link_tile_sync (
+        .clk_i (clk_tile_i),
+        .rst_ni(rst_tile_ni && rst_noc_ni),
+        .d_i   (1'b1),
+        .q_o   (link_tile_n)
+    );
+
+    wn_sync #(
+        .Width (1),
+        .Stages(1)
+    ) u_link_noc_sync (
+        .clk_i (clk_noc_i),
+        .rst_ni(rst_noc_ni),
+        .d_i   (rst_tile_ni),
+        .q_o   (link_noc_n)
+    );
+
+    wn_sync #(
+        .Width (1),
+        .Stages(1)
+    ) u_link_up_sync (
+        .clk_i (clk_noc_i),
+        .rst_ni(rst_noc_ni),
+        .d_i   (rst_tile_ni),
+        .q_o   (link_up)
+    );
+
   end else begin : g_open_async
+
+    logic ini_open_tile;
+
+    // Tile half
     wn_sync #(
         .Width (1),
         .Stages(2)
+    ) u_link_tile_sync (
+        .clk_i (clk_tile_i),
+        .rst_ni(rst_tile_ni && rst_noc_ni),
+        .d_i   (1'b1),
+        .q_o   (link_tile_n)
+    );
+
+    // One stage more than the link reset, so the tile side never offers into
+    // a crossing whose tile half is still held
+    wn_sync #(
+        .Width (1),
+        .Stages(3)
     ) u_net_up_sync (
         .clk_i (clk_tile_i),
         .rst_ni(rst_tile_ni && rst_noc_ni),
@@ -121,16 +174,39 @@ module wn_cdc
         .q_o   (net_up_o)
     );
 
+    // Network half
     wn_sync #(
         .Width (1),
         .Stages(2)
     ) u_tile_open_sync (
         .clk_i (clk_noc_i),
-        .rst_ni(rst_tile_ni && rst_noc_ni),
-        .d_i   (1'b1),
+        .rst_ni(rst_tile_ni),
+        .d_i   (rst_noc_ni),
         .q_o   (tile_open)
     );
 
+    wn_sync #(
+        .Width (1),
+        .Stages(1)
+    ) u_link_noc_sync (
+        .clk_i (clk_noc_i),
+        .rst_ni(rst_noc_ni),
+        .d_i   (tile_open),
+        .q_o   (link_noc_n)
+    );
+
+    wn_sync #(
+        .Width (1),
+        .Stages(1)
+    ) u_link_up_sync (
+        .clk_i (clk_noc_i),
+        .rst_ni(rst_noc_ni),
+        .d_i   (tile_open),
+        .q_o   (link_up)
+    );
+
+    // The guards take the tile level through a synchronizer of their own,
+    // because it falls asynchronously to the network clock
     wn_sync #(
         .Width (1),
         .Stages(2)
@@ -140,8 +216,6 @@ module wn_cdc
         .d_i   (tile_open),
         .q_o   (tile_up)
     );
-
-    logic ini_open_tile;
 
     wn_sync #(
         .Width (1),
@@ -154,15 +228,11 @@ module wn_cdc
     );
 
     assign net_ready_o = net_up_o && ini_open_tile;
+
   end
 
   // The port closes at once on either reset, and reopens through the guard
-  assign ini_open    = tile_open && ini_guard_open;
-
-  // The own domain's reset is also taken directly, so that a crossing is held
-  // in reset whatever state its synchronizer starts in
-  assign link_tile_n = rst_tile_ni && net_up_o;
-  assign link_noc_n  = rst_noc_ni && tile_open;
+  assign ini_open = tile_open && ini_guard_open;
 
   // --------------------------------------------------------------------------
   // Request injection
@@ -305,7 +375,7 @@ module wn_cdc
   logic                   mc_take;
 
   assign mc_held_d = mc_held_q + McCountBits'(mc_enter) - McCountBits'(mc_leave);
-  assign mc_return = mc_leave && (mc_old_q == '0) && link_noc_n;
+  assign mc_return = mc_leave && (mc_old_q == '0);
 
   always_ff @(posedge clk_noc_i or negedge rst_noc_ni) begin
     if (!rst_noc_ni) begin
@@ -313,7 +383,7 @@ module wn_cdc
       mc_old_q  <= '0;
     end else begin
       mc_held_q <= mc_held_d;
-      if (!link_noc_n) mc_old_q <= mc_held_d;
+      if (!link_up) mc_old_q <= mc_held_d;
       else if (mc_leave && mc_old_q != '0) mc_old_q <= mc_old_q - 1'b1;
     end
   end
@@ -443,6 +513,7 @@ module wn_cdc
       .tile_up_i  (tile_up),
       .tile_x_i   (tile_x_i),
       .tile_y_i   (tile_y_i),
+      .harvest_i  (harvest_i),
       .req_valid_i(req_ej_net_valid),
       .req_ready_o(req_ej_net_ready),
       .req_head_i (req_ej_net.head),
@@ -637,8 +708,32 @@ module wn_cdc
       RspCfg
   )));
 
+  // Link resets asserted with their domain resets, and the network half
+  // within one clock of the tile level falling. A reset that is low from
+  // time zero clears a link register only at the first edge, so the domain
+  // resets are checked over two samples.
+  a_link_noc :
+  assert property (@(posedge clk_noc_i) (!rst_noc_ni [* 2] |-> !link_noc_n && !link_up) and
+                   (rst_noc_ni [* 2] |-> link_noc_n == link_up));
+
+  a_link_tile :
+  assert property (@(posedge clk_tile_i) !(rst_tile_ni && rst_noc_ni) [* 2] |-> !link_tile_n);
+
+  if (Sync) begin : g_link_sync_check
+    a_link_follow :
+    assert property (@(posedge clk_noc_i) !rst_tile_ni [* 2] |-> !link_noc_n);
+  end else begin : g_link_async_check
+    a_link_follow :
+    assert property (@(posedge clk_noc_i) !tile_open |=> !link_noc_n);
+
+    // Nothing is offered into a crossing whose tile half is held
+    a_tile_order :
+    assert property (@(posedge clk_tile_i) disable iff (!rst_tile_ni || !rst_noc_ni)
+                     !link_tile_n |-> !net_up_o && !net_ready_o);
+  end
+
   a_mc_credits :
-  assert property (@(posedge clk_tile_i) disable iff (!link_tile_n)
+  assert property (@(posedge clk_tile_i) disable iff (!link_tile_n || !rst_tile_ni || !rst_noc_ni)
                    mc_credits_q <= McCountBits'(McCredits) && (!mc_take || mc_room_o));
 `endif
 

@@ -126,12 +126,25 @@ module wn_cdc_async_fifo #(
       else $fatal(1, "wn_cdc_async_fifo: Depth must be a power of two from 4");
     end
 
+    // A reset driven low from time zero clears these registers only at the
+    // first edge, so the step is checked from the second edge on
+    bit wr_past_valid;
+    bit rd_past_valid;
+
+    initial begin
+      wr_past_valid = 1'b0;
+      rd_past_valid = 1'b0;
+    end
+
+    always @(posedge clk_wr_i) wr_past_valid <= 1'b1;
+    always @(posedge clk_rd_i) rd_past_valid <= 1'b1;
+
     a_gray_step_wr :
-    assert property (@(posedge clk_wr_i) disable iff (!rst_wr_ni) $countones(
+    assert property (@(posedge clk_wr_i) disable iff (!rst_wr_ni) wr_past_valid |-> $countones(
         wr_gray_q ^ $past(wr_gray_q)
     ) <= 1);
     a_gray_step_rd :
-    assert property (@(posedge clk_rd_i) disable iff (!rst_rd_ni) $countones(
+    assert property (@(posedge clk_rd_i) disable iff (!rst_rd_ni) rd_past_valid |-> $countones(
         rd_gray_q ^ $past(rd_gray_q)
     ) <= 1);
     a_wr_hold :

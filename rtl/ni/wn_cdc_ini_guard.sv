@@ -100,7 +100,6 @@ module wn_cdc_ini_guard
       req_last_o  = (req_left_q == LeftBits'(1));
       req_be_o    = '0;
       req_data_o  = '0;
-      req_ready_o = 1'b0;
     end else begin
       req_valid_o = req_valid_i && !req_hold;
       req_head_o  = req_head_i;
@@ -108,11 +107,14 @@ module wn_cdc_ini_guard
       req_be_o    = req_be_i;
       req_data_o  = req_data_i;
       if (req_head_i) req_data_o[WnHdrBits-1:0] = req_hdr_out;
-      req_ready_o = req_ready_i && !req_hold;
     end
   end
 
-  assign req_fire = req_valid_o && req_ready_i;
+  // The ready is kept out of the block above, because the injection port
+  // steers on the head and header type that block drives
+  assign req_ready_o = req_ready_i && !req_hold && !pad;
+
+  assign req_fire    = req_valid_o && req_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -40,6 +40,7 @@ module wn_cdc_inj
   localparam int unsigned EscapeVc = vc_escape_id(Cfg, 0, 0);
   localparam int unsigned McastVc = HasMcast ? vc_mcast_id(Cfg, 0, 0) : 0;
   localparam int unsigned McastVcs = 2 * Cfg.vc_mcast;
+  localparam int unsigned VcIndexBits = (NumVcs <= 2) ? 1 : $clog2(NumVcs);
 
   // --------------------------------------------------------------------------
   // Queue steering
@@ -170,7 +171,7 @@ module wn_cdc_inj
       if (q == QueueMc) begin
         // The local input has no dateline, so every multicast VC of it will do
         for (int v = McastVcs - 1; v >= 0; v--) begin
-          if (can_max[McastVc+v]) begin
+          if (can_max[VcIndexBits'(McastVc+v)]) begin
             q_fits[q] = 1'b1;
             q_vc[q]   = WnVcBits'(McastVc + v);
           end

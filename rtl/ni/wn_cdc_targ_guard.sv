@@ -10,36 +10,37 @@ module wn_cdc_targ_guard
     localparam int unsigned FlitBytes  = Cfg.flit_width / 8,
     localparam int unsigned EntryBytes = (WordBytes > FlitBytes) ? WordBytes : FlitBytes
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    tile_up_i,
-    input  logic [ WnCoordBits-1:0] tile_x_i,
-    input  logic [ WnCoordBits-1:0] tile_y_i,
-    input  logic                    req_valid_i,
-    output logic                    req_ready_o,
-    input  logic                    req_head_i,
-    input  logic                    req_last_i,
-    input  logic [  EntryBytes-1:0] req_be_i,
-    input  logic [EntryBytes*8-1:0] req_data_i,
-    output logic                    req_valid_o,
-    input  logic                    req_ready_i,
-    output logic                    req_head_o,
-    output logic                    req_last_o,
-    output logic [  EntryBytes-1:0] req_be_o,
-    output logic [EntryBytes*8-1:0] req_data_o,
-    input  logic                    rsp_valid_i,
-    output logic                    rsp_ready_o,
-    input  logic                    rsp_head_i,
-    input  logic                    rsp_last_i,
-    input  logic [  EntryBytes-1:0] rsp_be_i,
-    input  logic [EntryBytes*8-1:0] rsp_data_i,
-    output logic                    rsp_valid_o,
-    input  logic                    rsp_ready_i,
-    output logic                    rsp_head_o,
-    output logic                    rsp_last_o,
-    output logic [  EntryBytes-1:0] rsp_be_o,
-    output logic [EntryBytes*8-1:0] rsp_data_o,
-    output logic                    rsp_flush_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           tile_up_i,
+    input  logic        [ WnCoordBits-1:0] tile_x_i,
+    input  logic        [ WnCoordBits-1:0] tile_y_i,
+    input  wn_harvest_t                    harvest_i,
+    input  logic                           req_valid_i,
+    output logic                           req_ready_o,
+    input  logic                           req_head_i,
+    input  logic                           req_last_i,
+    input  logic        [  EntryBytes-1:0] req_be_i,
+    input  logic        [EntryBytes*8-1:0] req_data_i,
+    output logic                           req_valid_o,
+    input  logic                           req_ready_i,
+    output logic                           req_head_o,
+    output logic                           req_last_o,
+    output logic        [  EntryBytes-1:0] req_be_o,
+    output logic        [EntryBytes*8-1:0] req_data_o,
+    input  logic                           rsp_valid_i,
+    output logic                           rsp_ready_o,
+    input  logic                           rsp_head_i,
+    input  logic                           rsp_last_i,
+    input  logic        [  EntryBytes-1:0] rsp_be_i,
+    input  logic        [EntryBytes*8-1:0] rsp_data_i,
+    output logic                           rsp_valid_o,
+    input  logic                           rsp_ready_i,
+    output logic                           rsp_head_o,
+    output logic                           rsp_last_o,
+    output logic        [  EntryBytes-1:0] rsp_be_o,
+    output logic        [EntryBytes*8-1:0] rsp_data_o,
+    output logic                           rsp_flush_o
 );
 
   localparam int unsigned NumSlots = Cfg.targ_outstanding;
@@ -215,11 +216,12 @@ module wn_cdc_targ_guard
   wn_route #(
       .Cfg(Cfg)
   ) u_route (
-      .cur_x_i(tile_x_i),
-      .cur_y_i(tile_y_i),
-      .dst_x_i(err_ctx.src_x),
-      .dst_y_i(err_ctx.src_y),
-      .route_o(err_route)
+      .cur_x_i  (tile_x_i),
+      .cur_y_i  (tile_y_i),
+      .dst_x_i  (err_ctx.src_x),
+      .dst_y_i  (err_ctx.src_y),
+      .harvest_i(harvest_i),
+      .route_o  (err_route)
   );
 
   always_comb begin
@@ -254,16 +256,18 @@ module wn_cdc_targ_guard
       rsp_last_o  = rsp_last_i;
       rsp_be_o    = rsp_be_i;
       rsp_data_o  = rsp_data_i;
-      rsp_ready_o = rsp_ready_i && !rsp_flush_o;
     end else begin
       rsp_valid_o = 1'b1;
       rsp_head_o  = 1'b1;
       rsp_last_o  = 1'b1;
       rsp_be_o    = '0;
       rsp_data_o  = (EntryBytes * 8)'(err_hdr_q);
-      rsp_ready_o = 1'b0;
     end
   end
+
+  // The ready is kept out of the block above, because the injection queue
+  // takes its own ready from the head that block drives
+  assign rsp_ready_o = tile_turn && rsp_ready_i && !rsp_flush_o;
 
   assign tile_fire   = tile_turn && rsp_valid_o && rsp_ready_i;
   assign retire      = tile_fire && rsp_last_i;

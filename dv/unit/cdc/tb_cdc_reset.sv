@@ -136,6 +136,7 @@ module tb_cdc_reset;
         .rst_noc_ni           (rst_noc_n),
         .tile_x_i             (4'd3),
         .tile_y_i             (4'd2),
+        .harvest_i            (harvest_map(Cfg, '0, '0)),
         .net_up_o             (net_up),
         .net_ready_o          (net_ready),
         .mc_room_o            (mc_room),

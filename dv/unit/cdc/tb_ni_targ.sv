@@ -114,6 +114,7 @@ module tb_ni_targ;
         .rst_ni          (rst_n),
         .tile_x_i        (tile_x),
         .tile_y_i        (tile_y),
+        .harvest_i       (harvest_map(Cfg, '0, '0)),
         .net_up_i        (1'b1),
         .axi_req_o       (axi_req),
         .axi_resp_i      (axi_resp),

@@ -73,6 +73,7 @@ module tb_ni_targ_netrst #(
       .rst_ni          (rst_n),
       .tile_x_i        (4'd1),
       .tile_y_i        (4'd1),
+      .harvest_i       (harvest_map(Cfg, '0, '0)),
       .net_up_i        (net_up),
       .axi_req_o       (axi_req),
       .axi_resp_i      (axi_resp),
