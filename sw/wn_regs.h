@@ -14,6 +14,8 @@
 #define WN_REG_SIZE        0x008u
 #define WN_REG_DATELINE    0x00Cu
 #define WN_REG_CONFIG      0x010u
+#define WN_REG_HARVEST     0x014u
+#define WN_REG_LOGICAL     0x018u
 #define WN_REG_ERR_STATUS  0x020u
 #define WN_REG_ERR_ADDR_LO 0x024u
 #define WN_REG_ERR_ADDR_HI 0x028u
@@ -92,11 +94,29 @@
 #define WN_CONFIG_TILE_SYNC_SHIFT   14u
 #define WN_CONFIG_TILE_SYNC_MASK    0x00004000u
 
+#define WN_HARVEST_COLUMNS_SHIFT    0u
+#define WN_HARVEST_COLUMNS_MASK     0x0000FFFFu
+#define WN_HARVEST_ROWS_SHIFT       16u
+#define WN_HARVEST_ROWS_MASK        0xFFFF0000u
+
+#define WN_LOGICAL_X_SHIFT          0u
+#define WN_LOGICAL_X_MASK           0x0000000Fu
+#define WN_LOGICAL_Y_SHIFT          8u
+#define WN_LOGICAL_Y_MASK           0x00000F00u
+#define WN_LOGICAL_NUM_X_SHIFT      16u
+#define WN_LOGICAL_NUM_X_MASK       0x001F0000u
+#define WN_LOGICAL_NUM_Y_SHIFT      24u
+#define WN_LOGICAL_NUM_Y_MASK       0x1F000000u
+
 #define WN_ERR_DECODE               0x00000001u
 #define WN_ERR_MCAST_READ           0x00000002u
 #define WN_ERR_RESP                 0x00000004u
 #define WN_ERR_NET_RESET            0x00000008u
 #define WN_ERR_ALL                  0x0000000Fu
+#define WN_ERR_MAP_INVALID          0x00000010u
+
+#define WN_IRQ_EN_ALL               0x0000001Fu
+#define WN_IRQ_EN_RESET             0x00000010u
 
 #define WN_ERR_INFO_ID_SHIFT        0u
 #define WN_ERR_INFO_ID_MASK         0x0000FFFFu

@@ -14,6 +14,8 @@
 #define REG_SIZE        0x008u
 #define REG_DATELINE    0x00Cu
 #define REG_CONFIG      0x010u
+#define REG_HARVEST     0x014u
+#define REG_LOGICAL     0x018u
 #define REG_ERR_STATUS  0x020u
 #define REG_ERR_ADDR_LO 0x024u
 #define REG_ERR_ADDR_HI 0x028u
@@ -59,11 +61,20 @@
 #define REG_ERR_MCAST_READ    0x00000002u
 #define REG_ERR_RESP          0x00000004u
 #define REG_ERR_NET_RESET     0x00000008u
+#define REG_ERR_MAP_INVALID   0x00000010u
 #define REG_ERR_INFO_ID       0x0000FFFFu
 #define REG_ERR_INFO_WRITE    0x00010000u
 #define REG_ERR_INFO_RESP     0x000C0000u
 
 #define REG_IRQ_EN_ALL        0x0000000Fu
+#define REG_IRQ_EN_MASK       0x0000001Fu
+#define REG_IRQ_EN_RESET      0x00000010u
+#define REG_HARVEST_X         0x0000FFFFu
+#define REG_HARVEST_Y         0xFFFF0000u
+#define REG_LOGICAL_X         0x0000000Fu
+#define REG_LOGICAL_Y         0x00000F00u
+#define REG_LOGICAL_COLUMNS   0x001F0000u
+#define REG_LOGICAL_ROWS      0x1F000000u
 #define REG_QOS_CTRL_REQ_EN   0x00000001u
 #define REG_QOS_CTRL_RSP_EN   0x00000002u
 #define REG_QOS_CTRL_THRESH   0x00000F00u

@@ -27,9 +27,7 @@ module wn_csr
     input  logic                            rst_noc_ni,
     input  logic          [WnCoordBits-1:0] tile_x_i,
     input  logic          [WnCoordBits-1:0] tile_y_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wn_harvest_t                     harvest_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  apb_req_t                        apb_req_i,
     output apb_resp_t                       apb_resp_o,
     input  wn_err_event_t [            1:0] err_event_i,
@@ -52,6 +50,8 @@ module wn_csr
   localparam apb_addr_t AddrSize = 12'h008;
   localparam apb_addr_t AddrDateline = 12'h00C;
   localparam apb_addr_t AddrConfig = 12'h010;
+  localparam apb_addr_t AddrHarvest = 12'h014;
+  localparam apb_addr_t AddrLogical = 12'h018;
   localparam apb_addr_t AddrErrStatus = 12'h020;
   localparam apb_addr_t AddrErrAddrLo = 12'h024;
   localparam apb_addr_t AddrErrAddrHi = 12'h028;
@@ -79,6 +79,12 @@ module wn_csr
   localparam int unsigned AddrBits = Cfg.axi_addr_width;
   localparam int unsigned NumTiles = num_tiles(Cfg);
   localparam int unsigned RectBits = 4 * WnCoordBits;
+  localparam int unsigned TileBits = $clog2(WnMaxTiles);
+
+  // ERR_STATUS and IRQ_EN carry the error kinds and, above them, the
+  // read-only flag of an invalid harvest map
+  localparam int unsigned StatusBits = WnErrBits + 1;
+  localparam int unsigned MapInvalid = WnErrBits;
 
   // --------------------------------------------------------------------------
   // Read-only values
@@ -106,6 +112,23 @@ module wn_csr
     2'(Cfg.vc_adaptive),
     flit_code(Cfg.flit_width)
   };
+
+  // Harvest map as software sees it
+  localparam logic [WnMaxDim-1:0] ColumnMask = {WnMaxDim{1'b1}} >> (WnMaxDim - Cfg.num_x);
+  localparam logic [WnMaxDim-1:0] RowMask = {WnMaxDim{1'b1}} >> (WnMaxDim - Cfg.num_y);
+
+  logic                    map_invalid;
+  word_t                   harvest_word;
+  word_t                   logical_word;
+  logic  [WnCoordBits-1:0] logical_x;
+  logic  [WnCoordBits-1:0] logical_y;
+
+  assign map_invalid = !harvest_i.valid;
+  assign harvest_word = {~harvest_i.y.enabled & RowMask, ~harvest_i.x.enabled & ColumnMask};
+  assign logical_x = line_pos(harvest_i.x, tile_x_i, Cfg.num_x);
+  assign logical_y = line_pos(harvest_i.y, tile_y_i, Cfg.num_y);
+  assign logical_word = !harvest_i.valid ? '0 :
+      {3'b0, harvest_i.y.count, 3'b0, harvest_i.x.count, 4'b0, logical_y, 4'b0, logical_x};
 
   // --------------------------------------------------------------------------
   // APB access
@@ -177,19 +200,19 @@ module wn_csr
   // Error status and capture
   // --------------------------------------------------------------------------
 
-  logic     [WnErrBits-1:0] err_status_q;
-  logic     [WnErrBits-1:0] err_status_d;
-  logic     [WnErrBits-1:0] err_clear;
-  logic     [WnErrBits-1:0] err_new;
-  logic     [WnErrBits-1:0] irq_en_q;
-  logic     [WnErrBits-1:0] irq_en_d;
-  logic                     err_capture;
-  logic                     err_source;
-  logic     [         63:0] err_addr_q;
-  logic     [         15:0] err_id_q;
-  logic                     err_write_q;
-  wn_resp_e                 err_resp_q;
-  logic                     irq_q;
+  logic     [ WnErrBits-1:0] err_status_q;
+  logic     [ WnErrBits-1:0] err_status_d;
+  logic     [ WnErrBits-1:0] err_clear;
+  logic     [ WnErrBits-1:0] err_new;
+  logic     [StatusBits-1:0] irq_en_q;
+  logic     [StatusBits-1:0] irq_en_d;
+  logic                      err_capture;
+  logic                      err_source;
+  logic     [          63:0] err_addr_q;
+  logic     [          15:0] err_id_q;
+  logic                      err_write_q;
+  wn_resp_e                  err_resp_q;
+  logic                      irq_q;
 
   assign err_clear = (write_en && paddr == AddrErrStatus && apb_req_i.pstrb[0]) ?
       wdata[WnErrBits-1:0] : '0;
@@ -216,7 +239,7 @@ module wn_csr
       irq_q        <= 1'b0;
     end else begin
       err_status_q <= err_status_d;
-      irq_q        <= |(err_status_d & irq_en_d);
+      irq_q        <= |({map_invalid, err_status_d} & irq_en_d);
       if (err_capture) begin
         err_addr_q  <= err_event_i[err_source].addr;
         err_id_q    <= err_event_i[err_source].id;
@@ -237,6 +260,10 @@ module wn_csr
   localparam logic [7:0] DepthReset = 8'd32;
   localparam wn_qos_cfg_t QosReset = '{en: 1'b0, rate: RateReset, depth: DepthReset};
 
+  // The interrupt of an invalid map is on out of reset, so that a tile on a
+  // die with a bad map reports it before software has run
+  localparam logic [StatusBits-1:0] IrqEnReset = StatusBits'(1) << MapInvalid;
+
   logic        [3:0] qos_thresh_q;
   wn_qos_cfg_t       qos_req_q;
   wn_qos_cfg_t       qos_rsp_q;
@@ -249,7 +276,7 @@ module wn_csr
     return {8'b0, depth, 7'b0, rate};
   endfunction
 
-  assign irq_en_word   = {{(32 - WnErrBits) {1'b0}}, irq_en_q};
+  assign irq_en_word   = {{(32 - StatusBits) {1'b0}}, irq_en_q};
   assign qos_ctrl_word = {20'b0, qos_thresh_q, 6'b0, qos_rsp_q.en, qos_req_q.en};
   assign qos_req_word  = qos_word(qos_req_q.rate, qos_req_q.depth);
   assign qos_rsp_word  = qos_word(qos_rsp_q.rate, qos_rsp_q.depth);
@@ -257,13 +284,13 @@ module wn_csr
   always_comb begin
     irq_en_d = irq_en_q;
     if (write_en && paddr == AddrIrqEn) begin
-      irq_en_d = write_word[WnErrBits-1:0];
+      irq_en_d = write_word[StatusBits-1:0];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      irq_en_q     <= '0;
+      irq_en_q     <= IrqEnReset;
       qos_thresh_q <= ThreshReset;
       qos_req_q    <= QosReset;
       qos_rsp_q    <= QosReset;
@@ -373,8 +400,11 @@ module wn_csr
   end
 
   // A rectangle is expanded to its tiles here, so the port sees every entry
-  // as a set. Columns and rows past the torus are never part of it.
-  function automatic logic [WnMaxTiles-1:0] rect_set(input logic [RectBits-1:0] coords);
+  // as a set on the logical grid of ex by ey tiles. Its ranges wrap at the
+  // grid edge, and columns and rows past the grid are never part of it.
+  function automatic logic [WnMaxTiles-1:0] rect_set(input logic [RectBits-1:0] coords,
+                                                     input logic [WnMaxDim-1:0] grid_columns,
+                                                     input logic [WnMaxDim-1:0] grid_rows);
     logic [WnCoordBits-1:0] x0;
     logic [WnCoordBits-1:0] y0;
     logic [WnCoordBits-1:0] x1;
@@ -385,18 +415,47 @@ module wn_csr
 
     {y1, x1, y0, x0} = coords;
     for (int i = 0; i < WnMaxDim; i++) begin
-      columns[i] = (x0 <= x1) ? (4'(i) >= x0 && 4'(i) <= x1) : (4'(i) >= x0 || 4'(i) <= x1);
-      rows[i]    = (y0 <= y1) ? (4'(i) >= y0 && 4'(i) <= y1) : (4'(i) >= y0 || 4'(i) <= y1);
+      columns[i] = grid_columns[i] &&
+          ((x0 <= x1) ? (4'(i) >= x0 && 4'(i) <= x1) : (4'(i) >= x0 || 4'(i) <= x1));
+      rows[i] = grid_rows[i] &&
+          ((y0 <= y1) ? (4'(i) >= y0 && 4'(i) <= y1) : (4'(i) >= y0 || 4'(i) <= y1));
     end
 
     result = '0;
     for (int y = 0; y < int'(Cfg.num_y); y++) begin
       for (int x = 0; x < int'(Cfg.num_x); x++) begin
-        result[y*Cfg.num_x+x] = columns[x] && rows[y];
+        result[TileBits'(y*Cfg.num_x+x)] = columns[x] && rows[y];
       end
     end
     return result;
   endfunction
+
+  // Logical columns and rows below ex and ey, and the bitmap bits they hold
+  logic [  WnMaxDim-1:0] grid_columns;
+  logic [  WnMaxDim-1:0] grid_rows;
+  logic [WnMaxTiles-1:0] grid_tiles;
+
+  always_comb begin
+    for (int i = 0; i < WnMaxDim; i++) begin
+      grid_columns[i] = ((WnCoordBits + 1)'(i) < harvest_i.x.count);
+      grid_rows[i]    = ((WnCoordBits + 1)'(i) < harvest_i.y.count);
+    end
+    grid_tiles = '0;
+    for (int y = 0; y < int'(Cfg.num_y); y++) begin
+      for (int x = 0; x < int'(Cfg.num_x); x++) begin
+        grid_tiles[TileBits'(y*Cfg.num_x+x)] = grid_columns[x] && grid_rows[y];
+      end
+    end
+  end
+
+  logic [WnMaxTiles-1:0] entry_sets[WnMcEntries];
+
+  always_comb begin
+    for (int n = 0; n < WnMcEntries; n++) begin
+      if (mc_rect_q[n]) entry_sets[n] = rect_set(mc_coords_q[n], grid_columns, grid_rows);
+      else entry_sets[n] = WnMaxTiles'(mc_map_q[n]) & grid_tiles;
+    end
+  end
 
   always_comb begin
     for (int n = 0; n < WnMcEntries; n++) begin
@@ -408,7 +467,7 @@ module wn_csr
       mc_table_o[n].y0     = mc_coords_q[n][1*WnCoordBits+:WnCoordBits];
       mc_table_o[n].x1     = mc_coords_q[n][2*WnCoordBits+:WnCoordBits];
       mc_table_o[n].y1     = mc_coords_q[n][3*WnCoordBits+:WnCoordBits];
-      mc_table_o[n].map    = mc_rect_q[n] ? rect_set(mc_coords_q[n]) : WnMaxTiles'(mc_map_q[n]);
+      mc_table_o[n].map    = entry_sets[n];
     end
   end
 
@@ -456,7 +515,9 @@ module wn_csr
         AddrSize:      read_value = SizeValue;
         AddrDateline:  read_value = DatelineValue;
         AddrConfig:    read_value = ConfigValue;
-        AddrErrStatus: read_value = {{(32 - WnErrBits) {1'b0}}, err_status_q};
+        AddrHarvest:   read_value = harvest_word;
+        AddrLogical:   read_value = logical_word;
+        AddrErrStatus: read_value = {{(32 - StatusBits) {1'b0}}, map_invalid, err_status_q};
         AddrErrAddrLo: read_value = err_addr_q[31:0];
         AddrErrAddrHi: read_value = err_addr_q[63:32];
         AddrErrInfo:   read_value = {12'b0, err_resp_q, 1'b0, err_write_q, err_id_q};
@@ -490,7 +551,8 @@ module wn_csr
                    (!apb_setup_q || (apb_req_i.psel && apb_req_i.penable)) &&
                    (!err_event_i[0].valid || err_event_i[0].kind != '0) &&
                    (!err_event_i[1].valid || err_event_i[1].kind != '0) &&
-                   irq_o == |(err_status_q & irq_en_q));
+                   (!ready_q || irq_o == |({map_invalid, err_status_q} & irq_en_q)) &&
+                   (!map_invalid || logical_word == '0));
 
   a_apb_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) apb_wait |=> $stable(

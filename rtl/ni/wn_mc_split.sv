@@ -7,23 +7,24 @@ module wn_mc_split
 #(
     parameter wn_cfg_t Cfg = WnCfgDefault
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          start_i,
-    input  logic      [   WnMaxTiles-1:0] set_i,
-    input  logic      [  WnCoordBits-1:0] src_x_i,
-    input  logic      [  WnCoordBits-1:0] src_y_i,
-    output logic                          busy_o,
-    output logic                          copy_valid_o,
-    input  logic                          copy_ready_i,
-    output wn_mc_t                        copy_mc_o,
-    output logic      [  WnMcMapBits-1:0] copy_map_o,
-    output logic      [WnRespCntBits-1:0] copy_count_o,
-    output logic      [  WnCoordBits-1:0] copy_dst_x_o,
-    output logic      [  WnCoordBits-1:0] copy_dst_y_o,
-    output wn_route_t                     copy_route_o,
-    output logic                          copy_last_o,
-    output logic      [WnRespCntBits-1:0] total_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            start_i,
+    input  logic        [   WnMaxTiles-1:0] set_i,
+    input  logic        [  WnCoordBits-1:0] src_x_i,
+    input  logic        [  WnCoordBits-1:0] src_y_i,
+    input  wn_harvest_t                     harvest_i,
+    output logic                            busy_o,
+    output logic                            copy_valid_o,
+    input  logic                            copy_ready_i,
+    output wn_mc_t                          copy_mc_o,
+    output logic        [  WnMcMapBits-1:0] copy_map_o,
+    output logic        [WnRespCntBits-1:0] copy_count_o,
+    output logic        [  WnCoordBits-1:0] copy_dst_x_o,
+    output logic        [  WnCoordBits-1:0] copy_dst_y_o,
+    output wn_route_t                       copy_route_o,
+    output logic                            copy_last_o,
+    output logic        [WnRespCntBits-1:0] total_o
 );
 
   localparam int unsigned SizeX = Cfg.num_x;
@@ -31,7 +32,7 @@ module wn_mc_split
   localparam int unsigned Tiles = SizeX * SizeY;
   localparam int unsigned RowsNorth = (SizeY + 1) / 2;
   localparam int unsigned RowsSouth = SizeY / 2;
-  localparam int unsigned Slots = RowsNorth;
+  localparam int unsigned Slots = (SizeY - 1 > RowsNorth) ? SizeY - 1 : RowsNorth;
   localparam int unsigned Fit = mc_rows_fit(Cfg);
   localparam int unsigned MapRows = (Fit < Slots) ? Fit : Slots;
   localparam int unsigned SlotBits = clog2_min1(Slots);
@@ -39,8 +40,9 @@ module wn_mc_split
   localparam int unsigned SpanBits = WnCoordBits + 1;
   localparam logic [SpanBits-1:0] SpanY = SpanBits'(SizeY);
   localparam logic [WnMaxTiles-1:0] TileMask = {WnMaxTiles{1'b1}} >> (WnMaxTiles - Tiles);
+  localparam int unsigned TileBits = $clog2(WnMaxTiles);
 
-  // Half B (south) is sent first
+  // Sides of the loaded set
   localparam int South = 0;
   localparam int North = 1;
 
@@ -55,6 +57,46 @@ module wn_mc_split
     for (int n = size - 1; n >= 1; n--) sum[n] = sum[2*n] + sum[2*n+1];
     return sum[1];
   endfunction
+
+  // --------------------------------------------------------------------------
+  // Halves
+  // --------------------------------------------------------------------------
+
+  // In a line of rows the north half runs from the source row to the last
+  // enabled row and the south half from the row below the source back to the
+  // first. A ring keeps its fixed halves. The straps and the source are
+  // static, so these values are off the set path.
+  logic [WnCoordBits-1:0] src_pos;
+  logic [   SpanBits-1:0] north_rows;
+  logic [   SpanBits-1:0] south_rows;
+  logic                   south_first;
+  logic [WnCoordBits-1:0] north_end;
+  logic [WnCoordBits-1:0] south_end;
+
+  always_comb begin
+    logic [SpanBits-1:0] ring_north_end;
+    logic [SpanBits-1:0] ring_south_end;
+    ring_north_end = {1'b0, src_y_i} + SpanBits'(RowsNorth - 1);
+    ring_south_end = {1'b0, src_y_i} + SpanBits'(RowsNorth);
+    if (ring_north_end >= SpanY) ring_north_end = ring_north_end - SpanY;
+    if (ring_south_end >= SpanY) ring_south_end = ring_south_end - SpanY;
+
+    src_pos = line_pos(harvest_i.y, src_y_i, SizeY);
+    if (harvest_i.y.line) begin
+      north_rows = harvest_i.y.count - {1'b0, src_pos};
+      south_rows = {1'b0, src_pos};
+      north_end  = line_index(harvest_i.y, WnCoordBits'(harvest_i.y.count - 1'b1), SizeY);
+      south_end  = harvest_i.y.start;
+    end else begin
+      north_rows = SpanBits'(RowsNorth);
+      south_rows = SpanBits'(RowsSouth);
+      north_end  = WnCoordBits'(ring_north_end);
+      south_end  = WnCoordBits'(ring_south_end);
+    end
+
+    // Half B goes first unless its trunk is shorter in hops than that of A
+    south_first = (south_rows + 1'b1 >= north_rows);
+  end
 
   // --------------------------------------------------------------------------
   // Set in travel order
@@ -78,10 +120,10 @@ module wn_mc_split
       load_rows[North][t] = '0;
       load_rows[South][t] = '0;
       for (int y = 0; y < int'(SizeY); y++) begin
-        if (t < int'(RowsNorth) && north_row == SpanBits'(y))
-          load_rows[North][t] = set_i[y*SizeX+:SizeX];
-        if (t < int'(RowsSouth) && south_row == SpanBits'(y))
-          load_rows[South][t] = set_i[y*SizeX+:SizeX];
+        if (SpanBits'(t) < north_rows && north_row == SpanBits'(y))
+          load_rows[North][t] = set_i[TileBits'(y*SizeX)+:SizeX];
+        if (SpanBits'(t) < south_rows && south_row == SpanBits'(y))
+          load_rows[South][t] = set_i[TileBits'(y*SizeX)+:SizeX];
       end
 
       for (int side = 0; side < 2; side++) begin
@@ -101,6 +143,7 @@ module wn_mc_split
   logic     [  WnCoordBits-1:0]                  src_x_q;
   logic     [  WnCoordBits-1:0]                  src_y_q;
   logic     [              1:0][WnCoordBits-1:0] end_y_q;
+  logic                                          south_first_q;
   logic     [WnRespCntBits-1:0]                  total_q;
   logic                                          start;
   logic                                          advance;
@@ -120,19 +163,13 @@ module wn_mc_split
 
   always_ff @(posedge clk_i) begin
     if (start) begin
-      logic [SpanBits-1:0] north_end;
-      logic [SpanBits-1:0] south_end;
-      north_end = {1'b0, src_y_i} + SpanBits'(RowsNorth - 1);
-      south_end = {1'b0, src_y_i} + SpanBits'(RowsNorth);
-      if (north_end >= SpanY) north_end = north_end - SpanY;
-      if (south_end >= SpanY) south_end = south_end - SpanY;
-
       rows_q         <= load_rows;
       counts_q       <= load_counts;
       src_x_q        <= src_x_i;
       src_y_q        <= src_y_i;
-      end_y_q[North] <= WnCoordBits'(north_end);
-      end_y_q[South] <= WnCoordBits'(south_end);
+      end_y_q[North] <= north_end;
+      end_y_q[South] <= south_end;
+      south_first_q  <= south_first;
       total_q        <= count_ones(WnMaxTiles'(set_i[Tiles-1:0]), WnMaxTiles);
     end
   end
@@ -160,7 +197,7 @@ module wn_mc_split
   logic                          band_last;
   wn_route_t                     band_route;
 
-  assign side      = (pend_q[South] != '0) ? 1'b0 : 1'b1;
+  assign side      = south_first_q ? (pend_q[South] == '0) : (pend_q[North] != '0);
   assign pend      = pend_q[side];
   assign have_band = (pend_q != '0);
 
@@ -211,13 +248,14 @@ module wn_mc_split
   wn_mc_route #(
       .Cfg(Cfg)
   ) u_route (
-      .cur_x_i(src_x_q),
-      .cur_y_i(src_y_q),
-      .mc_i   (band_mc),
-      .map_i  (band_map),
-      .dst_x_i(src_x_q),
-      .dst_y_i(end_y_q[side]),
-      .route_o(band_route)
+      .cur_x_i  (src_x_q),
+      .cur_y_i  (src_y_q),
+      .harvest_i(harvest_i),
+      .mc_i     (band_mc),
+      .map_i    (band_map),
+      .dst_x_i  (src_x_q),
+      .dst_y_i  (end_y_q[side]),
+      .route_o  (band_route)
   );
 
   // --------------------------------------------------------------------------
@@ -278,6 +316,51 @@ module wn_mc_split
                    (!last_sent_q || !busy_o) &&
                    (!have_band || (band_mc.rows >= 5'd1 && band_mc.rows <= 5'(MapRows))) &&
                    (!start || (set_i & ~TileMask) == '0));
+
+  // Tiles in disabled rows or columns, bit y * X + x
+  logic [WnMaxTiles-1:0] disabled_tiles;
+
+  always_comb begin
+    disabled_tiles = '0;
+    for (int y = 0; y < int'(SizeY); y++) begin
+      for (int x = 0; x < int'(SizeX); x++) begin
+        disabled_tiles[TileBits'(y*SizeX+x)] = !harvest_i.x.enabled[x] || !harvest_i.y.enabled[y];
+      end
+    end
+  end
+
+  // Destinations of the copies taken so far
+  logic [WnRespCntBits-1:0] sent_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sent_count_q <= '0;
+    else if (copy_valid_o && copy_ready_i)
+      sent_count_q <= copy_last_o ? '0 : sent_count_q + copy_count_o;
+  end
+
+  // Destinations of the loaded halves and of the whole set
+  logic [WnRespCntBits-1:0] load_total;
+  logic [WnRespCntBits-1:0] set_total;
+
+  always_comb begin
+    load_total = '0;
+    for (int half = 0; half < 2; half++) begin
+      for (int t = 0; t < int'(Slots); t++) begin
+        load_total = load_total + WnRespCntBits'(load_counts[half][t]);
+      end
+    end
+  end
+
+  assign set_total = count_ones(set_i, WnMaxTiles);
+
+  // The set holds enabled tiles only, the halves take each of its rows once,
+  // and the copies together count the whole set
+  a_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!start || (harvest_i.valid && (set_i & disabled_tiles) == '0 &&
+                               load_total == set_total)) &&
+                   (!(copy_valid_o && copy_ready_i && copy_last_o) ||
+                    sent_count_q + copy_count_o == total_o));
 
   a_copy_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

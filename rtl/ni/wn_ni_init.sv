@@ -16,9 +16,7 @@ module wn_ni_init
     input  logic                            rst_ni,
     input  logic          [WnCoordBits-1:0] tile_x_i,
     input  logic          [WnCoordBits-1:0] tile_y_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wn_harvest_t                     harvest_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            net_ready_i,
     input  logic                            net_up_i,
     input  logic                            mc_room_i,
@@ -74,6 +72,7 @@ module wn_ni_init
   ) u_rd (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .harvest_i    (harvest_i),
       .net_ready_i  (net_ready_i),
       .net_up_i     (net_up_i),
       .ar_valid_i   (axi_req_i.ar_valid),
@@ -123,6 +122,7 @@ module wn_ni_init
       .rst_ni       (rst_ni),
       .tile_x_i     (tile_x_i),
       .tile_y_i     (tile_y_i),
+      .harvest_i    (harvest_i),
       .net_ready_i  (net_ready_i),
       .net_up_i     (net_up_i),
       .mc_room_i    (mc_room_i),
@@ -217,11 +217,12 @@ module wn_ni_init
   wn_route #(
       .Cfg(Cfg)
   ) u_route (
-      .cur_x_i(tile_x_i),
-      .cur_y_i(tile_y_i),
-      .dst_x_i(hdr.dst_x),
-      .dst_y_i(hdr.dst_y),
-      .route_o(route)
+      .cur_x_i  (tile_x_i),
+      .cur_y_i  (tile_y_i),
+      .harvest_i(harvest_i),
+      .dst_x_i  (hdr.dst_x),
+      .dst_y_i  (hdr.dst_y),
+      .route_o  (route)
   );
 
   always_comb begin
@@ -248,16 +249,17 @@ module wn_ni_init
   // Reorder buffer
   // --------------------------------------------------------------------------
 
-  logic                    b_valid;
-  logic     [  IdBits-1:0] b_id;
-  wn_resp_e                b_resp;
-  logic                    r_valid;
-  logic     [  IdBits-1:0] r_id;
-  logic     [DataBits-1:0] r_data;
-  wn_resp_e                r_resp;
-  logic                    r_last;
+  logic                         b_valid;
+  logic          [  IdBits-1:0] b_id;
+  wn_resp_e                     b_resp;
+  logic                         r_valid;
+  logic          [  IdBits-1:0] r_id;
+  logic          [DataBits-1:0] r_data;
+  wn_resp_e                     r_resp;
+  logic                         r_last;
 
-  logic                    rob_cut;
+  logic                         rob_cut;
+  wn_err_event_t                rob_event;
 
   wn_rob #(
       .Cfg(Cfg)
@@ -298,7 +300,7 @@ module wn_ni_init
       .r_data_o        (r_data),
       .r_resp_o        (r_resp),
       .r_last_o        (r_last),
-      .err_event_o     (err_event_o[1]),
+      .err_event_o     (rob_event),
       .cut_o           (rob_cut)
   );
 
@@ -310,6 +312,23 @@ module wn_ni_init
   assign axi_resp_o.r.data  = r_data;
   assign axi_resp_o.r.resp  = r_resp;
   assign axi_resp_o.r.last  = r_last;
+
+  // --------------------------------------------------------------------------
+  // Response errors
+  // --------------------------------------------------------------------------
+
+  // Packets carry physical coordinates, and software reads logical ones, so
+  // the X and Y of the reported address become line positions here
+  localparam int unsigned TileX = Cfg.local_addr_width;
+  localparam int unsigned TileY = TileX + WnCoordBits;
+
+  always_comb begin
+    err_event_o[1] = rob_event;
+    err_event_o[1].addr[TileX+:WnCoordBits] =
+        line_pos(harvest_i.x, rob_event.addr[TileX+:WnCoordBits], Cfg.num_x);
+    err_event_o[1].addr[TileY+:WnCoordBits] =
+        line_pos(harvest_i.y, rob_event.addr[TileY+:WnCoordBits], Cfg.num_y);
+  end
 
   // --------------------------------------------------------------------------
   // Decode errors and network reset
@@ -355,6 +374,13 @@ module wn_ni_init
                                                   !axi_resp_o.ar_ready)));
   c_low_due :
   cover property (@(posedge clk_i) disable iff (!rst_ni) classes_differ && low_due && hdr_fire);
+
+  // A unicast header never names a disabled tile
+  a_hdr_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !req_hdr_valid_o || hdr.ptype == WnPktMcastWrite ||
+                   (harvest_i.valid && harvest_i.x.enabled[hdr.dst_x] &&
+                    harvest_i.y.enabled[hdr.dst_y]));
 
   a_hdr_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !net_up_i)

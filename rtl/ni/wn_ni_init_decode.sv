@@ -10,6 +10,7 @@ module wn_ni_init_decode
     localparam int unsigned LocalBits = Cfg.local_addr_width
 ) (
     input  logic         [   AddrBits-1:0] addr_i,
+    input  wn_harvest_t                    harvest_i,
     input  wn_mc_entry_t [WnMcEntries-1:0] mc_table_i,
     output logic                           mcast_o,
     output logic         [ WnMaxTiles-1:0] set_o,
@@ -21,6 +22,7 @@ module wn_ni_init_decode
 );
 
   localparam int unsigned TileTop = LocalBits + 2 * WnCoordBits;
+  localparam int unsigned SpanBits = WnCoordBits + 1;
 
   // --------------------------------------------------------------------------
   // Multicast windows
@@ -65,7 +67,10 @@ module wn_ni_init_decode
   // Network region
   // --------------------------------------------------------------------------
 
-  logic region_hit;
+  logic                   region_hit;
+  logic [WnCoordBits-1:0] logical_x;
+  logic [WnCoordBits-1:0] logical_y;
+  logic                   on_grid;
 
   if (AddrBits > TileTop) begin : g_region
     assign region_hit = (addr_i[AddrBits-1:TileTop] == Cfg.net_base[AddrBits-1:TileTop]);
@@ -73,10 +78,46 @@ module wn_ni_init_decode
     assign region_hit = 1'b1;
   end
 
-  assign x_o     = addr_i[LocalBits+:WnCoordBits];
-  assign y_o     = addr_i[LocalBits+WnCoordBits+:WnCoordBits];
+  assign logical_x = addr_i[LocalBits+:WnCoordBits];
+  assign logical_y = addr_i[LocalBits+WnCoordBits+:WnCoordBits];
   assign local_o = addr_i[LocalBits-1:0];
+  assign on_grid    = ({1'b0, logical_x} < harvest_i.x.count) &&
+      ({1'b0, logical_y} < harvest_i.y.count);
 
-  assign error_o = !mcast_o && !(region_hit && (32'(x_o) < Cfg.num_x) && (32'(y_o) < Cfg.num_y));
+  // Logical index l is physical (start + l) mod size. An index outside the
+  // grid passes unchanged, as in a ring, because it only ever reaches a
+  // local answer.
+  function automatic logic [WnCoordBits-1:0] physical(
+      input logic [WnCoordBits-1:0] index, input logic [WnCoordBits-1:0] start,
+      input logic [SpanBits-1:0] count, input logic [SpanBits-1:0] size);
+    logic [SpanBits-1:0] sum;
+    if ({1'b0, index} >= count) return index;
+    sum = {1'b0, start} + {1'b0, index};
+    if (sum >= size) sum = sum - size;
+    return sum[WnCoordBits-1:0];
+  endfunction
+
+  assign x_o     = physical(logical_x, harvest_i.x.start, harvest_i.x.count, SpanBits'(Cfg.num_x));
+  assign y_o     = physical(logical_y, harvest_i.y.start, harvest_i.y.count, SpanBits'(Cfg.num_y));
+
+  // An invalid map refuses every address, windows included
+  assign error_o = !harvest_i.valid || (!mcast_o && !(region_hit && on_grid));
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  always_comb begin
+    if (harvest_i.valid && !error_o && !mcast_o) begin
+      a_tile_enabled :
+      assert final (harvest_i.x.enabled[x_o] && harvest_i.y.enabled[y_o] &&
+                    32'(x_o) < Cfg.num_x && 32'(y_o) < Cfg.num_y);
+    end
+    if (!harvest_i.valid) begin
+      a_map_invalid : assert final (error_o);
+    end
+  end
+`endif
 
 endmodule

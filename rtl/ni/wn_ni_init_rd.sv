@@ -13,6 +13,7 @@ module wn_ni_init_rd
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  wn_harvest_t                     harvest_i,
     input  logic                            net_ready_i,
     input  logic                            net_up_i,
     input  logic                            ar_valid_i,
@@ -108,6 +109,7 @@ module wn_ni_init_rd
       .Cfg(Cfg)
   ) u_decode (
       .addr_i    (ar_next.addr),
+      .harvest_i (harvest_i),
       .mc_table_i(mc_table_i),
       .mcast_o   (decode_mcast),
       // Reads of a window send nothing, so they need no set
@@ -338,6 +340,13 @@ module wn_ni_init_rd
                    pkt_valid_o && !pkt_ready_i |=> pkt_valid_o && $stable(
       hdr_o
   ));
+
+  // No packet leaves on an invalid map, and none for a disabled tile
+  a_map :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!ar_load || harvest_i.valid || decode_error) &&
+                   (!pkt_valid_o || (harvest_i.valid && harvest_i.x.enabled[hdr_o.dst_x] &&
+                                     harvest_i.y.enabled[hdr_o.dst_y])));
 `endif
 
 endmodule

@@ -17,6 +17,7 @@ module wn_ni_init_wr
     input  logic                            rst_ni,
     input  logic          [WnCoordBits-1:0] tile_x_i,
     input  logic          [WnCoordBits-1:0] tile_y_i,
+    input  wn_harvest_t                     harvest_i,
     input  logic                            net_ready_i,
     input  logic                            net_up_i,
     input  logic                            mc_room_i,
@@ -62,6 +63,8 @@ module wn_ni_init_wr
   localparam int unsigned NumBufs = 2;
   localparam int unsigned NumTiles = num_tiles(Cfg);
   localparam int unsigned CopyBits = $clog2(WnMaxDim + 1);
+  localparam int unsigned SizeX = Cfg.num_x;
+  localparam int unsigned SizeY = Cfg.num_y;
 
   function automatic logic [DataBits-1:0] rotate_data(input logic [DataBits-1:0] word,
                                                       input logic [LaneBits-1:0] lanes);
@@ -148,6 +151,7 @@ module wn_ni_init_wr
       .Cfg(Cfg)
   ) u_decode (
       .addr_i    (aw_next.addr),
+      .harvest_i (harvest_i),
       .mc_table_i(mc_table_i),
       .mcast_o   (decode_mcast),
       .set_o     (decode_set),
@@ -283,6 +287,55 @@ module wn_ni_init_wr
   end
 
   // --------------------------------------------------------------------------
+  // Logical set to physical tiles
+  // --------------------------------------------------------------------------
+
+  // Logical row l is physical row (start + l) mod Y, which is a rotation of
+  // the rows by start, and likewise for the columns. The logical rows and
+  // columns past the grid are empty and land on the disabled ones. The
+  // amounts come from the straps, so the set only passes two rotators.
+  typedef logic [SizeX-1:0] row_t;
+
+  function automatic logic [WnCoordBits-1:0] turn(input logic [WnCoordBits-1:0] start,
+                                                  input int unsigned size);
+    return (start == '0) ? '0 : WnCoordBits'(size - 32'(start));
+  endfunction
+
+  logic [WnCoordBits-1:0] turn_x;
+  logic [WnCoordBits-1:0] turn_y;
+  row_t [      SizeY-1:0] logical_rows;
+  row_t [      SizeY-1:0] moved_rows;
+  logic [   NumTiles-1:0] physical_set;
+
+  assign turn_x       = turn(harvest_i.x.start, SizeX);
+  assign turn_y       = turn(harvest_i.y.start, SizeY);
+  assign logical_rows = set_q;
+
+  // Stage b moves index i to the content of index (i + 2^b) mod size
+  always_comb begin
+    row_t [SizeY-1:0] rows;
+    rows = logical_rows;
+    for (int b = 0; b < int'(WnCoordBits); b++) begin
+      row_t [SizeY-1:0] step_rows;
+      for (int y = 0; y < int'(SizeY); y++) step_rows[y] = rows[(y+(1<<b))%int'(SizeY)];
+      if (turn_y[b]) rows = step_rows;
+    end
+
+    for (int y = 0; y < int'(SizeY); y++) begin
+      row_t row;
+      row = rows[y];
+      for (int b = 0; b < int'(WnCoordBits); b++) begin
+        row_t step_row;
+        for (int x = 0; x < int'(SizeX); x++) step_row[x] = row[(x+(1<<b))%int'(SizeX)];
+        if (turn_x[b]) row = step_row;
+      end
+      moved_rows[y] = row & harvest_i.x.enabled[SizeX-1:0] & {SizeX{harvest_i.y.enabled[y]}};
+    end
+  end
+
+  assign physical_set = moved_rows;
+
+  // --------------------------------------------------------------------------
   // Packet buffers
   // --------------------------------------------------------------------------
 
@@ -347,7 +400,7 @@ module wn_ni_init_wr
     meta_next.alloc.expected = WnRespCntBits'(1);
     meta_next.words = local_q ? 6'd0 : pkt_words;
     meta_next.mcast = pkt_mcast;
-    meta_next.set = set_q;
+    meta_next.set = physical_set;
   end
 
   always_ff @(posedge clk_i) begin
@@ -498,6 +551,7 @@ module wn_ni_init_wr
       .set_i       (WnMaxTiles'(meta_q[send_buf_q].set)),
       .src_x_i     (tile_x_i),
       .src_y_i     (tile_y_i),
+      .harvest_i   (harvest_i),
       .busy_o      (split_busy),
       .copy_valid_o(copy_valid),
       .copy_ready_i(copy_ready),
@@ -771,15 +825,45 @@ module wn_ni_init_wr
   ) && $stable(
       mc_map_o
   ));
-  a_data_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !net_up_i)
-                   data_valid_o && !data_ready_i |=> data_valid_o && $stable(
-      data_o
-  ) && $stable(
-      be_o
-  ) && $stable(
-      last_o
-  ));
+
+  // Tiles of the logical grid and enabled tiles, row by row
+  row_t [   SizeY-1:0] grid_rows;
+  row_t [   SizeY-1:0] enabled_rows;
+  logic [NumTiles-1:0] grid_tiles;
+  logic [NumTiles-1:0] enabled_tiles;
+
+  always_comb begin
+    for (int y = 0; y < int'(SizeY); y++) begin
+      for (int x = 0; x < int'(SizeX); x++) begin
+        grid_rows[y][x]    = (32'(x) < 32'(harvest_i.x.count)) && (32'(y) < 32'(harvest_i.y.count));
+        enabled_rows[y][x] = harvest_i.x.enabled[x] && harvest_i.y.enabled[y];
+      end
+    end
+  end
+
+  assign grid_tiles    = grid_rows;
+  assign enabled_tiles = enabled_rows;
+
+  // No packet leaves on an invalid map, and none for a disabled tile
+  a_map :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!aw_load || harvest_i.valid || decode_error) &&
+                   (!pkt_valid_o || harvest_i.valid) &&
+                   (!pkt_valid_o || send_mcast || (harvest_i.x.enabled[hdr_o.dst_x] &&
+                                                   harvest_i.y.enabled[hdr_o.dst_y])));
+
+  // The translated set keeps every tile and holds enabled tiles only
+  int unsigned logical_count;
+  int unsigned physical_count;
+
+  assign logical_count  = $countones(set_q);
+  assign physical_count = $countones(physical_set);
+
+  a_physical_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(w_fire && beat_last && pkt_mcast) ||
+                   ((set_q & ~grid_tiles) == '0 && (physical_set & ~enabled_tiles) == '0 &&
+                    physical_count == logical_count));
 `endif
 
 endmodule

@@ -16,9 +16,7 @@ module wn_ni_targ
     input  logic                          rst_ni,
     input  logic        [WnCoordBits-1:0] tile_x_i,
     input  logic        [WnCoordBits-1:0] tile_y_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wn_harvest_t                   harvest_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          net_up_i,
     output targ_req_t                     axi_req_o,
     input  targ_resp_t                    axi_resp_i,
@@ -474,11 +472,12 @@ module wn_ni_targ
   wn_route #(
       .Cfg(Cfg)
   ) u_route (
-      .cur_x_i(tile_x_i),
-      .cur_y_i(tile_y_i),
-      .dst_x_i(rsp_ctx.src_x),
-      .dst_y_i(rsp_ctx.src_y),
-      .route_o(rsp_route)
+      .cur_x_i  (tile_x_i),
+      .cur_y_i  (tile_y_i),
+      .harvest_i(harvest_i),
+      .dst_x_i  (rsp_ctx.src_x),
+      .dst_y_i  (rsp_ctx.src_y),
+      .route_o  (rsp_route)
   );
 
   always_comb begin

@@ -45,6 +45,7 @@ module equiv_mc_split
       .set_i       (set_i),
       .src_x_i     (src_x_i),
       .src_y_i     (src_y_i),
+      .harvest_i   (harvest_map(Cfg, '0, '0)),
       .busy_o      (busy_o),
       .copy_valid_o(copy_valid_o),
       .copy_ready_i(copy_ready_i),

@@ -53,6 +53,8 @@ module tb_csr;
   localparam logic [11:0] RegSize = 12'h008;
   localparam logic [11:0] RegDateline = 12'h00C;
   localparam logic [11:0] RegConfig = 12'h010;
+  localparam logic [11:0] RegHarvest = 12'h014;
+  localparam logic [11:0] RegLogical = 12'h018;
   localparam logic [11:0] RegErrStatus = 12'h020;
   localparam logic [11:0] RegErrAddrLo = 12'h024;
   localparam logic [11:0] RegErrAddrHi = 12'h028;
@@ -64,12 +66,15 @@ module tb_csr;
   localparam logic [11:0] RegMcTable = 12'h400;
   localparam int McStride = 'h40;
 
-  localparam logic [11:0] GlobalRegs[13] = '{
+  localparam int NumGlobal = 15;
+  localparam logic [11:0] GlobalRegs[NumGlobal] = '{
       RegId,
       RegCoord,
       RegSize,
       RegDateline,
       RegConfig,
+      RegHarvest,
+      RegLogical,
       RegErrStatus,
       RegErrAddrLo,
       RegErrAddrHi,
@@ -84,12 +89,14 @@ module tb_csr;
   initial begin
     static
     string
-    names[13] = '{
+    names[NumGlobal] = '{
         "ID",
         "COORD",
         "SIZE",
         "DATELINE",
         "CONFIG",
+        "HARVEST",
+        "LOGICAL",
         "ERR_STATUS",
         "ERR_ADDR_LO",
         "ERR_ADDR_HI",
@@ -102,7 +109,7 @@ module tb_csr;
     static
     string
     mc_names[6] = '{"MC_BASE_LO", "MC_BASE_HI", "MC_MASK_LO", "MC_MASK_HI", "MC_CTRL", "MC_RECT"};
-    for (int i = 0; i < 13; i++) begin
+    for (int i = 0; i < NumGlobal; i++) begin
       check(wn_regs_value(names[i]) == 32'(GlobalRegs[i]), $sformatf("header offset of %s", names[i]
             ));
     end
@@ -136,6 +143,15 @@ module tb_csr;
     check(wn_regs_value("ERR_MCAST_READ") == 32'h2, "header ERR MCAST_READ");
     check(wn_regs_value("ERR_RESP") == 32'h4, "header ERR RESP");
     check(wn_regs_value("ERR_NET_RESET") == 32'h8, "header ERR NET_RESET");
+    check(wn_regs_value("ERR_MAP_INVALID") == 32'h10, "header ERR MAP_INVALID");
+    check(wn_regs_value("IRQ_EN_ALL") == 32'h1F, "header IRQ_EN bits");
+    check(wn_regs_value("IRQ_EN_RESET") == 32'h10, "header IRQ_EN reset");
+    check(wn_regs_value("HARVEST_COLUMNS") == 32'h0000_FFFF, "header HARVEST columns");
+    check(wn_regs_value("HARVEST_ROWS") == 32'hFFFF_0000, "header HARVEST rows");
+    check(wn_regs_value("LOGICAL_X") == 32'h0000_000F, "header LOGICAL X");
+    check(wn_regs_value("LOGICAL_Y") == 32'h0000_0F00, "header LOGICAL Y");
+    check(wn_regs_value("LOGICAL_NUM_X") == 32'h001F_0000, "header LOGICAL columns");
+    check(wn_regs_value("LOGICAL_NUM_Y") == 32'h1F00_0000, "header LOGICAL rows");
     check(wn_regs_value("ERR_INFO_ID") == 32'h0000_FFFF, "header ERR_INFO ID");
     check(wn_regs_value("ERR_INFO_WRITE") == 32'h0001_0000, "header ERR_INFO write");
     check(wn_regs_value("ERR_INFO_RESP") == 32'h000C_0000, "header ERR_INFO resp");
@@ -193,6 +209,44 @@ module tb_csr;
   localparam int unsigned StrapX[3] = '{5, 2, 15};
   localparam int unsigned StrapY[3] = '{3, 4, 0};
 
+  // Disabled columns and rows: a full torus, lines in both dimensions of the
+  // 3x5 array, and lines around the tile of the 16x16 array. The second set
+  // of each is an invalid map, two runs or no column left.
+  localparam logic [15:0] DisabledX[3] = '{16'h0000, 16'h0002, 16'h0038};
+  localparam logic [15:0] DisabledY[3] = '{16'h0000, 16'h0006, 16'h0006};
+  localparam logic [15:0] BadX[3] = '{16'h0000, 16'h0000, 16'hFFFF};
+  localparam logic [15:0] BadY[3] = '{16'h0005, 16'h0005, 16'h0000};
+
+  // ------------------------------------------------------------------------
+  // Harvest map model
+  // ------------------------------------------------------------------------
+
+  function automatic bit off_at(input logic [15:0] disabled, input int index, input int size);
+    return disabled[(index+size)%size];
+  endfunction
+
+  function automatic int enabled_count(input logic [15:0] disabled, input int size);
+    int count = 0;
+    for (int i = 0; i < size; i++) if (!disabled[i]) count++;
+    return count;
+  endfunction
+
+  // First enabled index after the disabled run, 0 without one
+  function automatic int line_start(input logic [15:0] disabled, input int size);
+    for (int i = 0; i < size; i++) begin
+      if (!off_at(disabled, i, size) && off_at(disabled, i - 1, size)) return i;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit map_ok(input logic [15:0] disabled, input int size);
+    int runs = 0;
+    for (int i = 0; i < size; i++) begin
+      if (off_at(disabled, i, size) && !off_at(disabled, i - 1, size)) runs++;
+    end
+    return runs <= 1 && enabled_count(disabled, size) > 0;
+  endfunction
+
   for (genvar c = 0; c < NumCfgs; c++) begin : g_cfg
     localparam wn_cfg_t Cfg = make_cfg(c);
     localparam int AddrBits = Cfg.axi_addr_width;
@@ -208,6 +262,11 @@ module tb_csr;
     wn_qos_cfg_t                     qos_req_noc;
     wn_qos_cfg_t                     qos_rsp_noc;
     logic                            irq;
+    logic          [           15:0] disabled_x;
+    logic          [           15:0] disabled_y;
+    wn_harvest_t                     harvest;
+
+    assign harvest = harvest_map(Cfg, disabled_x, disabled_y);
 
     wn_csr #(
         .Cfg       (Cfg),
@@ -220,6 +279,7 @@ module tb_csr;
         .rst_noc_ni   (rst_noc_n),
         .tile_x_i     (WnCoordBits'(StrapX[c])),
         .tile_y_i     (WnCoordBits'(StrapY[c])),
+        .harvest_i    (harvest),
         .apb_req_i    (req),
         .apb_resp_o   (resp),
         .err_event_i  (err_event),
@@ -236,6 +296,7 @@ module tb_csr;
 
     logic [31:0] rw_regs     [int];
     logic [ 3:0] m_status;
+    logic        m_irq;
     logic [63:0] m_err_addr;
     logic [15:0] m_err_id;
     logic        m_err_write;
@@ -262,13 +323,39 @@ module tb_csr;
       return addr inside {RegIrqEn, RegQosCtrl, RegQosReq, RegQosRsp} || is_mc_word(addr);
     endfunction
 
+    // Map of the current straps, and the logical grid of ex by ey tiles
+    function automatic bit map_valid();
+      return map_ok(disabled_x, Cfg.num_x) && map_ok(disabled_y, Cfg.num_y);
+    endfunction
+
+    function automatic int grid_x();
+      return enabled_count(disabled_x, Cfg.num_x);
+    endfunction
+
+    function automatic int grid_y();
+      return enabled_count(disabled_y, Cfg.num_y);
+    endfunction
+
+    function automatic logic [31:0] harvest_value();
+      logic [15:0] columns = disabled_x & 16'((17'd1 << Cfg.num_x) - 1);
+      logic [15:0] rows = disabled_y & 16'((17'd1 << Cfg.num_y) - 1);
+      return {rows, columns};
+    endfunction
+
+    function automatic logic [31:0] logical_value();
+      int x = (int'(StrapX[c]) - line_start(disabled_x, Cfg.num_x) + Cfg.num_x) % Cfg.num_x;
+      int y = (int'(StrapY[c]) - line_start(disabled_y, Cfg.num_y) + Cfg.num_y) % Cfg.num_y;
+      if (!map_valid()) return '0;
+      return (32'(grid_y()) << 24) | (32'(grid_x()) << 16) | (32'(y) << 8) | 32'(x);
+    endfunction
+
     // Bits that hold state; the rest of a mapped word reads as zero
     function automatic logic [31:0] rw_mask(input logic [11:0] addr);
       int           offset = (int'(addr) - 'h400) % McStride;
       logic [ 63:0] addr_mask = (AddrBits == 64) ? '1 : ((64'd1 << AddrBits) - 1);
       logic [255:0] tile_mask = (NumTiles == 256) ? '1 : ((256'd1 << NumTiles) - 1);
       case (addr)
-        RegIrqEn: return 32'h0000_000F;
+        RegIrqEn: return 32'h0000_001F;
         RegQosCtrl: return 32'h0000_0F03;
         RegQosReq, RegQosRsp: return 32'h00FF_01FF;
         default: ;
@@ -284,6 +371,7 @@ module tb_csr;
 
     function automatic logic [31:0] reset_value(input logic [11:0] addr);
       case (addr)
+        RegIrqEn: return 32'h0000_0010;
         RegQosCtrl: return 32'h0000_0800;
         RegQosReq, RegQosRsp: return 32'h0020_0100;
         default: return '0;
@@ -307,7 +395,9 @@ module tb_csr;
           value |= 32'(Cfg.tile_sync) << 14;
           return value;
         end
-        RegErrStatus: return 32'(m_status);
+        RegHarvest: return harvest_value();
+        RegLogical: return logical_value();
+        RegErrStatus: return {27'b0, !map_valid(), m_status};
         RegErrAddrLo: return m_err_addr[31:0];
         RegErrAddrHi: return m_err_addr[63:32];
         RegErrInfo: return (32'(m_err_resp) << 18) | (32'(m_err_write) << 16) | 32'(m_err_id);
@@ -325,6 +415,7 @@ module tb_csr;
       m_err_id    = '0;
       m_err_write = 1'b0;
       m_err_resp  = '0;
+      m_irq       = 1'b0;
     endtask
 
     // Cycle model: APB writes and error events at the clock edge
@@ -355,11 +446,12 @@ module tb_csr;
           m_err_resp  = err_event[e].resp;
         end
         m_status = (m_status & ~clear) | kinds;
+        m_irq    = |({!map_valid(), m_status} & rw_regs[int'(RegIrqEn)][4:0]);
       end
     end
 
-    // A rectangle covers columns X0 to X1 and rows Y0 to Y1 of the torus,
-    // wrapping past its edge where the first bound is above the second
+    // A rectangle covers columns X0 to X1 and rows Y0 to Y1 of the logical
+    // grid, wrapping past its edge where the first bound is above the second
     function automatic bit in_span(input int value, input int low, input int high);
       /*verilator no_inline_task*/
       return (low <= high) ? (value >= low && value <= high) : (value >= low || value <= high);
@@ -369,14 +461,14 @@ module tb_csr;
       /*verilator no_inline_task*/
       logic [WnMaxTiles-1:0] tiles;
       tiles = '0;
-      for (int y = 0; y < Cfg.num_y; y++) begin
-        for (int x = 0; x < Cfg.num_x; x++) begin
+      for (int y = 0; y < grid_y(); y++) begin
+        for (int x = 0; x < grid_x(); x++) begin
           if (in_span(
                   x, int'(rect[3:0]), int'(rect[11:8])
               ) && in_span(
                   y, int'(rect[7:4]), int'(rect[15:12])
               )) begin
-            tiles[y*Cfg.num_x+x] = 1'b1;
+            tiles[8'(y*Cfg.num_x+x)] = 1'b1;
           end
         end
       end
@@ -396,6 +488,11 @@ module tb_csr;
       entry.x1     = rw_regs[base+'h14][11:8];
       entry.y1     = rw_regs[base+'h14][15:12];
       for (int w = 0; w < 8; w++) entry.map[32*w+:32] = rw_regs[base+'h20+4*w];
+      for (int y = 0; y < Cfg.num_y; y++) begin
+        for (int x = 0; x < Cfg.num_x; x++) begin
+          if (x >= grid_x() || y >= grid_y()) entry.map[8'(y*Cfg.num_x+x)] = 1'b0;
+        end
+      end
       if (entry.rect) entry.map = model_rect(rw_regs[base+'h14]);
       return entry;
     endfunction
@@ -423,8 +520,7 @@ module tb_csr;
           check(table_ok, $sformatf("cfg %0d: mc_table_o differs from the model", c));
         end
         mc_checks++;
-        check(irq === |(m_status & rw_regs[int'(RegIrqEn)][3:0]), $sformatf(
-              "cfg %0d: irq_o %b, status %h", c, irq, m_status));
+        check(irq === m_irq, $sformatf("cfg %0d: irq_o %b, status %h", c, irq, m_status));
         check(qos_thresh === rw_regs[int'(RegQosCtrl)][11:8], $sformatf(
               "cfg %0d: qos_thresh_o %h", c, qos_thresh));
       end
@@ -516,7 +612,7 @@ module tb_csr;
 
     function automatic logic [11:0] random_addr();
       int pick = $urandom_range(99);
-      if (pick < 10) return GlobalRegs[4'($urandom_range(12))];
+      if (pick < 10) return GlobalRegs[4'($urandom_range(NumGlobal-1))];
       if (pick < 15) return 12'($urandom());
       if (pick < 40)
         return 12'h400 + 12'(McStride * $urandom_range(15)) + 12'(4 * $urandom_range(5));
@@ -637,7 +733,7 @@ module tb_csr;
     function automatic logic [WnMaxTiles-1:0] tiles_of(input int columns[$], input int rows[$]);
       logic [WnMaxTiles-1:0] tiles;
       tiles = '0;
-      foreach (rows[r]) foreach (columns[k]) tiles[rows[r]*Cfg.num_x+columns[k]] = 1'b1;
+      foreach (rows[r]) foreach (columns[k]) tiles[8'(rows[r]*Cfg.num_x+columns[k])] = 1'b1;
       return tiles;
     endfunction
 
@@ -650,42 +746,96 @@ module tb_csr;
     // Expected sets are listed tile by tile, apart from the register model
     task automatic set_sequence();
       logic [WnMaxTiles-1:0] map;
-      logic [WnMaxTiles-1:0] tile_mask;
+      logic [WnMaxTiles-1:0] grid_mask;
       int                    last_x;
       int                    last_y;
-      last_x    = Cfg.num_x - 1;
-      last_y    = Cfg.num_y - 1;
-      tile_mask = (NumTiles == WnMaxTiles) ? '1 : ((WnMaxTiles'(1) << NumTiles) - 1);
+      int                    all_rows  [$];
+      last_x    = grid_x() - 1;
+      last_y    = grid_y() - 1;
+      grid_mask = '0;
+      for (int y = 0; y < grid_y(); y++) begin
+        all_rows.push_back(y);
+        for (int x = 0; x < grid_x(); x++) grid_mask[8'(y*Cfg.num_x+x)] = 1'b1;
+      end
 
-      // Bitmap: absent tiles never appear, and the map reads back as written
-      map       = {8{32'hA5C3_0F69}};
+      // Bitmap: tiles off the logical grid never appear, and the map reads
+      // back as written
+      map = {8{32'hA5C3_0F69}};
       for (int w = 0; w < 8; w++) apb_write(12'h420 + 12'(4 * w), map[32*w+:32]);
       apb_write(12'h410, 32'h1);
-      check_set(0, map & tile_mask, "bitmap");
-      apb_read(12'h420);
+      check_set(0, map & grid_mask, "bitmap");
+      for (int w = 0; w < 8; w++) apb_read(12'h420 + 12'(4 * w));
 
       // Rectangle wrapping in both dimensions: the last column and column 0,
       // the last row and rows 0 and 1
       apb_write(12'h414, {16'h0, 4'd1, 4'd0, 4'(last_y), 4'(last_x)});
       apb_write(12'h410, 32'h3);
-      if (Cfg.num_y > 2) check_set(0, tiles_of('{last_x, 0}, '{last_y, 0, 1}), "wrapped rectangle");
+      if (grid_y() > 2) check_set(0, tiles_of('{last_x, 0}, '{last_y, 0, 1}), "wrapped rectangle");
       apb_read(12'h420);
 
-      // Rectangle without wrap, clipped at the torus edge
+      // Rectangle without wrap, clipped at the grid edge
       apb_write(12'h414, {16'h0, 4'd15, 4'd15, 4'(last_y), 4'(last_x)});
       check_set(0, tiles_of('{last_x}, '{last_y}), "clipped rectangle");
 
-      // Empty sets: a zero bitmap, and a rectangle beyond the torus
+      // A first bound past the grid but inside the torus names no column,
+      // so the wrapped range holds column 0 alone
+      if (grid_x() < Cfg.num_x) begin
+        apb_write(12'h414, {16'h0, 4'd15, 4'd0, 4'd0, 4'(grid_x())});
+        check_set(0, tiles_of('{0}, all_rows), "rectangle from a bound past the grid");
+      end
+
+      // Empty sets: a zero bitmap, and a rectangle beyond the grid
       for (int w = 0; w < 8; w++) apb_write(12'h460 + 12'(4 * w), 32'h0);
       apb_write(12'h450, 32'h1);
       check_set(1, '0, "zero bitmap");
-      if (Cfg.num_x < 16) begin
-        apb_write(12'h454, {16'h0, 4'd0, 4'd15, 4'd0, 4'(Cfg.num_x)});
+      if (grid_x() < 16) begin
+        apb_write(12'h454, {16'h0, 4'd0, 4'd15, 4'd0, 4'(grid_x())});
         apb_write(12'h450, 32'h3);
-        check_set(1, '0, "rectangle beyond the torus");
+        check_set(1, '0, "rectangle beyond the grid");
       end
       apb_write(12'h410, 32'h0);
       apb_write(12'h450, 32'h0);
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Invalid harvest map
+    // ------------------------------------------------------------------------
+
+    // The straps change only in reset. The interrupt rises after the reset
+    // with its reset enable, and MAP_INVALID ignores clears.
+    task automatic invalid_sequence();
+      rst_n = 1'b0;
+      repeat (2) @(negedge clk);
+      disabled_x = BadX[c];
+      disabled_y = BadY[c];
+      repeat (2) @(negedge clk);
+      check(!map_valid(), $sformatf("cfg %0d: straps of the invalid map", c));
+      rst_n = 1'b1;
+      @(negedge clk);
+      check(irq === 1'b1, $sformatf("cfg %0d: no interrupt on an invalid map", c));
+      read_all();
+      apb_write(RegErrStatus, 32'h1F);
+      apb_read(RegErrStatus);
+      pulse(1, 4'b0001, 0, 0);
+      apb_read(RegErrStatus);
+      apb_read(RegErrAddrLo);
+      apb_write(RegErrStatus, 32'hFFFF_FFFF);
+      apb_read(RegErrStatus);
+      apb_write(RegIrqEn, 32'h0F);
+      @(negedge clk);
+      check(irq === 1'b0, $sformatf("cfg %0d: interrupt with MAP_INVALID disabled", c));
+      apb_write(RegIrqEn, 32'h10);
+      if (grid_x() > 0) set_sequence();
+      read_all();
+
+      // Back to the first map for the next run
+      rst_n = 1'b0;
+      repeat (2) @(negedge clk);
+      disabled_x = DisabledX[c];
+      disabled_y = DisabledY[c];
+      repeat (2) @(negedge clk);
+      rst_n = 1'b1;
+      read_all();
     endtask
 
     // ------------------------------------------------------------------------
@@ -693,10 +843,12 @@ module tb_csr;
     // ------------------------------------------------------------------------
 
     initial begin
-      req       = '0;
-      err_event = '0;
-      rst_n     = 1'b0;
-      rst_noc_n = 1'b0;
+      req        = '0;
+      err_event  = '0;
+      rst_n      = 1'b0;
+      rst_noc_n  = 1'b0;
+      disabled_x = DisabledX[c];
+      disabled_y = DisabledY[c];
       model_reset();
       checking = 1;
       repeat (3) @(negedge clk);
@@ -767,6 +919,8 @@ module tb_csr;
       rst_n = 1'b1;
       read_all();
       repeat (10) @(negedge clk);
+
+      invalid_sequence();
 
       checking = 0;
       finished++;

@@ -474,6 +474,7 @@ module tb_rob;
       .rst_ni          (rst_n),
       .tile_x_i        (OwnX),
       .tile_y_i        (OwnY),
+      .harvest_i       (harvest_map(Cfg, '0, '0)),
       .net_ready_i     (net_ready),
       .net_up_i        (net_up),
       .mc_room_i       (1'b1),
