@@ -14,6 +14,12 @@ named by the address, performed there as AXI bursts on the target port, and
 answered over the response network. Responses of one AXI ID return in issue
 order.
 
+On a harvested die, whole rows and columns of tiles are disabled by two strap
+inputs (section 3.1.2). The network routes around the disabled tiles, and
+software addresses the enabled tiles as a dense grid of logical coordinates
+(section 5.1). A die with no disabled row or column behaves exactly as
+release 1.0, with the same figures.
+
 Every value that verification needs is stated once in this document. A
 testbench drives and checks the behaviour at the ports, which sections 2 to
 8, 10, 12 and 13 give. The packet format and the observation points
@@ -199,6 +205,18 @@ output drives while the reset of its domain is asserted and until it ends
      - tile *i*
      - low
      - error interrupt, active high level (section 12)
+   * - ``disabled_x_i``
+     - in
+     - ``num_x``
+     - static
+     - 
+     - disabled columns, bit *x* for column *x* (section 3.1.2)
+   * - ``disabled_y_i``
+     - in
+     - ``num_y``
+     - static
+     - 
+     - disabled rows, bit *y* for row *y* (section 3.1.2)
 
 3.1.1 Builds
 ------------
@@ -216,6 +234,43 @@ address width, ``age_threshold`` or ``net_base`` needs ``wn_noc`` or
 (instance ``u_noc`` and ``u_tile``). The shipped builds are listed in
 ``rtl/configs.mk``.
 
+3.1.2 Harvested dies
+--------------------
+
+A tile is disabled when its column is set in ``disabled_x_i`` or its row is
+set in ``disabled_y_i``. Both inputs are straps. They must be stable before
+the network reset of the array ends, and they must not change while the
+network or any tile is out of reset. In each dimension the disabled indices
+must form at most one run, contiguous around the torus (a run may hold both
+the last index and index 0), and at least one index must stay enabled.
+A map that breaks either rule is invalid, and every enabled tile then
+reports it and refuses every network access (sections 5 and 12).
+
+``wn_noc`` holds a disabled tile in both resets and drives its outputs from
+the straps, whatever the tile itself drives. The outputs of a disabled tile
+are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Port
+     - Value
+   * - ``ini_resp_o``
+     - all zero, so every ready and valid is low and the initiator port
+       accepts nothing
+   * - ``targ_req_o``
+     - all zero, so the target port issues nothing
+   * - ``irq_o``
+     - low
+   * - ``apb_resp_o``
+     - ``pready`` 1, ``pslverr`` 1 and ``prdata`` 0, so every access
+       completes at once with PSLVERR
+
+The inputs of a disabled tile are ignored. Its links are cut at its enabled
+neighbours, which ignore its flits and its credits, so no packet is ever
+routed to it or through it (section 9.5).
+
 3.2 wn_tile and wn_tile_top
 ---------------------------
 
@@ -229,10 +284,13 @@ neighbour's ``<net>_in_credit_o[opposite(d)]`` drives
 sending tile, for flits and returning credits alike, and ``wn_noc`` joins
 neighbouring tiles with plain wires. In a dimension of size 1 the two ports of
 that dimension are unused, and their flit and credit inputs must be tied to
-zero. ``flit_t`` is built by ``WN_TYPEDEF_FLIT`` and ``wn_credit_t`` is
-``wn_pkg::wn_credit_t``. The ports are listed below. The network ports run on
-the network clock, and their valids are low while the network reset is
-asserted and until it ends.
+zero. A tile ignores the flits and credits on the network inputs from a
+disabled neighbour, and never sends on the outputs towards one. It does not
+hold itself in reset or force its own outputs when it is disabled, which
+``wn_noc`` does (section 3.1.2). ``flit_t`` is built by ``WN_TYPEDEF_FLIT``
+and ``wn_credit_t`` is ``wn_pkg::wn_credit_t``. The ports are listed below.
+The network ports run on the network clock, and their valids are low while the
+network reset is asserted and until it ends.
 
 .. list-table::
    :header-rows: 1
@@ -255,6 +313,11 @@ asserted and until it ends.
      - 4, 4
      - tile coordinates. These are straps, held constant and below
        ``num_x`` and ``num_y``.
+   * - ``disabled_x_i``, ``disabled_y_i``
+     - in
+     - ``num_x``, ``num_y``
+     - disabled columns and rows of the whole array, as in section 3.1. Every
+       tile receives the same values.
    * - ``ini_req_i``, ``ini_resp_o``
      - in, out
      - ``ini_req_t``, ``ini_resp_t``
@@ -367,7 +430,8 @@ listed below are low in that time:
   target port
 - ``pready`` of the register port, and ``irq_o``
 
-``pready`` rises at the first tile clock edge after the tile reset ends.
+``pready`` rises at the first tile clock edge after the tile reset ends. A
+disabled tile drives the values of section 3.1.2 instead, at all times.
 
 An initiator port also accepts nothing while the network is in reset, and
 opens only after both resets have ended. With ``tile_sync`` set it opens in
@@ -377,6 +441,9 @@ ends, which is the delay of the synchronizers between the domains. These
 figures do not apply while the initiator guard still waits for responses of
 a tile reset four resets earlier (Waratah-NoC Microarchitecture, section
 7.2). The port then stays closed until those responses have arrived.
+
+Each tile decodes the harvest map from the straps without a register, so
+the map applies from the first cycle after any reset ends.
 
 The outcome of each reset is given in the table below.
 
@@ -415,6 +482,10 @@ The outcome of each reset is given in the table below.
        been answered. It stays closed longer while responses of four resets
        earlier are still owed. The tile's registers, the error capture
        included, return to their reset values.
+   * - any reset of a disabled tile
+     - None. A disabled tile is held in both resets for as long as the
+       straps disable it, so its ``rst_tile_ni`` has no effect. No enabled
+       tile depends on the resets or the outputs of a disabled tile.
 
 The outcome of a reset gives the following guarantees, which a testbench can
 check:
@@ -458,23 +529,35 @@ the table below.
    * - network
      - ``addr[axi_addr_width-1:L+8] == net_base[axi_addr_width-1:L+8]``,
        with *L* = ``local_addr_width``
-     - tile ``x = addr[L+3:L]``, ``y = addr[L+7:L+4]``, local address
-       ``addr[L-1:0]``
+     - logical tile ``x = addr[L+3:L]``, ``y = addr[L+7:L+4]`` (section
+       5.1), local address ``addr[L-1:0]``
    * - anything else
      - 
      - DECERR, with no packet sent
 
-A network address whose X or Y field is at or above ``num_x`` or ``num_y``
-also returns DECERR. A tile may address itself.
+A network address whose X field is at or above ``ex`` or whose Y field is at
+or above ``ey`` also returns DECERR. A tile may address itself. While the
+harvest map is invalid (section 3.1.2), every network address and every
+multicast window address returns DECERR and sends no packet. An address in
+no region returns DECERR whether the map is valid or not.
 
-The set of a bitmap entry is its ``MC_MAP`` bits. The set of a rectangle entry
-holds the tiles with X from X0 to X1 and Y from Y0 to Y1, and a range wraps
-past the torus edge when its first bound is above the second. A range is taken
-over the coordinate values 0 to 15, and a value at or above ``num_x`` or
-``num_y`` stands for no column or row, so only existing tiles are ever in a
-set. For example, X0 = 10 and X1 = 2 on a torus 8 tiles wide select X 0 to 2.
+The set of an entry is taken on the logical grid. The set of a bitmap entry
+is its ``MC_MAP`` bits, where bit *b* names the logical tile
+(``b mod num_x``, ``b div num_x``), and bits of logical tiles at or above
+``ex`` or ``ey`` are ignored. The set of a rectangle entry holds the tiles
+with logical X from X0 to X1 and logical Y from Y0 to Y1, and a range wraps
+past the grid edge when its first bound is above the second. A range is
+taken over the coordinate values 0 to 15, and a value at or above ``ex`` or
+``ey`` stands for no column or row, so only enabled tiles are ever in a set.
+For example, X0 = 10 and X1 = 2 on a grid 8 tiles wide select X 0 to 2, and
+X0 = 5 and X1 = 1 on a grid 7 tiles wide select X 5, 6, 0 and 1.
+
+The set is translated to physical tiles before its destinations are counted,
+so a multicast write expects one ack from each enabled tile that it names.
 A write to a window whose set is empty returns SLVERR and sends no packet. A
-set may hold the writing tile itself.
+set may hold the writing tile itself. The translation is done between two
+registers that the decode already has, so it adds no cycle to a multicast
+write.
 
 The window and its set are taken when the burst is decoded, and a later change
 to the table does not affect it. A burst decoded in the cycle of a register
@@ -482,6 +565,53 @@ write to its entry sees the entry either before or after that write. Each APB
 write changes one register, so an entry should be disabled (``MC_CTRL``) while
 its other registers are rewritten. A burst decoded between two of those writes
 takes whatever mix of old and new values the entry holds at that time.
+
+5.1 Logical coordinates
+-----------------------
+
+Software addresses the enabled tiles as a dense grid of ``ex`` by ``ey``
+logical tiles, where ``ex`` is the number of enabled columns and ``ey`` the
+number of enabled rows. In a dimension with a disabled run, logical index 0
+is the first enabled index after the run, and the logical indices count the
+enabled indices in increasing order around the torus. Logical index *l* is
+then physical index ``(s + l) mod num_x`` in X and ``(s + l) mod num_y`` in
+Y, where *s* is the physical index of logical 0. In a dimension with no
+disabled index the logical index is the physical index, and ``ex`` or
+``ey`` is ``num_x`` or ``num_y``. The ``HARVEST`` and ``LOGICAL`` registers
+report the map, the grid size and the tile's own logical coordinates
+(section 12).
+
+On an 8x8 array with column 2 and row 5 disabled, ``ex`` and ``ey`` are 7.
+The logical coordinates of that example are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 10 10 10 10 10 10
+
+   * - Logical index
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+   * - physical column
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 0
+     - 1
+   * - physical row
+     - 6
+     - 7
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
 
 6. Initiator port
 =================
@@ -546,7 +676,9 @@ in ID order.
      - Status
      - Packets
      - Kind
-   * - address in no region, or X or Y at or above the size (section 5)
+   * - address in no region, logical X or Y at or above ``ex`` or ``ey``,
+       or a network or window address while the map is invalid, window
+       reads included (section 5)
      - DECERR
      - none sent
      - DECODE
@@ -815,6 +947,37 @@ offset ``(dst - cur) mod k`` is taken in the plus direction when it is below
 the minimal number of links in each dimension, and reaches exactly its
 destination tile. The path chosen among the minimal ones is free.
 
+9.5 Harvested dies
+------------------
+
+On a harvested die a dimension with a disabled run is a line. It holds the
+enabled indices in the order of their logical indices (section 5.1), so it
+may run through the wraparound link between index *k*-1 and index 0. A
+dimension with no disabled index stays a ring, and section 9.4 applies to it
+as it is. Headers carry physical coordinates, and the packet format of
+section 9.3 is unchanged.
+
+In a line a unicast packet has one direction to its destination, along the
+line, and crosses ``|ld - ls|`` links in that dimension, where *ls* and *ld*
+are the logical indices of the source and the destination. This is the
+shortest path over enabled tiles. A unicast packet therefore crosses exactly
+that number of links in each line dimension and the minimal number in each
+ring dimension, reaches exactly its destination tile, and never enters a
+disabled tile. The path chosen among these is free.
+
+A multicast copy follows the line in the same way. Half A holds the rows from
+the source row to the last row of the line and travels north, and half B holds
+the rows before the source row and travels south. Each trunk router branches
+east to the columns after its own in the line and west to the columns before
+it. Every tile of the set receives the write exactly once, and no disabled
+tile receives a flit. A half can hold more rows than one header carries (8
+with 256-bit and 512-bit flits, and ``floor(16 / num_x)`` but at most 8 with
+128-bit flits), and is then sent as several copies that cross some trunk links
+again. When each half fits in one copy, a broadcast to every enabled tile
+crosses exactly one link per enabled tile other than the source. On the 8x8
+example of section 5.1, a broadcast from physical tile (0, 1) crosses 48
+links.
+
 10. Quality of service
 ======================
 
@@ -914,6 +1077,11 @@ in three forms:
 - Ejection: ``out_credits_o[0]`` and ``out_flit_o[0].valid`` of the router,
   plus ``<net>_ej_occupancy_o``, equals ``2 * max_pkt``.
 
+On a harvested die the invariant holds in these forms at every enabled tile
+and on every link between two enabled tiles. A link to or from a disabled
+tile carries nothing and is not checked. The signals of a disabled tile have
+no defined value.
+
 12. Registers
 =============
 
@@ -933,12 +1101,24 @@ is ignored. The port inserts no wait states once it has left reset (section
 bits are reserved. ``CONFIG`` reports the request network's configuration.
 
 Each error sets its kind in ``ERR_STATUS``. The error is also captured into
-``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and ``ERR_INFO`` when ``ERR_STATUS``, after
-any clear written in the same cycle, is zero. Those three registers are
-loaded only by a capture. Clearing ``ERR_STATUS`` leaves them unchanged, and
-they hold the last capture until the next one. The tile reset sets
-``ERR_STATUS``, ``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and ``ERR_INFO`` to zero, and
-a network reset alone does not change them. ``irq_o`` is registered.
+``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and ``ERR_INFO`` when bits 3:0 of
+``ERR_STATUS``, after any clear written in the same cycle, are zero. Those
+three registers are loaded only by a capture. Clearing ``ERR_STATUS`` leaves
+them unchanged, and they hold the last capture until the next one. The tile
+reset sets bits 3:0 of ``ERR_STATUS``, ``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and
+``ERR_INFO`` to zero, and a network reset alone does not change them.
+``irq_o`` is registered.
+
+``ERR_STATUS`` bit 4 (``MAP_INVALID``) is not an error kind. It reads 1 while
+the harvest map is invalid (section 3.1.2), a write of 1 does not clear it,
+and it takes no part in the capture. ``IRQ_EN`` bit 4 resets to 1, so on a
+die with an invalid map ``irq_o`` of every enabled tile rises after its tile
+reset ends, before software has run. Each burst that the invalid map
+refuses reports DECODE as any other decode error does.
+
+``HARVEST`` and ``LOGICAL`` report the harvest map and the logical grid
+(section 5.1). ``LOGICAL`` reads zero while the map is invalid. ``COORD``,
+``SIZE`` and ``DATELINE`` report physical values on every die.
 
 Errors are reported at the following points:
 
@@ -965,8 +1145,9 @@ nonzero only set their kinds.
 
 The captured values of each kind are given in the table below. A RESP
 address is given in the network region (section 5). For a unicast burst it
-is the AXI address of the packet. For a multicast write it holds the X and
-Y of the tile that answered, with the packet's local address below them.
+is the AXI address of the packet. For a multicast write it holds the
+logical X and Y of the tile that answered, with the packet's local address
+below them.
 Address bits at and above ``axi_addr_width`` read as zero, and ``ERR_INFO``
 bit 17 is reserved.
 
@@ -1033,13 +1214,25 @@ The map is given below.
      - [1:0] flit width (0: 128, 1: 256, 2: 512), [3:2] ``vc_adaptive``,
        [5:4] ``vc_escape``, [7:6] ``vc_mcast``, [11:8] ``buf_packets``,
        [13:12] ``link_stages``, [14] ``tile_sync``
+   * - 0x014
+     - ``HARVEST``
+     - RO
+     - [15:0] disabled columns, bit *x* for column *x*, [31:16] disabled
+       rows, bit 16 + *y* for row *y*. Bits of columns and rows past the
+       array read zero.
+   * - 0x018
+     - ``LOGICAL``
+     - RO
+     - [3:0] logical X and [11:8] logical Y of this tile, [20:16] ``ex``,
+       [28:24] ``ey`` (zero while the map is invalid)
    * - 0x020
      - ``ERR_STATUS``
      - W1C
      - [0] DECODE (DECERR for an unmapped address), [1] MCAST_READ (read of
        a multicast window, or write to a window whose set is empty), [2] RESP
        (error response from a target), [3] NET_RESET (transactions ended by a
-       network reset)
+       network reset), [4] MAP_INVALID (read-only, the harvest map is
+       invalid)
    * - 0x024
      - ``ERR_ADDR_LO``
      - RO
@@ -1056,8 +1249,8 @@ The map is given below.
    * - 0x030
      - ``IRQ_EN``
      - RW
-     - [3:0] enables for the ``ERR_STATUS`` bits, so that ``irq_o`` is
-       ``|(ERR_STATUS & IRQ_EN)``
+     - [4:0] enables for the ``ERR_STATUS`` bits, so that ``irq_o`` is
+       ``|(ERR_STATUS & IRQ_EN)`` (reset 0x10)
    * - 0x040
      - ``QOS_CTRL``
      - RW
@@ -1094,12 +1287,13 @@ The map is given below.
    * - 0x414 + 0x40 n
      - ``MC_RECT``
      - RW
-     - [3:0] X0, [7:4] Y0, [11:8] X1, [15:12] Y1, inclusive bounds that
-       wrap around the torus when X0 > X1 or Y0 > Y1 (section 5)
+     - [3:0] X0, [7:4] Y0, [11:8] X1, [15:12] Y1, inclusive logical bounds
+       that wrap at the grid edge when X0 > X1 or Y0 > Y1 (section 5)
    * - 0x420 + 0x40 n + 4 w
      - ``MC_MAP[w]``
      - RW
-     - bitmap word *w* (0 to 7): bit *b* is tile ``32 w + b``
+     - bitmap word *w* (0 to 7): bit *b* is logical tile ``32 w + b``
+       (section 5)
 
 All RW fields reset to zero unless stated. ``DEPTH`` below ``max_pkt`` is
 taken as ``max_pkt``.
@@ -1108,7 +1302,9 @@ taken as ``max_pkt``.
 ===============
 
 The targets of the requirements are listed below. They apply to the default
-8x8 request network.
+8x8 request network with no disabled row or column. On a harvested die the
+unicast latency target applies with the links counted on the path over
+enabled tiles (section 9.5).
 
 .. list-table::
    :header-rows: 1
