@@ -1179,9 +1179,13 @@ buffer, list and counter, and the design starts empty.
 -------------
 
 Each crossing FIFO is emptied on either reset. Its write and read pointers are
-reset by a link reset, which is asserted asynchronously by either domain's
-reset and released through a synchronizer in each domain, so no stale entry
-is replayed after either side returns. The tile halves of the ejection
+reset by a link reset in each domain, so no stale entry is replayed after
+either side returns. Each link reset is the output of a reset synchronizer of
+its own domain, so the reset tree starts at a flop and is released cleanly.
+The tile half's synchronizer is cleared by either domain's reset. The network
+half's synchronizer is cleared by the network reset and samples the tile's
+open level, so it follows a tile reset within one network cycle, which is
+before any pointer change can cross the two-stage pointer synchronizers. The tile halves of the ejection
 crossings are reset by the same link reset, so a packet cut off in the
 crossing never continues after the reset. The tile halves of the injection
 crossings keep their own reset. While the network is in reset they accept and
@@ -1346,7 +1350,9 @@ asynchronous, so every branch advances on its own.
 A bitmap entry gives the set directly. A rectangle entry holds columns X0 to
 X1 and rows Y0 to Y1 inclusive, and wraps past the torus edge when X0 > X1 or
 Y0 > Y1. An enabled window whose set is empty is answered with SLVERR and
-sends no packet.
+sends no packet. This section describes a die with no disabled index. On a
+harvested die the set is taken on the logical grid and the halves follow the
+lines of section 9.5.
 
 Rows are numbered relative to the source row ``ys``, ``r = (y - ys) mod Y``.
 Half A holds rows 0 to ``ceil(Y/2) - 1`` and travels north (+Y) from the
@@ -1362,9 +1368,11 @@ destination after that window. F (``wn_pkg::mc_rows_fit``) is the number of
 map rows of X bits that fit in the header flit above the header, at most 8.
 With 128-bit flits it is ``floor(16 / X)`` capped at 8 (1 for X = 16, 2 for
 X = 8), and with 256-bit and 512-bit flits it is 8, which is at least the rows
-of a half, so each half is one copy. The copies of half B are sent before
-those of half A, because a B trunk is never shorter than an A trunk from the
-same source. A copy is sent only when its band holds a destination.
+of a half in a ring, so each half is one copy there. The copies of half B are
+sent before those of half A, because in a ring a B trunk is never shorter
+than an A trunk from the same source. In a line a half can hold up to
+``count`` rows and then needs bands with any flit width, and half B goes
+first only when its trunk is at least as long as half A's (section 9.5). A copy is sent only when its band holds a destination.
 ``wn_mc_split`` (section 3.10) forms the copies.
 
 Each copy is a separate packet with the same tag, address, length and
@@ -1391,7 +1399,8 @@ map of a band sits in the header flit above the header, at ``{be, data}`` bits
      - ``WnMcTrunkPlus`` (half A) or ``WnMcTrunkMinus`` (half B)
    * - ``mc.band``
      - hops from the router that receives the header to the band's first row
-       (0 to 7 in half A, 1 to 8 in half B, counted from the source router)
+       (0 to 7 in half A, 1 to 8 in half B, counted from the source router,
+       in a ring; up to 14 in a line of section 9.5)
    * - ``mc.rows``
      - rows in the map, 1 to 8
    * - ``dst_x``, ``dst_y``
@@ -1581,7 +1590,9 @@ map with two or more runs in a dimension, or with every index of a dimension
 disabled, is invalid. Every enabled tile then reports ``MAP_INVALID`` in its
 error status with the interrupt enabled from reset, and its initiator
 answers every network and multicast window address with DECERR and sends no
-packet. The map reaches ``wn_router`` (both networks), ``wn_cdc``,
+packet. A map that disables every index of a dimension leaves no enabled
+tile to report it, so every tile then answers APB with PSLVERR and no
+interrupt is raised. The map reaches ``wn_router`` (both networks), ``wn_cdc``,
 ``wn_ni_init``, ``wn_ni_targ`` and ``wn_csr`` on their ``harvest_i`` ports.
 
 9.2 Disabled tiles and isolation
@@ -1767,12 +1778,14 @@ the line position, and in a ring it is the physical index itself.
   address returns DECERR (kind DECODE) with no packet.
 
 Headers carry physical coordinates, so routers, targets and responses are
-unchanged. Every coordinate that software reads back is logical. These are
-the X and Y of the tile that answered a failing multicast ack in the error
-capture, and the tile's own logical coordinates in the ``LOGICAL``
-register. ``COORD``, ``SIZE`` and ``DATELINE`` stay physical. The
-translation may add tile-clock cycles to the decode of a multicast burst,
-and the Waratah-NoC Interface Specification, section 5, gives their number.
+unchanged. Every coordinate in a network address, a multicast set or an
+error capture is logical, which includes the X and Y of the tile that
+answered a failing multicast ack. ``LOGICAL`` gives the tile's own logical
+coordinates and the grid size ``ex`` by ``ey``, and ``HARVEST`` the two
+strap bitmaps. ``COORD``, ``SIZE`` and ``DATELINE`` stay physical, so an
+APB scan of the array is addressed by physical tile. The translation of a
+multicast set sits between two registers that the decode already has, so it
+adds no cycle on any die.
 
 9.7 Derived state and resets
 ----------------------------
