@@ -46,6 +46,8 @@ module tb_gate_reset;
       .rst_tile_ni     (rst_tile_n),
       .tile_x_i        (WnCoordBits'(3)),
       .tile_y_i        (WnCoordBits'(5)),
+      .disabled_x_i    ('0),
+      .disabled_y_i    ('0),
       .ini_req_i       (ini_req),
       .ini_resp_o      (ini_resp),
       .targ_req_o      (targ_req),
