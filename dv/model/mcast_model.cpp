@@ -55,22 +55,29 @@ uint64_t McastModel::window_mask() const {
   return env.cfg.addr_mask() & ~((1ull << env.cfg.local_addr_width) - 1);
 }
 
+// The set is chosen on the logical grid of ex by ey enabled tiles, where
+// bitmap bit b stands for (b mod num_x, b div num_x), and returned as
+// physical tiles in ascending order
 std::vector<int> McastModel::set_of(const McEntry& entry) const {
-  const Config&    cfg = env.cfg;
+  const Config&    cfg        = env.cfg;
+  int              columns    = cfg.map_x.count;
+  int              rows       = cfg.map_y.count;
   std::vector<int> set;
   if (!entry.rect) {
-    for (int tile = 0; tile < cfg.tiles(); ++tile)
-      if (entry.map[tile]) set.push_back(tile);
-    return set;
+    for (int bit = 0; bit < cfg.tiles(); ++bit) {
+      int x = bit % cfg.num_x, y = bit / cfg.num_x;
+      if (entry.map[bit] && x < columns && y < rows) set.push_back(cfg.logical_tile(x, y));
+    }
+  } else {
+    auto inside = [](int value, int low, int high) {
+      return low <= high ? value >= low && value <= high : value >= low || value <= high;
+    };
+    for (int y = 0; y < rows; ++y)
+      for (int x = 0; x < columns; ++x)
+        if (inside(x, entry.x0, entry.x1) && inside(y, entry.y0, entry.y1))
+          set.push_back(cfg.logical_tile(x, y));
   }
-
-  auto inside = [](int value, int low, int high) {
-    return low <= high ? value >= low && value <= high : value >= low || value <= high;
-  };
-  for (int tile = 0; tile < cfg.tiles(); ++tile)
-    if (inside(cfg.tile_x(tile), entry.x0, entry.x1) &&
-        inside(cfg.tile_y(tile), entry.y0, entry.y1))
-      set.push_back(tile);
+  std::sort(set.begin(), set.end());
   return set;
 }
 
@@ -81,6 +88,13 @@ void McastModel::decode(Txn& txn) const {
     const McEntry& entry = table[index];
     if (!entry.enable || (txn.addr & entry.mask) != (entry.base & entry.mask)) continue;
 
+    // Every window address is a decode error on an invalid harvest map
+    if (!env.cfg.map_valid()) {
+      txn.decerr = true;
+      txn.local  = txn.addr & ((1ull << env.cfg.local_addr_width) - 1);
+      txn.dests.clear();
+      return;
+    }
     txn.mcast  = true;
     txn.decerr = false;
     txn.local  = txn.addr & ((1ull << env.cfg.local_addr_width) - 1);
@@ -109,21 +123,37 @@ int McastModel::rows_per_copy() const {
   return std::min(8, bits / cfg.num_x);
 }
 
-LinkCount McastModel::tree_links(int src, const std::vector<int>& set) const {
-  const Config& cfg = env.cfg;
-  int           xs = cfg.tile_x(src), ys = cfg.tile_y(src);
-  int           size_x = cfg.num_x, size_y = cfg.num_y;
-  int           half_a = (size_y + 1) / 2;
-  int           fit    = rows_per_copy();
+// Rows of one half of the tree in slot order. Half 0 (B) travels south from
+// the row below the source and half 1 (A) north from the source row. In a
+// line the halves split at the source by line position instead of at half
+// the ring.
+std::vector<int> McastModel::half_rows(int ys, int half) const {
+  const Config&  cfg   = env.cfg;
+  const LineMap& map   = cfg.map_y;
+  int            size  = cfg.num_y;
+  int            north = map.line ? map.count - map.position[ys] : (size + 1) / 2;
+  int            south = map.line ? map.position[ys] : size / 2;
+  std::vector<int> rows;
+  if (half == 0)
+    for (int slot = 0; slot < south; ++slot) rows.push_back(((ys - 1 - slot) % size + size) % size);
+  else
+    for (int slot = 0; slot < north; ++slot) rows.push_back((ys + slot) % size);
+  return rows;
+}
 
-  // Columns to reach in each row, relative to the source column
-  std::vector<std::vector<bool>> wanted(size_y, std::vector<bool>(size_x, false));
-  std::vector<bool>              row_used(size_y, false);
+LinkCount McastModel::tree_links(int src, const std::vector<int>& set) const {
+  const Config&  cfg = env.cfg;
+  const LineMap& map = cfg.map_x;
+  int            xs = cfg.tile_x(src), ys = cfg.tile_y(src);
+  int            size_x = cfg.num_x;
+  int            fit    = rows_per_copy();
+
+  // Physical columns to reach in each physical row
+  std::vector<std::vector<bool>> wanted(cfg.num_y, std::vector<bool>(size_x, false));
+  std::vector<bool>              row_used(cfg.num_y, false);
   for (int tile : set) {
-    int row    = ((cfg.tile_y(tile) - ys) % size_y + size_y) % size_y;
-    int column = ((cfg.tile_x(tile) - xs) % size_x + size_x) % size_x;
-    wanted[row][column] = true;
-    row_used[row]       = true;
+    wanted[cfg.tile_y(tile)][cfg.tile_x(tile)] = true;
+    row_used[cfg.tile_y(tile)]                 = true;
   }
 
   LinkCount links;
@@ -133,34 +163,38 @@ LinkCount McastModel::tree_links(int src, const std::vector<int>& set) const {
     for (int hop = 0; hop < hops; ++hop)
       links[LinkId(cfg.tile_at(x + step_x * hop, y + step_y * hop), port)]++;
   };
-  auto branches = [&](int row) {
-    int y = ys + row, east = 0, west = 0;
-    for (int column = 1; column < size_x; ++column) {
-      if (!wanted[row][column]) continue;
-      if (column <= size_x / 2) east = std::max(east, column);
-      if (column > size_x / 2) west = std::max(west, size_x - column);
+
+  // Branches leave the trunk in the source column
+  auto branches = [&](int y) {
+    int east = 0, west = 0;
+    for (int column = 0; column < size_x; ++column) {
+      if (!wanted[y][column] || column == xs) continue;
+      int offset = ((column - xs) % size_x + size_x) % size_x;
+      if (map.line) {
+        int ahead = map.position[column] - map.position[xs];
+        if (ahead > 0) east = std::max(east, ahead);
+        if (ahead < 0) west = std::max(west, -ahead);
+      } else if (offset <= size_x / 2) {
+        east = std::max(east, offset);
+      } else {
+        west = std::max(west, size_x - offset);
+      }
     }
     walk(xs, y, kPortEast, east);
     walk(xs, y, kPortWest, west);
   };
 
-  // Half B travels south and is sent first; half A climbs north from the source
+  // Each copy of a half carries up to fit rows from its first used slot
   for (int half = 0; half < 2; ++half) {
-    std::vector<int> travel;
-    if (half == 0)
-      for (int row = size_y - 1; row >= half_a; --row) travel.push_back(row);
-    else
-      for (int row = 0; row < half_a; ++row) travel.push_back(row);
-
-    size_t next = 0;
+    std::vector<int> travel = half_rows(ys, half);
+    size_t           next   = 0;
     while (true) {
       while (next < travel.size() && !row_used[travel[next]]) ++next;
       if (next >= travel.size()) break;
       size_t first = next, last = next;
       for (size_t index = first; index < travel.size() && index < first + size_t(fit); ++index)
         if (row_used[travel[index]]) last = index;
-      int end_row = travel[last];
-      int hops    = half == 0 ? size_y - end_row : end_row;
+      int hops = half == 0 ? int(last) + 1 : int(last);
       walk(xs, ys, half == 0 ? kPortSouth : kPortNorth, hops);
       for (size_t index = first; index <= last; ++index)
         if (row_used[travel[index]]) branches(travel[index]);
@@ -173,20 +207,14 @@ LinkCount McastModel::tree_links(int src, const std::vector<int>& set) const {
 // Bands of each half by the rule of the split, and the datelines the tree crosses
 void McastModel::cover_tree(int src, const std::vector<int>& set, const LinkCount& tree) {
   const Config&     cfg = env.cfg;
-  int               ys = cfg.tile_y(src), size_y = cfg.num_y;
-  int               half_a = (size_y + 1) / 2;
-  std::vector<bool> row_used(size_y, false);
-  for (int tile : set) row_used[((cfg.tile_y(tile) - ys) % size_y + size_y) % size_y] = true;
+  int               ys  = cfg.tile_y(src);
+  std::vector<bool> row_used(cfg.num_y, false);
+  for (int tile : set) row_used[cfg.tile_y(tile)] = true;
 
   int halves = 0;
   for (int half = 0; half < 2; ++half) {
-    std::vector<int> travel;
-    if (half == 0)
-      for (int row = size_y - 1; row >= half_a; --row) travel.push_back(row);
-    else
-      for (int row = 0; row < half_a; ++row) travel.push_back(row);
-
-    int bands = 0;
+    std::vector<int> travel = half_rows(ys, half);
+    int              bands  = 0;
     for (size_t next = 0; next < travel.size();) {
       if (!row_used[travel[next]]) {
         ++next;
@@ -222,6 +250,11 @@ void McastModel::cover_tree(int src, const std::vector<int>& set, const LinkCoun
   }
   if (branch) env.cover("mcast_branch_dateline");
   if (trunk) env.cover("mcast_trunk_dateline");
+  if (cfg.map_x.line || cfg.map_y.line) {
+    env.cover("mcast_harvested");
+    if (branch && cfg.map_x.line) env.cover("mcast_harvested_branch_wrap");
+    if (trunk && cfg.map_y.line) env.cover("mcast_harvested_trunk_wrap");
+  }
 }
 
 // ----------------------------------------------------------------------------
@@ -240,10 +273,10 @@ void McastModel::issue(const TxnPtr& txn) {
   }
   env.cover("mcast_write");
   cover_tree(txn->src, txn->dests, tree);
-  if (txn->dests.size() == size_t(env.cfg.tiles())) {
+  if (txn->dests.size() == size_t(env.cfg.enabled_tiles())) {
     env.cover("mcast_broadcast");
     if (broadcast_sources_.insert(txn->src).second &&
-        broadcast_sources_.size() == size_t(env.cfg.tiles()))
+        broadcast_sources_.size() == size_t(env.cfg.enabled_tiles()))
       env.cover("mcast_broadcast_every_tile");
   }
   if (txn->packets.size() > txn->dests.size()) env.cover("mcast_multi_packet");
@@ -311,7 +344,10 @@ void McastModel::hold_end(int tile) {
 void McastModel::report() {
   if (measured.empty()) return;
   const Config& cfg    = env.cfg;
-  bool          judged = cfg.num_x == 8 && cfg.num_y == 8 && cfg.tile_sync && cfg.link_stages == 0;
+  // The time target holds for the full 8x8 torus, so a harvested die gives
+  // its broadcast times as figures and has only its link counts checked
+  bool judged = cfg.num_x == 8 && cfg.num_y == 8 && cfg.tile_sync && cfg.link_stages == 0 &&
+                cfg.enabled_tiles() == cfg.tiles();
   double        period = double(env.noc_period_ps);
   env.note("");
   env.note("make perf : multicast latency, %dx%d, tile_sync %d, link_stages %d (network cycles)",
@@ -327,10 +363,11 @@ void McastModel::report() {
     int    links   = links_of_[txn->serial];
     double last_w  = double(txn->last_w_ps - txn->accept_ps) / period;
     double last_aw = double(txn->last_aw_ps - txn->accept_ps) / period - 1.0;
-    bool   whole   = txn->dests.size() == size_t(cfg.tiles()) &&
-                 txn->packets.size() == txn->dests.size() &&
-                 rows_per_copy() >= (cfg.num_y + 1) / 2;
-    bool   counted = links == tree && (!whole || links == cfg.tiles() - 1);
+    int    ys      = cfg.tile_y(txn->src);
+    size_t longest = std::max(half_rows(ys, 0).size(), half_rows(ys, 1).size());
+    bool   whole   = txn->dests.size() == size_t(cfg.enabled_tiles()) &&
+                 txn->packets.size() == txn->dests.size() && size_t(rows_per_copy()) >= longest;
+    bool   counted = links == tree && (!whole || links == cfg.enabled_tiles() - 1);
     bool   in_time = !judged || !whole || last_w <= 48.0;
     worst          = std::max(worst, last_w);
     wrong += !counted;

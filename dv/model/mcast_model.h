@@ -52,7 +52,8 @@ class McastModel {
   void             refuse(const Txn& txn);
 
   // Tree of one copy set, as the links it crosses
-  LinkCount tree_links(int src, const std::vector<int>& set) const;
+  std::vector<int> half_rows(int ys, int half) const;
+  LinkCount        tree_links(int src, const std::vector<int>& set) const;
   int       rows_per_copy() const;
   void      cover_tree(int src, const std::vector<int>& set, const LinkCount& tree);
 

@@ -19,10 +19,10 @@ static std::string option(const std::vector<std::string>& words, size_t from,
   return fallback;
 }
 
-// A coordinate as a number, or as mid or last of its dimension
-static int coord(const std::string& text, int size) {
-  if (text == "last") return size - 1;
-  if (text == "mid") return size / 2;
+// A coordinate as a number below size, or as mid or last of the logical span
+static int coord(const std::string& text, int size, int span) {
+  if (text == "last") return span - 1;
+  if (text == "mid") return span / 2;
   return int(value_of(text)) % size;
 }
 
@@ -46,7 +46,7 @@ bool TestCase::mcast_parse(const Command& command) {
       phases.back().groups.back().push_back(command);
       return true;
     }
-    for (int tile = 0; tile < env.cfg.tiles(); ++tile) {
+    for (int tile = 0; tile < env.cfg.logical_tiles(); ++tile) {
       Command single  = command;
       single.words[1] = std::to_string(tile);
       phases.back().groups.back().push_back(single);
@@ -63,17 +63,21 @@ bool TestCase::mcast_parse(const Command& command) {
 std::vector<int> TestCase::source_list(const std::string& token) const {
   const Config&    cfg = env.cfg;
   std::vector<int> tiles;
+  int              span_x = cfg.map_x.span(), span_y = cfg.map_y.span();
   for (int tile = 0; tile < cfg.tiles(); ++tile) {
+    if (!cfg.tile_on(tile)) continue;
     bool take = token == "all";
-    if (token.rfind("col:", 0) == 0) take = cfg.tile_x(tile) == coord(token.substr(4), cfg.num_x);
-    if (token.rfind("row:", 0) == 0) take = cfg.tile_y(tile) == coord(token.substr(4), cfg.num_y);
+    if (token.rfind("col:", 0) == 0)
+      take = cfg.logical_x(tile) == coord(token.substr(4), span_x, span_x);
+    if (token.rfind("row:", 0) == 0)
+      take = cfg.logical_y(tile) == coord(token.substr(4), span_y, span_y);
     if (take) tiles.push_back(tile);
   }
   if (token.rfind("xy:", 0) == 0) {
     size_t comma = token.find(',');
-    int    x     = coord(token.substr(3, comma - 3), cfg.num_x);
-    int    y     = coord(token.substr(comma + 1), cfg.num_y);
-    tiles.push_back(cfg.tile_at(x, y));
+    int    x     = coord(token.substr(3, comma - 3), span_x, span_x);
+    int    y     = coord(token.substr(comma + 1), span_y, span_y);
+    tiles.push_back(cfg.logical_tile(x, y));
   }
   if (tiles.empty() && token != "all" && token.find(':') == std::string::npos)
     tiles.push_back(source_tile(token));
@@ -106,8 +110,7 @@ void TestCase::mcast_window(const Command& command) {
     value.mask   = mcast.window_mask();
     value.map.assign(256, false);
     if (!over.empty()) {
-      int target = dest_tile(over, tile);
-      value.base = cfg.net_addr(cfg.tile_x(target), cfg.tile_y(target), 0);
+      value.base = cfg.tile_addr(dest_tile(over, tile), 0);
     }
 
     // Register bits above the address width and map bits of missing tiles
@@ -122,19 +125,24 @@ void TestCase::mcast_window(const Command& command) {
       std::fill(value.map.begin(), value.map.begin() + cfg.tiles(), true);
     } else if (spec == "none") {
     } else if (spec == "row" || spec == "col") {
-      int line = coord(words[4], spec == "row" ? cfg.num_y : cfg.num_x);
+      // Map bit b is logical tile (b mod num_x, b div num_x)
+      int line = spec == "row" ? coord(words[4], cfg.num_y, cfg.map_y.span())
+                               : coord(words[4], cfg.num_x, cfg.map_x.span());
       for (int index = 0; index < cfg.tiles(); ++index)
-        value.map[index] = (spec == "row" ? cfg.tile_y(index) : cfg.tile_x(index)) == line;
+        value.map[index] = (spec == "row" ? index / cfg.num_x : index % cfg.num_x) == line;
     } else if (spec == "tiles") {
       std::stringstream list(words[4]);
-      for (std::string item; std::getline(list, item, ',');)
-        value.map[dest_tile(item, tile)] = true;
+      for (std::string item; std::getline(list, item, ',');) {
+        int target = dest_tile(item, tile);
+        value.map[cfg.logical_y(target) * cfg.num_x + cfg.logical_x(target)] = true;
+      }
     } else if (spec == "rect" && words.size() >= 8) {
+      // Bounds are register values, so any number up to 15 can be given
       value.rect = true;
-      value.x0   = coord(words[4], cfg.num_x);
-      value.y0   = coord(words[5], cfg.num_y);
-      value.x1   = coord(words[6], cfg.num_x);
-      value.y1   = coord(words[7], cfg.num_y);
+      value.x0   = coord(words[4], 16, cfg.map_x.span());
+      value.y0   = coord(words[5], 16, cfg.map_y.span());
+      value.x1   = coord(words[6], 16, cfg.map_x.span());
+      value.y1   = coord(words[7], 16, cfg.map_y.span());
       if (value.x0 > value.x1 || value.y0 > value.y1) env.cover("mcast_rect_wrap");
     } else if (spec == "random") {
       int pick = env.rand_range(0, 99);
@@ -258,10 +266,10 @@ void TestCase::mcast_random(const Command& command) {
   int           skip    = avoid.empty() ? -1 : source_tile(avoid);
 
   for (int src = 0; src < cfg.tiles(); ++src) {
-    if (src == skip) continue;
+    if (src == skip || !cfg.tile_on(src)) continue;
     for (uint64_t done = 0; done < count; ++done) {
-      int dst = int(env.rand_below(uint64_t(cfg.tiles())));
-      while (dst == skip) dst = int(env.rand_below(uint64_t(cfg.tiles())));
+      int dst = cfg.logical_at(int(env.rand_below(uint64_t(cfg.logical_tiles()))));
+      while (dst == skip) dst = cfg.logical_at(int(env.rand_below(uint64_t(cfg.logical_tiles()))));
       if (!env.chance(percent)) {
         push(src, random_txn(src, dst, kind));
         continue;

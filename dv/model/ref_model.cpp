@@ -65,10 +65,12 @@ void RefModel::prepare(Txn& txn) {
   int           x     = int((txn.addr >> low) & 15);
   int           y     = int((txn.addr >> (low + 4)) & 15);
 
-  txn.decerr = ((txn.addr ^ cfg.net_base) & upper) != 0 || x >= cfg.num_x || y >= cfg.num_y;
+  // Address fields are logical, and an invalid harvest map decodes no tile
+  txn.decerr = ((txn.addr ^ cfg.net_base) & upper) != 0 || !cfg.map_valid() ||
+               x >= cfg.map_x.count || y >= cfg.map_y.count;
   txn.local  = txn.addr & ((1ull << low) - 1);
   txn.dests.clear();
-  if (!txn.decerr) txn.dests.push_back(cfg.tile_at(x, y));
+  if (!txn.decerr) txn.dests.push_back(cfg.logical_tile(x, y));
   mcast.decode(txn);
 
   txn.beat_addr = beat_addresses(txn.local, txn.len, txn.size, txn.burst);
@@ -299,8 +301,7 @@ void RefModel::complete(const TxnPtr& txn) {
       for (const Packet& packet : txn->packets) {
         int resp = txn->write ? packet.status : txn->beat_resp[packet.first_beat];
         if (resp == kOkay) continue;
-        capture.addrs.push_back(
-            cfg.net_addr(cfg.tile_x(packet.tile), cfg.tile_y(packet.tile), packet.addr));
+        capture.addrs.push_back(cfg.tile_addr(packet.tile, packet.addr));
         capture.infos.push_back(error_info(*txn, resp));
       }
       // The answering tile of a multicast ack is free, so its status is too.

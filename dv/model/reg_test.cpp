@@ -80,6 +80,8 @@ std::vector<RoReg> read_only(int tile) {
       {REG_SIZE, uint32_t(cfg.num_x) | uint32_t(cfg.num_y) << 8, "SIZE"},
       {REG_DATELINE, uint32_t(cfg.num_x - 1) | uint32_t(cfg.num_y - 1) << 8, "DATELINE"},
       {REG_CONFIG, config, "CONFIG"},
+      {REG_HARVEST, cfg.harvest_reg(), "HARVEST"},
+      {REG_LOGICAL, cfg.logical_reg(tile), "LOGICAL"},
   };
 }
 
@@ -96,7 +98,7 @@ std::vector<RwReg> read_write(int entries) {
   uint32_t      lo    = uint32_t(addr);
   uint32_t      hi    = uint32_t(addr >> 32);
   std::vector<RwReg> regs = {
-      {REG_IRQ_EN, REG_IRQ_EN_ALL, 0, "IRQ_EN"},
+      {REG_IRQ_EN, REG_IRQ_EN_MASK, REG_IRQ_EN_RESET, "IRQ_EN"},
       {REG_QOS_CTRL, REG_QOS_CTRL_REQ_EN | REG_QOS_CTRL_RSP_EN | REG_QOS_CTRL_THRESH,
        REG_QOS_CTRL_RESET, "QOS_CTRL"},
       {REG_QOS_REQ, REG_QOS_RATE | REG_QOS_DEPTH, REG_QOS_RESET, "QOS_REQ"},
@@ -126,7 +128,7 @@ std::vector<RwReg> read_write(int entries) {
 
 void map_test(int tile, int entries) {
   // Reset values of the registers that the phase start does not read
-  read(tile, REG_ERR_STATUS, 0, "ERR_STATUS");
+  read(tile, REG_ERR_STATUS, env.cfg.status_fixed(), "ERR_STATUS");
   for (const RwReg& reg : read_write(entries))
     if (reg.addr != REG_IRQ_EN) read(tile, reg.addr, reg.reset, reg.name);
 
@@ -144,7 +146,7 @@ void map_test(int tile, int entries) {
     write(tile, reg.addr, reg.reset, reg.name);
     read(tile, reg.addr, reg.reset, reg.name);
   }
-  write(tile, REG_IRQ_EN, REG_IRQ_EN_ALL, "IRQ_EN");
+  write(tile, REG_IRQ_EN, env.cfg.irq_all(), "IRQ_EN");
 
   // Writes to read-only registers are ignored without error
   for (const RoReg& reg : read_only(tile)) {
@@ -153,7 +155,7 @@ void map_test(int tile, int entries) {
   }
 
   // Unmapped and misaligned addresses, which must change nothing
-  std::vector<uint32_t> holes = {0x014, 0x018, 0x01c, 0x034, 0x038, 0x03c, 0x04c, 0x050,
+  std::vector<uint32_t> holes = {0x01c, 0x034, 0x038, 0x03c, 0x04c, 0x050,
                                  0x100, 0x3fc, 0x800, 0xa00, 0xffc, 0x001, 0x002, 0x003,
                                  0x022, 0x041, 0x042, 0x045, 0x403, 0x411};
   for (int n : {0, 7, 15}) {
@@ -166,8 +168,8 @@ void map_test(int tile, int entries) {
   }
   read(tile, REG_QOS_CTRL, REG_QOS_CTRL_RESET, "QOS_CTRL");
   read(tile, REG_QOS_REQ, REG_QOS_RESET, "QOS_REQ");
-  read(tile, REG_IRQ_EN, REG_IRQ_EN_ALL, "IRQ_EN");
-  read(tile, REG_ERR_STATUS, 0, "ERR_STATUS");
+  read(tile, REG_IRQ_EN, env.cfg.irq_all(), "IRQ_EN");
+  read(tile, REG_ERR_STATUS, env.cfg.status_fixed(), "ERR_STATUS");
   read(tile, REG_MC_CTRL(0), 0, "MC_CTRL[0]");
   read(tile, REG_MC_BASE_LO(0), 0, "MC_BASE_LO[0]");
 }
@@ -176,9 +178,12 @@ void map_test(int tile, int entries) {
 // Error capture
 // ----------------------------------------------------------------------------
 
+// Logical tile index, as every test names tiles
 int tile_of(const std::string& token) {
-  if (token == "last") return env.cfg.tiles() - 1;
-  return int(std::stoull(token, nullptr, 0)) % env.cfg.tiles();
+  const Config& cfg = env.cfg;
+  if (token == "last") return cfg.logical_at(cfg.logical_tiles() - 1);
+  if (token == "mid") return cfg.logical_tile(cfg.map_x.span() / 2, cfg.map_y.span() / 2);
+  return cfg.logical_at(int(std::stoull(token, nullptr, 0)) % cfg.logical_tiles());
 }
 
 void error_issue(TestCase& test, const Command& command) {
@@ -198,7 +203,7 @@ void error_issue(TestCase& test, const Command& command) {
 // Status, address and information as the model holds them now
 void capture_reads(int tile) {
   const RefModel::ErrCapture& capture = model.err_capture[tile];
-  read(tile, REG_ERR_STATUS, model.err_status[tile], "ERR_STATUS");
+  read(tile, REG_ERR_STATUS, model.err_status[tile] | env.cfg.status_fixed(), "ERR_STATUS");
   ApbOp& lo = queue(tile, ApbOp::kRead, REG_ERR_ADDR_LO, "ERR_ADDR_LO");
   ApbOp& hi = queue(tile, ApbOp::kRead, REG_ERR_ADDR_HI, "ERR_ADDR_HI");
   lo.data   = uint32_t(capture.addrs[0]);
@@ -244,18 +249,19 @@ void error_check(const Command& command, int tile) {
   write(tile, REG_ERR_INFO, ~capture.infos[0], "ERR_INFO");
   capture_reads(tile);
 
-  // Write one to clear, honouring the strobes
+  // Write one to clear, honouring the strobes. MAP_INVALID stays set.
+  uint32_t fixed = env.cfg.status_fixed();
   write(tile, REG_ERR_STATUS, REG_IRQ_EN_ALL, "ERR_STATUS", 0x0);
-  read(tile, REG_ERR_STATUS, status, "ERR_STATUS");
+  read(tile, REG_ERR_STATUS, status | fixed, "ERR_STATUS");
   write(tile, REG_ERR_STATUS, ~status & REG_IRQ_EN_ALL, "ERR_STATUS");
-  read(tile, REG_ERR_STATUS, status, "ERR_STATUS");
+  read(tile, REG_ERR_STATUS, status | fixed, "ERR_STATUS");
   irq(tile, true);
   write(tile, REG_ERR_STATUS, 0xfffffff0u | status, "ERR_STATUS", 0x1);
-  read(tile, REG_ERR_STATUS, 0, "ERR_STATUS");
+  read(tile, REG_ERR_STATUS, fixed, "ERR_STATUS");
   irq(tile, false);
-  write(tile, REG_IRQ_EN, REG_IRQ_EN_ALL, "IRQ_EN");
-  read(tile, REG_IRQ_EN, REG_IRQ_EN_ALL, "IRQ_EN");
-  irq(tile, false);
+  write(tile, REG_IRQ_EN, env.cfg.irq_all(), "IRQ_EN");
+  read(tile, REG_IRQ_EN, env.cfg.irq_all(), "IRQ_EN");
+  irq(tile, fixed != 0);
 
   env.cover(status & REG_ERR_DECODE ? "err_capture_decode" : "err_capture_resp");
   if ((status & REG_ERR_DECODE) && (status & REG_ERR_RESP)) env.cover("err_capture_both_kinds");
@@ -269,7 +275,8 @@ std::vector<int> tile_list(const Command& command) {
   const auto&      words = command.words;
   for (size_t index = 1; index < words.size(); ++index) {
     if (words[index] == "all") {
-      for (int tile = 0; tile < env.cfg.tiles(); ++tile) tiles.push_back(tile);
+      for (int tile = 0; tile < env.cfg.tiles(); ++tile)
+        if (env.cfg.tile_on(tile)) tiles.push_back(tile);
       continue;
     }
     int tile = tile_of(words[index]);
@@ -303,13 +310,13 @@ void reg_run(TestCase& test, const Command& command) {
     // The capture registers keep their values when ERR_STATUS is cleared
     for (int tile : tile_list(command)) {
       write(tile, REG_ERR_STATUS, REG_IRQ_EN_ALL, "ERR_STATUS");
-      read(tile, REG_ERR_STATUS, 0, "ERR_STATUS");
+      read(tile, REG_ERR_STATUS, env.cfg.status_fixed(), "ERR_STATUS");
       model.err_status[tile] = 0;
     }
   } else if (words.size() >= 2) {
     int entries = words.size() > 2 ? int(std::stoull(words[2], nullptr, 0)) : int(REG_MC_ENTRIES);
     for (int tile = 0; tile < env.cfg.tiles(); ++tile)
-      if (words[1] == "all" || tile_of(words[1]) == tile)
+      if (words[1] == "all" ? env.cfg.tile_on(tile) : tile_of(words[1]) == tile)
         map_test(tile, entries);
   } else {
     env.error("line %d: regs takes TILE|all [ENTRIES]; errcheck, errregs and errclear take TILE...",

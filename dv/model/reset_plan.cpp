@@ -16,9 +16,9 @@ static uint64_t number(const std::string& text) { return std::stoull(text, nullp
 
 int ResetPlan::tile_of(const std::string& token) const {
   const Config& cfg = env.cfg;
-  if (token == "last") return cfg.tiles() - 1;
-  if (token == "mid") return cfg.tile_at(cfg.num_x / 2, cfg.num_y / 2);
-  return int(number(token)) % cfg.tiles();
+  if (token == "last") return cfg.logical_at(cfg.logical_tiles() - 1);
+  if (token == "mid") return cfg.logical_tile(cfg.map_x.span() / 2, cfg.map_y.span() / 2);
+  return cfg.logical_at(int(number(token)) % cfg.logical_tiles());
 }
 
 // ----------------------------------------------------------------------------

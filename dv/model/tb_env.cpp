@@ -30,7 +30,57 @@ static int ring_hops(int from, int to, int size) {
 }
 
 int Config::hops(int a, int b) const {
-  return ring_hops(tile_x(a), tile_x(b), num_x) + ring_hops(tile_y(a), tile_y(b), num_y);
+  return map_x.distance(tile_x(a), tile_x(b)) + map_y.distance(tile_y(a), tile_y(b));
+}
+
+// ----------------------------------------------------------------------------
+// Harvest map
+// ----------------------------------------------------------------------------
+
+void LineMap::decode(int length, uint32_t bits) {
+  size     = length;
+  disabled = bits & ((1u << length) - 1);
+  line     = disabled != 0;
+  count    = 0;
+  start    = 0;
+  int runs = 0;
+  for (int index = 0; index < size; ++index) {
+    bool off      = !enabled(index);
+    bool before   = !enabled((index + size - 1) % size);
+    count += !off;
+    if (!off && before) {
+      if (!runs) start = index;
+      ++runs;
+    }
+  }
+  valid = count > 0 && runs <= 1;
+
+  order.clear();
+  position.assign(size, -1);
+  for (int step = 0; step < size; ++step) {
+    int index = (start + step) % size;
+    if (!enabled(index)) continue;
+    position[index] = int(order.size());
+    order.push_back(index);
+  }
+  // No enabled index leaves nothing to address, so index 0 stands in
+  if (order.empty()) {
+    order.push_back(0);
+    position[0] = 0;
+    count       = 0;
+  }
+}
+
+// Line distance in a line dimension, ring distance otherwise
+int LineMap::distance(int from, int to) const {
+  if (!line) return ring_hops(from, to, size);
+  int low = position[from], high = position[to];
+  return low > high ? low - high : high - low;
+}
+
+void Config::set_map(uint32_t disabled_x, uint32_t disabled_y) {
+  map_x.decode(num_x, disabled_x);
+  map_y.decode(num_y, disabled_y);
 }
 
 uint64_t Config::net_addr(int x, int y, uint64_t local) const {

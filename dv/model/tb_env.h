@@ -34,6 +34,32 @@ const char* resp_name(int resp);
 const char* burst_name(int burst);
 
 // ----------------------------------------------------------------------------
+// Disabled indices of one dimension
+// ----------------------------------------------------------------------------
+
+// A dimension with a disabled run is a line of its enabled indices in ring
+// order from start. Tests address the enabled tiles by logical index, which
+// order translates to physical. An invalid map still orders its enabled
+// indices, so that tests can name its tiles, but the design decodes no
+// network address on it.
+struct LineMap {
+  int              size     = 1;
+  uint32_t         disabled = 0;
+  bool             valid    = true;
+  bool             line     = false;
+  int              start    = 0;
+  int              count    = 1;
+  std::vector<int> order;
+  std::vector<int> position;
+
+  void decode(int length, uint32_t bits);
+  bool enabled(int index) const { return !(disabled >> index & 1); }
+  int  span() const { return int(order.size()); }
+  int  physical(int logical) const { return order[((logical % span()) + span()) % span()]; }
+  int  distance(int from, int to) const;
+};
+
+// ----------------------------------------------------------------------------
 // Design configuration, as elaborated
 // ----------------------------------------------------------------------------
 
@@ -68,6 +94,37 @@ struct Config {
     return ((y % num_y + num_y) % num_y) * num_x + ((x % num_x + num_x) % num_x);
   }
   int hops(int a, int b) const;
+
+  // Harvest map, set by the test before the first reset ends
+  LineMap map_x;
+  LineMap map_y;
+  bool    harvested = false;
+
+  void set_map(uint32_t disabled_x, uint32_t disabled_y);
+  bool map_valid() const { return map_x.valid && map_y.valid; }
+  bool tile_on(int tile) const {
+    return map_x.enabled(tile_x(tile)) && map_y.enabled(tile_y(tile));
+  }
+  int  enabled_tiles() const { return map_x.count * map_y.count; }
+  int  logical_x(int tile) const { return map_x.position[tile_x(tile)]; }
+  int  logical_y(int tile) const { return map_y.position[tile_y(tile)]; }
+  int  logical_tile(int x, int y) const { return tile_at(map_x.physical(x), map_y.physical(y)); }
+  int  logical_tiles() const { return map_x.span() * map_y.span(); }
+  int  logical_at(int index) const {
+    return logical_tile(index % map_x.span(), index / map_x.span() % map_y.span());
+  }
+  uint32_t harvest_reg() const { return map_x.disabled | map_y.disabled << 16; }
+  uint32_t logical_reg(int tile) const {
+    if (!map_valid()) return 0;
+    return uint32_t(logical_x(tile)) | uint32_t(logical_y(tile)) << 8 |
+           uint32_t(map_x.count) << 16 | uint32_t(map_y.count) << 24;
+  }
+  uint32_t status_fixed() const { return map_valid() ? 0 : 0x10u; }
+  uint32_t irq_all() const { return harvested ? 0x1Fu : 0xFu; }
+  uint64_t tile_addr(int tile, uint64_t local) const {
+    return net_addr(logical_x(tile), logical_y(tile), local);
+  }
+
   uint64_t addr_mask() const {
     return axi_addr_width >= 64 ? ~0ull : ((1ull << axi_addr_width) - 1);
   }

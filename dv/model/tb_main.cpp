@@ -144,6 +144,7 @@ void tb_init(int num_x, int num_y, int flit_width, int vc_adaptive, int vc_escap
   cfg.targ_outstanding = targ_outstanding;
   cfg.net_base         = uint64_t(net_base);
   cfg.tile_sync        = tile_sync != 0;
+  cfg.set_map(0, 0);
   env.configured       = true;
 }
 
@@ -319,9 +320,38 @@ void tb_tile_step(int tile, svBit rst_n, svBit aw_ready, svBit w_ready, svBit ar
 
 namespace {
 
+// A disabled tile answers every access at once with PSLVERR and holds irq_o
+// low. The testbench checks the read data of its port on every edge.
+void queue_disabled_checks(int tile) {
+  auto& ops = bench.apbs[tile]->ops;
+  for (uint32_t addr : {0x000u, 0x004u, 0x014u, 0x018u, 0x020u}) {
+    ApbOp read;
+    read.addr       = addr;
+    read.expect_err = true;
+    read.name       = "disabled tile";
+    ops.push_back(read);
+  }
+  ApbOp write;
+  write.kind       = ApbOp::kWrite;
+  write.addr       = 0x030;
+  write.data       = 0x1F;
+  write.expect_err = true;
+  write.name       = "disabled tile";
+  ops.push_back(write);
+  ApbOp irq;
+  irq.kind = ApbOp::kIrq;
+  irq.data = 0;
+  irq.name = "irq";
+  ops.push_back(irq);
+}
+
 void queue_register_checks(int tile) {
   const Config& cfg  = env.cfg;
   auto&         ops  = bench.apbs[tile]->ops;
+  if (!cfg.tile_on(tile)) {
+    queue_disabled_checks(tile);
+    return;
+  }
   int           flit = cfg.flit_width == 128 ? 0 : cfg.flit_width == 256 ? 1 : 2;
   uint32_t      config = uint32_t(flit) | uint32_t(cfg.vc_adaptive) << 2 |
                     uint32_t(cfg.vc_escape) << 4 | uint32_t(cfg.vc_mcast) << 6 |
@@ -346,6 +376,37 @@ void queue_register_checks(int tile) {
   read(0x048, 0x00200100u, "QOS_RSP");
   read(0x410, 0, "MC_CTRL[0]");
 
+  // Harvest registers, and MAP_INVALID with its interrupt enabled from reset
+  uint32_t irq_enable = 0xF;
+  if (cfg.harvested) {
+    irq_enable = 0x1F;
+    ApbOp reset;
+    reset.addr = 0x030;
+    reset.data = 0x10;
+    reset.mask = 0x10;
+    reset.name = "IRQ_EN reset";
+    ops.push_back(reset);
+    read(0x014, cfg.harvest_reg(), "HARVEST");
+    read(0x018, cfg.logical_reg(tile), "LOGICAL");
+    ApbOp clear;
+    clear.kind = ApbOp::kWrite;
+    clear.addr = 0x020;
+    clear.data = 0x10;
+    clear.name = "ERR_STATUS";
+    ops.push_back(clear);
+    ApbOp status;
+    status.addr = 0x020;
+    status.data = cfg.status_fixed();
+    status.mask = 0x10;
+    status.name = "ERR_STATUS";
+    ops.push_back(status);
+    ApbOp irq;
+    irq.kind = ApbOp::kIrq;
+    irq.data = !cfg.map_valid();
+    irq.name = "irq";
+    ops.push_back(irq);
+  }
+
   ApbOp unmapped;
   unmapped.addr       = 0xFFC;
   unmapped.expect_err = true;
@@ -355,19 +416,24 @@ void queue_register_checks(int tile) {
   ApbOp enable;
   enable.kind = ApbOp::kWrite;
   enable.addr = 0x030;
-  enable.data = 0xF;
+  enable.data = irq_enable;
   enable.name = "IRQ_EN";
   ops.push_back(enable);
-  read(0x030, 0xF, "IRQ_EN");
+  read(0x030, irq_enable, "IRQ_EN");
 }
 
 void queue_error_checks(int tile) {
+  const Config& cfg = env.cfg;
+  if (!cfg.tile_on(tile)) {
+    queue_disabled_checks(tile);
+    return;
+  }
   auto&    ops    = bench.apbs[tile]->ops;
-  uint32_t status = model.err_status[tile];
+  uint32_t status = model.err_status[tile] | cfg.status_fixed();
   ApbOp    read;
   read.addr = 0x020;
   read.data = status;
-  read.mask = 0xF;
+  read.mask = cfg.harvested ? 0x1F : 0xF;
   read.name = "ERR_STATUS";
   ops.push_back(read);
   ApbOp irq;
@@ -472,9 +538,9 @@ void report_run(const Throughput& run) {
   uint64_t packets = run.count_at_end - run.count_at_start;
   uint64_t window  = run.window_end - run.warm_end;
   if (run.pattern == "broadcast") {
-    // Every broadcast leaves one packet at each tile, the source included,
-    // and each of those returns one write ack to the source
-    double broadcasts = double(packets) / double(cfg.tiles());
+    // Every broadcast leaves one packet at each enabled tile, the source
+    // included, and each of those returns one write ack to the source
+    double broadcasts = double(packets) / double(cfg.enabled_tiles());
     double acks       = double(run.ejected_at_end - run.ejected_at_start);
     env.note("");
     env.note("make perf : sustained 256-byte broadcasts, %dx%d, %d sources (figure only)",
@@ -485,15 +551,27 @@ void report_run(const Throughput& run) {
              (unsigned long long)window, broadcasts,
              1000.0 * broadcasts / run.senders / double(window),
              broadcasts * cfg.max_pkt() / run.senders / double(window),
-             double(packets) * cfg.max_pkt() / double(cfg.tiles()) / double(window));
+             double(packets) * cfg.max_pkt() / double(cfg.enabled_tiles()) / double(window));
     env.note("  %-29s %-18s %s", "write acks at the sources", "per source per c",
              "acknowledged per source per kc");
     env.note("  %-29.0f %-18.3f %.2f", acks, acks / run.senders / double(window),
-             1000.0 * acks / cfg.tiles() / run.senders / double(window));
+             1000.0 * acks / cfg.enabled_tiles() / run.senders / double(window));
     return;
   }
-  double rate   = double(packets) * cfg.max_pkt() / double(cfg.tiles()) / double(window);
+  double rate   = double(packets) * cfg.max_pkt() / double(cfg.enabled_tiles()) / double(window);
   double target = run.pattern == "transpose" ? 0.45 : 0.6;
+
+  // The targets hold for the full torus only, so a harvested die gives a figure
+  if (cfg.enabled_tiles() != cfg.tiles()) {
+    env.note("");
+    env.note("make perf : accepted throughput, %dx%d with %d enabled tiles, 256-byte writes, "
+             "pattern %s (figure only)",
+             cfg.num_x, cfg.num_y, cfg.enabled_tiles(), run.pattern.c_str());
+    env.note("  %-10s %-8s %-9s %s", "senders", "window", "packets", "flits/tile/c");
+    env.note("  %-10d %-8llu %-9llu %.3f", run.senders, (unsigned long long)window,
+             (unsigned long long)packets, rate);
+    return;
+  }
   env.note("");
   env.note("make perf : accepted throughput, %dx%d, 256-byte writes, pattern %s", cfg.num_x,
            cfg.num_y, run.pattern.c_str());
@@ -554,6 +632,8 @@ int main(int argc, char** argv) {
   top->rst_tile_ni = 1;
   top->strict_reset_i = 0;
   top->stall_window_i = 0;
+  top->disabled_x_i   = 0;
+  top->disabled_y_i   = 0;
   top->eval();
   drive_tile_resets(top->rst_tiles_ni, reset_plan, env.cfg.tiles());
   top->eval();
@@ -574,6 +654,11 @@ int main(int argc, char** argv) {
   mcast.init();
   env.test_name = test_path;
   if (!test.load(test_path)) return 1;
+
+  // Straps are static, so they are set before the first reset is asserted
+  top->disabled_x_i = test.disabled_x;
+  top->disabled_y_i = test.disabled_y;
+  top->eval();
   env.test_name = test.name;
   env.seed      = test.seed;
   if (const char* seed = context->commandArgsPlusMatch("seed=")) {
@@ -603,6 +688,10 @@ int main(int argc, char** argv) {
            test.name.c_str(), cfg.num_x, cfg.num_y, cfg.flit_width, cfg.axi_data_width,
            cfg.vc_adaptive, cfg.vc_escape, cfg.vc_mcast, cfg.buf_packets, cfg.link_stages,
            int(cfg.tile_sync), (unsigned long long)(2 * tile_half), (unsigned long long)env.seed);
+  if (cfg.harvested)
+    env.note("MAP    disabled columns 0x%x rows 0x%x, %s, %d by %d enabled tiles",
+             cfg.map_x.disabled, cfg.map_y.disabled, cfg.map_valid() ? "valid" : "invalid",
+             cfg.map_x.count, cfg.map_y.count);
 
   top->strict_reset_i = test.strict_reset;
 

@@ -35,6 +35,21 @@ static int resp_code(const std::string& text) {
   return kOkay;
 }
 
+// Index list such as 2, 3-4, 1,5, none or all, as a bitmap of size bits
+static uint32_t index_bits(const std::string& text, int size) {
+  uint32_t bits = 0;
+  if (text == "none") return 0;
+  if (text == "all") return (1u << size) - 1;
+  std::stringstream list(text);
+  for (std::string item; std::getline(list, item, ',');) {
+    size_t dash = item.find('-');
+    int    low  = int(number(item.substr(0, dash)));
+    int    high = dash == std::string::npos ? low : int(number(item.substr(dash + 1)));
+    for (int index = low; index <= high; ++index) bits |= 1u << (index % size);
+  }
+  return bits;
+}
+
 static int burst_code(const std::string& text) {
   if (text == "fixed") return kFixed;
   if (text == "wrap") return kWrap;
@@ -92,6 +107,16 @@ bool TestCase::parse_line(const std::vector<std::string>& words, int line) {
     open_time = true;
   } else if (verb == "tile_period" && words.size() == 2) {
     tile_period_ps = number(words[1]);
+  } else if (verb == "harvest" && words.size() >= 2) {
+    // harvest x=LIST y=LIST, before any command that names a tile
+    for (size_t index = 1; index < words.size(); ++index) {
+      const std::string& word = words[index];
+      if (word.size() < 3 || word[1] != '=' || (word[0] != 'x' && word[0] != 'y')) return false;
+      if (word[0] == 'x') disabled_x = index_bits(word.substr(2), env.cfg.num_x);
+      if (word[0] == 'y') disabled_y = index_bits(word.substr(2), env.cfg.num_y);
+    }
+    env.cfg.harvested = true;
+    env.cfg.set_map(disabled_x, disabled_y);
   } else if (verb == "known_miss" && words.size() == 2) {
     known_miss.push_back(words[1]);
   } else if (reg_verb(verb) || qos_verb(verb)) {
@@ -161,15 +186,15 @@ void TestCase::apply_knobs() {
         sram->latency_max = int(number(words[2]));
       }
     } else if (verb == "tile_latency") {
-      AxiSram& sram    = *bench.srams[dest_tile(words[1], 0)];
+      AxiSram& sram    = *bench.srams[dest_tile(words[1], source_tile("0"))];
       sram.latency_min = int(number(words[2]));
       sram.latency_max = int(number(words[3]));
     } else if (verb == "never_accept") {
-      bench.srams[dest_tile(words[1], 0)]->never_accept = true;
+      bench.srams[dest_tile(words[1], source_tile("0"))]->never_accept = true;
     } else if (verb == "targ_hold") {
-      bench.srams[dest_tile(words[1], 0)]->hold_until = number(words[2]);
+      bench.srams[dest_tile(words[1], source_tile("0"))]->hold_until = number(words[2]);
     } else if (verb == "error") {
-      model.error_ranges[dest_tile(words[1], 0)].push_back(
+      model.error_ranges[dest_tile(words[1], source_tile("0"))].push_back(
           RefModel::ErrorRange{number(words[2]), number(words[3]), resp_code(words[4])});
     }
   }
@@ -179,23 +204,25 @@ void TestCase::apply_knobs() {
 // Tiles and addresses named in a test
 // ----------------------------------------------------------------------------
 
+// Tiles are named on the logical grid of the enabled tiles and returned as
+// physical indices. Without a harvest map both are the same.
 int TestCase::source_tile(const std::string& token) const {
   const Config& cfg = env.cfg;
-  if (token == "last") return cfg.tiles() - 1;
-  if (token == "mid") return cfg.tile_at(cfg.num_x / 2, cfg.num_y / 2);
-  return int(number(token)) % cfg.tiles();
+  if (token == "last") return cfg.logical_at(cfg.logical_tiles() - 1);
+  if (token == "mid") return cfg.logical_tile(cfg.map_x.span() / 2, cfg.map_y.span() / 2);
+  return cfg.logical_at(int(number(token)) % cfg.logical_tiles());
 }
 
 int TestCase::dest_tile(const std::string& token, int src) const {
   const Config& cfg = env.cfg;
-  int           x   = cfg.tile_x(src);
-  int           y   = cfg.tile_y(src);
+  int           x   = cfg.logical_x(src);
+  int           y   = cfg.logical_y(src);
   if (token == "self") return src;
-  if (token == "east") return cfg.tile_at(x + 1, y);
-  if (token == "west") return cfg.tile_at(x - 1, y);
-  if (token == "north") return cfg.tile_at(x, y + 1);
-  if (token == "south") return cfg.tile_at(x, y - 1);
-  if (token == "far") return cfg.tile_at(x + cfg.num_x / 2, y + cfg.num_y / 2);
+  if (token == "east") return cfg.logical_tile(x + 1, y);
+  if (token == "west") return cfg.logical_tile(x - 1, y);
+  if (token == "north") return cfg.logical_tile(x, y + 1);
+  if (token == "south") return cfg.logical_tile(x, y - 1);
+  if (token == "far") return cfg.logical_tile(x + cfg.map_x.span() / 2, y + cfg.map_y.span() / 2);
   return source_tile(token);
 }
 
@@ -208,22 +235,21 @@ uint64_t TestCase::dest_addr(const std::string& token, int src, uint64_t local) 
     int    y     = int(number(token.substr(comma + 1)));
     return cfg.net_addr(x, y, local);
   }
-  int tile = dest_tile(token, src);
-  return cfg.net_addr(cfg.tile_x(tile), cfg.tile_y(tile), local);
+  return cfg.tile_addr(dest_tile(token, src), local);
 }
 
 int TestCase::pattern_dest(const std::string& pattern, int src) {
   const Config& cfg = env.cfg;
-  int           x   = cfg.tile_x(src);
-  int           y   = cfg.tile_y(src);
-  if (pattern == "transpose") return cfg.tile_at(y % cfg.num_x, x % cfg.num_y);
+  int           x   = cfg.logical_x(src);
+  int           y   = cfg.logical_y(src);
+  if (pattern == "transpose") return cfg.logical_tile(y % cfg.map_x.span(), x % cfg.map_y.span());
   if (pattern == "hotspot" && env.chance(50)) return source_tile("mid");
   if (pattern == "neighbour") {
     static const char* sides[] = {"east", "west", "north", "south"};
     return dest_tile(sides[env.rand_below(4)], src);
   }
   if (pattern == "self") return src;
-  return int(env.rand_below(uint64_t(cfg.tiles())));
+  return cfg.logical_at(int(env.rand_below(uint64_t(cfg.logical_tiles()))));
 }
 
 // ----------------------------------------------------------------------------
@@ -330,7 +356,7 @@ TxnPtr TestCase::random_txn(int src, int dst, const std::string& kind) {
     int room = int((4096 - (offset & ~(bytes - 1))) / bytes);
     len      = std::min(len, room - 1);
   }
-  uint64_t addr = cfg.net_addr(cfg.tile_x(dst), cfg.tile_y(dst), page + offset);
+  uint64_t addr = cfg.tile_addr(dst, page + offset);
   return make_txn(src, write, addr, len, size, burst, id, strobes, int(env.rand_below(8)),
                   int(env.rand_below(16)), 0, int(env.rand_below(16)));
 }
@@ -360,7 +386,8 @@ void TestCase::directed(const Command& command, bool write) {
   }
   std::vector<int> sources;
   if (words[1] == "all") {
-    for (int tile = 0; tile < env.cfg.tiles(); ++tile) sources.push_back(tile);
+    for (int tile = 0; tile < env.cfg.tiles(); ++tile)
+      if (env.cfg.tile_on(tile)) sources.push_back(tile);
   } else {
     sources.push_back(source_tile(words[1]));
   }
@@ -454,7 +481,8 @@ void TestCase::run_group(const std::vector<Command>& group) {
       qos_run(*this, command);
     } else if (verb == "wait") {
       if (words[1] == "all") {
-        for (int tile = 0; tile < cfg.tiles(); ++tile) push_wait(tile);
+        for (int tile = 0; tile < cfg.tiles(); ++tile)
+          if (cfg.tile_on(tile)) push_wait(tile);
       } else {
         push_wait(source_tile(words[1]));
       }
@@ -465,15 +493,17 @@ void TestCase::run_group(const std::vector<Command>& group) {
       bench.managers[source_tile(words[1])]->pending.push_back(item);
     } else if (verb == "random") {
       for (int src = 0; src < cfg.tiles(); ++src)
-        for (uint64_t count = 0; count < number(words[2]); ++count)
+        if (cfg.tile_on(src))
+          for (uint64_t count = 0; count < number(words[2]); ++count)
           push(src, random_txn(src, pattern_dest(words[1], src), words[3]));
     } else if (verb == "pairs") {
       for (int src = 0; src < cfg.tiles(); ++src) {
+        if (!cfg.tile_on(src)) continue;
         int index = 0;
         for (const char* side : {"self", "east", "west", "north", "south", "far"}) {
           int      dst   = dest_tile(side, src);
           uint64_t local = 0x1000 + 0x100 * uint64_t(src) + 0x40 * uint64_t(index++);
-          uint64_t addr  = cfg.net_addr(cfg.tile_x(dst), cfg.tile_y(dst), local);
+          uint64_t addr  = cfg.tile_addr(dst, local);
           uint32_t id    = uint32_t(index % ids);
           push(src, make_txn(src, true, addr, 0, cfg.max_size(), kIncr, id, "full", 0, 0, 0, 0));
           push(src, make_txn(src, false, addr, 0, cfg.max_size(), kIncr, id, "full", 0, 0, 0, 0));
@@ -489,7 +519,8 @@ void TestCase::run_group(const std::vector<Command>& group) {
       int src     = source_tile(words[1]);
       latency_run = true;
       for (int dst = 0; dst < cfg.tiles(); ++dst) {
-        uint64_t addr = cfg.net_addr(cfg.tile_x(dst), cfg.tile_y(dst), 0x400);
+        if (!cfg.tile_on(dst)) continue;
+        uint64_t addr = cfg.tile_addr(dst, 0x400);
         for (bool write : {false, true}) {
           TxnPtr txn   = make_txn(src, write, addr, 0, cfg.max_size(), kIncr, 0, "full", 0, 0, 0, 0);
           txn->measure = true;
@@ -497,7 +528,7 @@ void TestCase::run_group(const std::vector<Command>& group) {
           push_wait(src);
         }
         if (words.size() > 2 && words[2] == "full") {
-          uint64_t block = cfg.net_addr(cfg.tile_x(dst), cfg.tile_y(dst), 0x800);
+          uint64_t block = cfg.tile_addr(dst, 0x800);
           int      len   = 256 / cfg.data_bytes() - 1;
           TxnPtr txn = make_txn(src, true, block, len, cfg.max_size(), kIncr, 0, "full", 0, 0, 0, 0);
           txn->measure = true;
@@ -536,6 +567,7 @@ void TestCase::run_group(const std::vector<Command>& group) {
         continue;
       }
       for (int src = 0; src < cfg.tiles(); ++src) {
+        if (!cfg.tile_on(src)) continue;
         int dst = pattern_dest(run.pattern, src);
         if (run.pattern == "transpose" && dst == src) continue;
         run.senders++;

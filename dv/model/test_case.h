@@ -87,6 +87,8 @@ class TestCase {
   bool                                          open_time    = false;
   uint64_t                                      tile_period_ps = 0;
   std::vector<std::string>                      known_miss;
+  uint32_t                                      disabled_x = 0;
+  uint32_t                                      disabled_y = 0;
 
  private:
   bool     parse_line(const std::vector<std::string>& words, int line);

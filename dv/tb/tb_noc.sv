@@ -57,6 +57,8 @@ module tb_noc (
     input logic                           rst_noc_ni,
     input logic                           rst_tile_ni,
     input logic [`TB_NUM_X*`TB_NUM_Y-1:0] rst_tiles_ni,
+    input logic [          `TB_NUM_X-1:0] disabled_x_i,
+    input logic [          `TB_NUM_Y-1:0] disabled_y_i,
     input logic                           strict_reset_i,
     input logic                           stall_window_i
 );
@@ -137,10 +139,8 @@ module tb_noc (
       .rst_noc_ni (rst_noc_ni),
       .clk_tile_i (clk_tile),
       .rst_tile_ni(rst_tile_n),
-`ifndef TB_GATE_TILE
-      .disabled_x_i('0),
-      .disabled_y_i('0),
-`endif
+      .disabled_x_i(disabled_x_i),
+      .disabled_y_i(disabled_y_i),
       .ini_req_i  (ini_req),
       .ini_resp_o (ini_resp),
       .targ_req_o (targ_req),
@@ -155,6 +155,13 @@ module tb_noc (
             Cfg.buf_packets, Cfg.link_stages, Cfg.axi_data_width, Cfg.axi_id_width,
             Cfg.axi_addr_width, Cfg.local_addr_width, Cfg.targ_outstanding, Cfg.net_base,
             32'(Cfg.tile_sync));
+  end
+
+  // A tile is disabled when its column or its row is
+  logic [NumTiles-1:0] tile_on;
+
+  for (genvar i = 0; i < NumTiles; i++) begin : g_tile_on
+    assign tile_on[i] = !disabled_x_i[i%Cfg.num_x] && !disabled_y_i[i/Cfg.num_x];
   end
 
   // --------------------------------------------------------------------------
@@ -475,8 +482,114 @@ module tb_noc (
         .ready_i  (1'b0),
         .payload_i(1'b0),
         .strict_i (strict_reset_i),
-        .closed_i (apb_resp[i].pready)
+        .closed_i (apb_resp[i].pready && tile_on[i])
     );
+  end
+
+  // --------------------------------------------------------------------------
+  // Disabled tiles
+  // --------------------------------------------------------------------------
+
+  logic harvest_forced;
+
+  // The straps are set before the first reset is asserted, and the raw
+  // outputs of a disabled tile are random from then on
+  initial begin
+    harvest_forced = 1'b0;
+    wait (rst_noc_ni === 1'b0);
+    harvest_forced = 1'b1;
+  end
+
+`ifndef TB_GATE_TILE
+  localparam int unsigned FlitsBits = $bits(flit_t) * (WnNumPorts - 1);
+  localparam int unsigned CreditsBits = $bits(wn_credit_t) * (WnNumPorts - 1);
+  localparam int unsigned IniBits = $bits(ini_resp_t);
+  localparam int unsigned TargBits = $bits(targ_req_t);
+  localparam int unsigned ApbBits = $bits(apb_resp_t);
+  localparam int unsigned LinkBits = 2 * (FlitsBits + CreditsBits);
+  localparam int unsigned NoiseBits = IniBits + TargBits + ApbBits + 1 + LinkBits;
+  localparam int unsigned NoiseWords = (NoiseBits + 31) / 32;
+
+  // Slices of the random word of each tile
+  localparam int unsigned AtTarg = IniBits;
+  localparam int unsigned AtApb = AtTarg + TargBits;
+  localparam int unsigned AtIrq = AtApb + ApbBits;
+  localparam int unsigned AtReqFlit = AtIrq + 1;
+  localparam int unsigned AtReqCredit = AtReqFlit + FlitsBits;
+  localparam int unsigned AtRspFlit = AtReqCredit + CreditsBits;
+  localparam int unsigned AtRspCredit = AtRspFlit + FlitsBits;
+
+  for (genvar i = 0; i < NumTiles; i++) begin : g_harvest
+    logic [NoiseWords*32-1:0] noise_q;
+
+    always @(posedge clk_noc_i) begin
+      if (!tile_on[i]) begin
+        for (int word = 0; word < NoiseWords; word++) noise_q[word*32+:32] <= $urandom;
+      end
+    end
+
+    initial begin
+      wait (harvest_forced);
+      if (!tile_on[i]) begin
+        force u_dut.g_tile[i].raw_ini_resp = noise_q[0+:IniBits];
+        force u_dut.g_tile[i].raw_targ_req = noise_q[AtTarg+:TargBits];
+        force u_dut.g_tile[i].raw_apb_resp = noise_q[AtApb+:ApbBits];
+        force u_dut.g_tile[i].raw_irq = noise_q[AtIrq];
+        force u_dut.req_out_flit[i] = noise_q[AtReqFlit+:FlitsBits];
+        force u_dut.req_in_credit[i] = noise_q[AtReqCredit+:CreditsBits];
+        force u_dut.rsp_out_flit[i] = noise_q[AtRspFlit+:FlitsBits];
+        force u_dut.rsp_in_credit[i] = noise_q[AtRspCredit+:CreditsBits];
+      end
+    end
+
+    // Ports of a disabled tile: AXI idle, irq low, APB answered at once with PSLVERR
+    always @(posedge clk_noc_i) begin
+      if (harvest_forced && !tile_on[i]) begin
+        if (ini_resp[i] != '0 || targ_req[i] != '0 || irq[i])
+          tb_check_fail($sformatf("tile %0d is disabled, but its AXI ports or irq_o are active",
+                                  i));
+        if (!apb_resp[i].pready || !apb_resp[i].pslverr || apb_resp[i].prdata != '0)
+          tb_check_fail($sformatf(
+                        "tile %0d is disabled, but its APB port gives pready %0d pslverr %0d %s%0h",
+                        i, apb_resp[i].pready, apb_resp[i].pslverr, "prdata 0x",
+                        apb_resp[i].prdata));
+      end
+    end
+  end
+`endif
+
+  // Nothing of a disabled neighbour reaches a router input register or a
+  // link's credit input
+  for (genvar i = 0; i < NumTiles; i++) begin : g_isolation
+    localparam int unsigned X = i % Cfg.num_x;
+    localparam int unsigned Y = i / Cfg.num_x;
+    localparam int unsigned East = Y * Cfg.num_x + (X + 1) % Cfg.num_x;
+    localparam int unsigned West = Y * Cfg.num_x + (X + Cfg.num_x - 1) % Cfg.num_x;
+    localparam int unsigned North = ((Y + 1) % Cfg.num_y) * Cfg.num_x + X;
+    localparam int unsigned South = ((Y + Cfg.num_y - 1) % Cfg.num_y) * Cfg.num_x + X;
+
+    for (genvar p = 1; p <= 4; p++) begin : g_port
+      localparam int unsigned Peer = p == 1 ? East : p == 2 ? West : p == 3 ? North : South;
+
+      if ((p <= 2) ? Cfg.num_x > 1 : Cfg.num_y > 1) begin : g_used
+        always @(posedge clk_noc_i) begin
+          if (harvest_forced && tile_on[i] && !tile_on[Peer]) begin
+            if (u_dut.g_tile[i].u_tile.u_req_router.in_flit_i[p].valid)
+              tb_check_fail($sformatf("tile %0d request router: flit on input %0d from tile %0d",
+                                      i, p, Peer));
+            if (u_dut.g_tile[i].u_tile.u_rsp_router.in_flit_i[p].valid)
+              tb_check_fail($sformatf("tile %0d response router: flit on input %0d from tile %0d",
+                                      i, p, Peer));
+            if (u_dut.g_tile[i].u_tile.g_req_link[p].u_link.credit_i != '0)
+              tb_check_fail($sformatf("tile %0d request link %0d: credit from disabled tile %0d",
+                                      i, p, Peer));
+            if (u_dut.g_tile[i].u_tile.g_rsp_link[p].u_link.credit_i != '0)
+              tb_check_fail($sformatf("tile %0d response link %0d: credit from disabled tile %0d",
+                                      i, p, Peer));
+          end
+        end
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -491,7 +604,7 @@ module tb_noc (
       .Where   (`"NET link DIR`") \
   ) u_``NET``_link_``DIR ( \
       .clk_i   (clk_noc_i), \
-      .rst_ni  (rst_noc_ni), \
+      .rst_ni  (rst_noc_ni && tile_on[i] && tile_on[PEER]), \
       .term_a_i(u_dut.g_tile[i].u_tile.u_``NET``_router.out_credits_o[DIR]), \
       .term_b_i(u_dut.g_tile[i].u_tile.g_``NET``_link[DIR].u_link.flits_in_flight_o), \
       .term_c_i(u_dut.g_tile[i].u_tile.g_``NET``_link[DIR].u_link.credits_in_flight_o), \
@@ -505,7 +618,7 @@ module tb_noc (
       .Where   (`"NET injection`") \
   ) u_``NET``_inj ( \
       .clk_i   (clk_noc_i), \
-      .rst_ni  (rst_noc_ni), \
+      .rst_ni  (rst_noc_ni && tile_on[i]), \
       .term_a_i(u_dut.g_tile[i].u_tile.u_cdc.NET``_inj_credits_o), \
       .term_b_i(u_dut.g_tile[i].u_tile.u_``NET``_router.in_occupancy_o[0]), \
       .term_c_i(WnCntBits'(u_dut.g_tile[i].u_tile.u_``NET``_router.in_credit_o[0].valid)), \
@@ -517,7 +630,7 @@ module tb_noc (
       .Where   (`"NET ejection`") \
   ) u_``NET``_ej ( \
       .clk_i   (clk_noc_i), \
-      .rst_ni  (rst_noc_ni), \
+      .rst_ni  (rst_noc_ni && tile_on[i]), \
       .term_a_i(u_dut.g_tile[i].u_tile.u_``NET``_router.out_credits_o[0]), \
       .term_b_i(WnCntBits'(u_dut.g_tile[i].u_tile.u_``NET``_router.out_flit_o[0].valid)), \
       .term_c_i(u_dut.g_tile[i].u_tile.u_cdc.NET``_ej_occupancy_o), \
@@ -541,7 +654,7 @@ module tb_noc (
         .Net (0)
     ) u_req_count (
         .clk_i      (clk_noc_i),
-        .rst_ni     (rst_noc_ni),
+        .rst_ni     (rst_noc_ni && tile_on[i]),
         .occupancy_i(u_dut.g_tile[i].u_tile.u_req_router.in_occupancy_o[0]),
         .credit_i   (u_dut.g_tile[i].u_tile.u_req_router.in_credit_o[0].valid)
     );
@@ -551,7 +664,7 @@ module tb_noc (
         .Net (1)
     ) u_rsp_count (
         .clk_i      (clk_noc_i),
-        .rst_ni     (rst_noc_ni),
+        .rst_ni     (rst_noc_ni && tile_on[i]),
         .occupancy_i(u_dut.g_tile[i].u_tile.u_rsp_router.in_occupancy_o[0]),
         .credit_i   (u_dut.g_tile[i].u_tile.u_rsp_router.in_credit_o[0].valid)
     );
@@ -587,7 +700,7 @@ module tb_noc (
     assign hdr  = hdr_of(flit.data[WnHdrBits-1:0]);
 
     always @(posedge clk_noc_i) begin
-      if (rst_noc_ni && flit.valid && flit.head) tb_rsp_epoch(i, 32'(hdr.tag.epoch));
+      if (rst_noc_ni && tile_on[i] && flit.valid && flit.head) tb_rsp_epoch(i, 32'(hdr.tag.epoch));
     end
   end
 
@@ -604,7 +717,7 @@ module tb_noc (
             .flit_t(flit_t)
         ) u_monitor (
             .clk_i (clk_noc_i),
-            .rst_ni(rst_noc_ni),
+            .rst_ni(rst_noc_ni && tile_on[i]),
             .flit_i(u_dut.g_tile[i].u_tile.req_out_flit_o[d])
         );
       end

@@ -1,0 +1,16 @@
+# ============================================================================
+# tests_harvest.mk : disabled rows and columns on the existing builds
+# ============================================================================
+
+TOP_TESTS_8x8 += harvest_unicast harvest_mcast harvest_reset
+TOP_TESTS_4x4 += harvest_hole harvest_rows harvest_invalid
+TOP_TESTS_3x5 += harvest_narrow
+TOP_TESTS_1x7 += harvest_line harvest_all_off
+TOP_TESTS_2x2 += harvest_all_off
+
+# Zero-load latency and broadcast link counts on the throughput build are
+# checked, and its uniform throughput is a figure only
+HARVEST_PERF := $(foreach test,perf_harvest_latency perf_harvest_broadcast perf_harvest_uniform, \
+                  $(TOP_DIR)/$(PERF_CONFIG)/$(test).result)
+
+test-top: $(HARVEST_PERF)
