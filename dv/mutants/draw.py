@@ -191,6 +191,44 @@ def shuffle(items, count):
     return result.stdout.splitlines()
 
 
+def read_line_list(text):
+    """Candidate lines given as path:line or path:first-last, one a line."""
+    allowed = set()
+    for entry in text.splitlines():
+        entry = entry.split("#")[0].strip()
+        if not entry:
+            continue
+        match = re.fullmatch(r"(\S+):(\d+)(?:-(\d+))?", entry)
+        if not match:
+            sys.exit(f"draw.py: bad candidate line {entry}")
+        first = int(match.group(2))
+        last = int(match.group(3) or first)
+        for number in range(first, last + 1):
+            allowed.add((match.group(1), number))
+    return allowed
+
+
+def changed_lines(root, base):
+    """Lines of rtl/ that were added or changed since the commit base."""
+    diff = subprocess.run(
+        ["git", "diff", "-U0", "--no-color", base, "--", "rtl"],
+        cwd=root, capture_output=True, text=True, check=True,
+    ).stdout
+    entries = []
+    path = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+            continue
+        match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if match and path:
+            first = int(match.group(1))
+            count = int(match.group(2) if match.group(2) is not None else 1)
+            if count:
+                entries.append(f"{path}:{first}-{first + count - 1}")
+    return read_line_list("\n".join(entries))
+
+
 def parse_unit(spec):
     """Unit name and its inclusive line ranges, none for the whole file."""
     unit, _, text = spec.partition(":")
@@ -233,6 +271,10 @@ def main():
     parser.add_argument("--table", default=str(TABLE))
     parser.add_argument("--test", default="test-{short}",
                         help="catching make target; {unit} and {short} expand")
+    parser.add_argument("--lines", help="file of candidate lines, path:line or path:first-last "
+                        "a line, e.g. from git diff; other lines of the units are not drawn")
+    parser.add_argument("--changed", metavar="COMMIT",
+                        help="draw only the lines of rtl/ added or changed since COMMIT")
     parser.add_argument("--list", action="store_true",
                         help="print the candidate lines and leave the table alone")
     args = parser.parse_args()
@@ -250,6 +292,14 @@ def main():
     rows = kept
     taken = {(r["file"], r["line"]) for r in rows}
 
+    # Lines named by a list or a diff, where given, bound every unit
+    allowed = None
+    if args.lines:
+        allowed = read_line_list(pathlib.Path(args.lines).read_text())
+    if args.changed:
+        changed = changed_lines(root, args.changed)
+        allowed = changed if allowed is None else allowed & changed
+
     control, datapath = [], []
     units = args.units.replace(",", " ").split()
     for spec in units:
@@ -262,6 +312,8 @@ def main():
             if (relative, str(number)) in taken:
                 continue
             if ranges and not any(first <= number <= last for first, last in ranges):
+                continue
+            if allowed is not None and (relative, number) not in allowed:
                 continue
             key = f"{unit}\t{relative}\t{number}"
             (control if is_control else datapath).append(key)

@@ -109,6 +109,54 @@ def classify(returncode, log, work):
     return "build-error" if BUILD_COMMAND.search(command) else "killed"
 
 
+def top_runs(test, build):
+    """Result files of a top-level row, e.g. "top 1x7/harvest_line", else none."""
+    words = test.split()
+    if not words or words[0] != "top":
+        return []
+    if len(words) == 1 or not all(re.fullmatch(r"\w+/\w+", word) for word in words[1:]):
+        sys.exit(f"run.py: bad top-level runs in test column: {test}")
+    return [build / "top" / (word + ".result") for word in words[1:]]
+
+
+def classify_top(returncode, log, runs):
+    """Status of a top-level row and its log, the runs' own logs appended.
+
+    The rule of a result file records the testbench's exit code and never
+    fails, so a failing make is a build error. A run that failed counts as a
+    kill only when its log holds the testbench's or an assertion's report.
+    """
+    if returncode != 0:
+        return "build-error", log
+    status = "survived"
+    for result in runs:
+        code = result.read_text().split()[0] if result.exists() else "missing"
+        text = result.with_suffix(".txt")
+        output = text.read_text(errors="replace") if text.exists() else ""
+        log += f"\n==== {result.parent.name}/{result.stem}: exit {code}\n" + output
+        if code != "0":
+            if not TEST_RAN.search(output):
+                return "no-report", log
+            status = "killed"
+    return status, log
+
+
+def copy_environment():
+    """Environment of a copy's make, less the variables of the calling make.
+
+    A make that started this script passes its command-line variables on
+    through MAKEFLAGS. BUILD among them would point every copy at one
+    shared build folder, so only the options and job slots are kept.
+    """
+    environment = dict(os.environ)
+    flags = environment.get("MAKEFLAGS", "")
+    if " -- " in " " + flags:
+        flags = (" " + flags).split(" -- ")[0].strip()
+    environment["MAKEFLAGS"] = flags
+    environment.pop("MAKEOVERRIDES", None)
+    return environment
+
+
 def run_one(row, root, work_root, timeout):
     start = time.monotonic()
     work = work_root / row["id"]
@@ -120,10 +168,13 @@ def run_one(row, root, work_root, timeout):
     # make of each copy, which stops at the first failure even under make -k.
     # Own process group, so a time-out also ends the simulation under make.
     usage = work_root / (row["id"] + ".cpu")
+    build = work / "build"
+    runs = top_runs(row["test"], build)
+    targets = [str(result) for result in runs] if runs else shlex.split(row["test"])
     command = ["/usr/bin/time", "-f", "%U %S", "-o", str(usage),
-               "make", "--no-keep-going"] + shlex.split(row["test"])
+               "make", "--no-keep-going", "BUILD=" + str(build)] + targets
     process = subprocess.Popen(
-        command, cwd=work, stdout=subprocess.PIPE,
+        command, cwd=work, stdout=subprocess.PIPE, env=copy_environment(),
         stderr=subprocess.STDOUT, text=True, start_new_session=True,
     )
     try:
@@ -132,8 +183,11 @@ def run_one(row, root, work_root, timeout):
         os.killpg(process.pid, signal.SIGKILL)
         process.communicate()
         return row["id"], "timeout", round(time.monotonic() - start), None
+    if runs:
+        status, log = classify_top(process.returncode, log, runs)
+    else:
+        status = classify(process.returncode, log, work)
     (work_root / (row["id"] + ".log")).write_text(log)
-    status = classify(process.returncode, log, work)
     if status == "killed":
         shutil.rmtree(work, ignore_errors=True)
     return row["id"], status, round(time.monotonic() - start), processor_seconds(usage)
@@ -228,9 +282,16 @@ def main():
         print(f"{row['id']}\t{row['status']}\t{elapsed}\t{cpu}\t{row['file']}:{row['line']}\t{row['operator']}")
     for mutant in sorted(skipped - set(seconds)):
         print(f"{mutant}: waived, not run: {waivers[mutant]}")
-    draw.write_rows(table, rows)
+    # Only the rows of this run change, so rows added or edited meanwhile stay
+    ran = {r["id"]: r for r in rows if r["id"] in seconds}
+    current = draw.read_rows(table)
+    for row in current:
+        if row["id"] in ran:
+            row["line"] = ran[row["id"]]["line"]
+            row["status"] = ran[row["id"]]["status"]
+    draw.write_rows(table, current)
 
-    survivors = [r for r in rows if r["status"] in ("survived", "timeout")]
+    survivors = [r for r in rows if r["status"] in ("survived", "timeout", "no-report")]
     killed = sum(r["status"] == "killed" for r in rows)
     equivalent = sum(r["status"] == "equivalent" for r in rows)
     print(f"{killed} killed, {equivalent} equivalent, {len(survivors)} survived or timed out, "
