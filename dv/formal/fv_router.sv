@@ -136,6 +136,7 @@ module fv_router #(
       .rst_ni        (rst_ni),
       .my_x_i        (my_x_i),
       .my_y_i        (my_y_i),
+      .harvest_i     (harvest_map(Cfg, '0, '0)),
       .in_flit_i     (in_flit),
       .in_credit_o   (in_credit),
       .out_flit_o    (out_flit),

@@ -28,6 +28,7 @@ module fv_router_check #(
     input logic                                                                rst_ni,
     input logic               [wn_pkg::WnCoordBits-1:0]                        my_x_i,
     input logic               [wn_pkg::WnCoordBits-1:0]                        my_y_i,
+    input wn_pkg::wn_harvest_t                                                 harvest_i,
     input flit_t              [ wn_pkg::WnNumPorts-1:0]                        in_flit_i,
     input wn_pkg::wn_credit_t [ wn_pkg::WnNumPorts-1:0]                        in_credit_o,
     input flit_t              [ wn_pkg::WnNumPorts-1:0]                        out_flit_o,
@@ -58,13 +59,18 @@ module fv_router_check #(
   // Minimal routing rules
   // --------------------------------------------------------------------------
 
-  // Offset (dst - cur) mod size: plus below half, minus above, both at half
-  function automatic logic dir_ok(input coord_t cur, input coord_t dst, input int unsigned size,
-                                  input logic plus);
-    int unsigned offset;
-    offset = (32'(dst) + size - 32'(cur)) % size;
+  // Offset (dst - cur) mod size. In a ring: plus below half, minus above,
+  // both at half. In a line: plus up to the line's last index, minus down to
+  // its first, counted from the line position of cur.
+  function automatic logic dir_ok(input wn_dim_map_t map, input coord_t cur, input coord_t dst,
+                                  input int unsigned size, input logic plus);
+    int offset;
+    int pos;
+    offset = int'((32'(dst) + size - 32'(cur)) % size);
     if (offset == 0) return 1'b0;
-    return plus ? 2 * offset <= size : 2 * offset >= size;
+    if (!map.line) return plus ? 2 * offset <= int'(size) : 2 * offset >= int'(size);
+    pos = int'((32'(cur) + size - 32'(map.start)) % size);
+    return plus ? offset <= int'(map.count) - 1 - pos : offset >= int'(size) - pos;
   endfunction
 
   function automatic ports_t candidates(input coord_t x, input coord_t y, input coord_t dst_x,
@@ -72,10 +78,10 @@ module fv_router_check #(
     ports_t cand;
     cand              = '0;
     cand[WnPortLocal] = x == dst_x && y == dst_y;
-    cand[WnPortEast]  = dir_ok(x, dst_x, Cfg.num_x, 1'b1);
-    cand[WnPortWest]  = dir_ok(x, dst_x, Cfg.num_x, 1'b0);
-    cand[WnPortNorth] = dir_ok(y, dst_y, Cfg.num_y, 1'b1);
-    cand[WnPortSouth] = dir_ok(y, dst_y, Cfg.num_y, 1'b0);
+    cand[WnPortEast]  = dir_ok(harvest_i.x, x, dst_x, Cfg.num_x, 1'b1);
+    cand[WnPortWest]  = dir_ok(harvest_i.x, x, dst_x, Cfg.num_x, 1'b0);
+    cand[WnPortNorth] = dir_ok(harvest_i.y, y, dst_y, Cfg.num_y, 1'b1);
+    cand[WnPortSouth] = dir_ok(harvest_i.y, y, dst_y, Cfg.num_y, 1'b0);
     return cand;
   endfunction
 
@@ -115,10 +121,10 @@ module fv_router_check #(
     north = coord_t'((32'(y) + 1) % Cfg.num_y);
     south = coord_t'((32'(y) + Cfg.num_y - 1) % Cfg.num_y);
     case (port)
-      WnPortEast:  return dir_ok(east, dst_x, Cfg.num_x, 1'b0);
-      WnPortWest:  return dir_ok(west, dst_x, Cfg.num_x, 1'b1);
-      WnPortNorth: return dir_ok(north, dst_y, Cfg.num_y, 1'b0);
-      WnPortSouth: return dir_ok(south, dst_y, Cfg.num_y, 1'b1);
+      WnPortEast:  return dir_ok(harvest_i.x, east, dst_x, Cfg.num_x, 1'b0);
+      WnPortWest:  return dir_ok(harvest_i.x, west, dst_x, Cfg.num_x, 1'b1);
+      WnPortNorth: return dir_ok(harvest_i.y, north, dst_y, Cfg.num_y, 1'b0);
+      WnPortSouth: return dir_ok(harvest_i.y, south, dst_y, Cfg.num_y, 1'b1);
       default:     return 1'b1;
     endcase
   endfunction

@@ -825,6 +825,15 @@ module wn_ni_init_wr
   ) && $stable(
       mc_map_o
   ));
+  a_data_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !net_up_i)
+                   data_valid_o && !data_ready_i |=> data_valid_o && $stable(
+      data_o
+  ) && $stable(
+      be_o
+  ) && $stable(
+      last_o
+  ));
 
   // Tiles of the logical grid and enabled tiles, row by row
   row_t [   SizeY-1:0] grid_rows;
