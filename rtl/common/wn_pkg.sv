@@ -317,7 +317,8 @@ package wn_pkg;
     logic [2**WnVcBits-1:0] mask;
     mask = '0;
     for (int unsigned vc = 0; vc < 2 ** WnVcBits; vc++) begin
-      if (vc >= cfg.vc_adaptive + 2 * cfg.vc_escape && vc < num_vcs(cfg)) mask[vc] = 1'b1;
+      if (vc >= cfg.vc_adaptive + 2 * cfg.vc_escape && vc < num_vcs(cfg))
+        mask[WnVcBits'(vc)] = 1'b1;
     end
     return mask;
   endfunction
@@ -326,7 +327,8 @@ package wn_pkg;
     logic [2**WnVcBits-1:0] mask;
     mask = '0;
     for (int unsigned vc = 0; vc < 2 ** WnVcBits; vc++) begin
-      if (vc >= cfg.vc_adaptive && vc < cfg.vc_adaptive + 2 * cfg.vc_escape) mask[vc] = 1'b1;
+      if (vc >= cfg.vc_adaptive && vc < cfg.vc_adaptive + 2 * cfg.vc_escape)
+        mask[WnVcBits'(vc)] = 1'b1;
     end
     return mask;
   endfunction
@@ -383,14 +385,16 @@ package wn_pkg;
     off  = disabled & ({WnMaxDim{1'b1}} >> (WnMaxDim - size));
     runs = 0;
     for (int unsigned index = 0; index < size; index++) begin
-      logic prior;
-      prior = off[(index==0)?size-1 : index-1];
-      if (off[index] && !prior) runs++;
-      if (!off[index] && prior) map.start = WnCoordBits'(index);
-      map.enabled[index] = !off[index];
-    end
-    for (int unsigned index = 0; index < size; index++) begin
-      map.count = map.count + (WnCoordBits + 1)'(map.enabled[index]);
+      logic [WnCoordBits-1:0] here;
+      logic [WnCoordBits-1:0] previous;
+      logic                   prior;
+      here     = WnCoordBits'(index);
+      previous = WnCoordBits'((index == 0) ? size - 1 : index - 1);
+      prior    = off[previous];
+      if (off[here] && !prior) runs++;
+      if (!off[here] && prior) map.start = here;
+      map.enabled[here] = !off[here];
+      map.count         = map.count + (WnCoordBits + 1)'(!off[here]);
     end
     map.line  = (off != '0);
     map.valid = (runs <= 1) && (map.count != '0);

@@ -700,7 +700,7 @@ module wn_router
                 row_after(my_y_i, trunk ? int'(hdr.mc.band) + j : 0, hdr.mc.kind == WnMcTrunkPlus);
             row_on = (trunk || j == 0) && harvest_i.y.enabled[row];
             for (int x = 0; x < int'(NumX); x++) begin
-              if (bits[WnHdrBits+j*NumX+x] && !(row_on && harvest_i.x.enabled[x]))
+              if (bits[WnHdrBits+j*NumX+x] && !(row_on && harvest_i.x.enabled[WnCoordBits'(x)]))
                 arrival_on[i] = 1'b0;
             end
           end
