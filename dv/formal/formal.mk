@@ -26,7 +26,9 @@ FORMAL_JOBS := $(FORMAL_CI_JOBS) \
                net:bmc \
                net:bmc_lone \
                net:cover_lone \
-               net:bmc_far
+               net:bmc_far \
+               net:bmc_harvest \
+               net:cover_harvest
 
 FORMAL_DEPS := $(wildcard $(ROOT)/dv/formal/*.sv $(ROOT)/dv/formal/*.sby $(ROOT)/dv/formal/*.ys \
                  $(ROOT)/rtl/*/*.sv \

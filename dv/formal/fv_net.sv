@@ -8,7 +8,9 @@ module fv_net #(
     parameter int unsigned       FlitWidth = 128,
     parameter int unsigned       MaxLen    = 2,
     parameter bit                LoneOnly  = 1'b0,
-    parameter logic        [3:0] Sources   = 4'b1111
+    parameter logic        [3:0] Sources   = 4'b1111,
+    parameter logic        [1:0] DisabledX = 2'b00,
+    parameter logic        [1:0] DisabledY = 2'b00
 ) (
     input logic                                           clk_i,
     input logic                                           rst_ni,
@@ -21,7 +23,12 @@ module fv_net #(
     input logic               [3:0]                       in_minus_i,
     input logic               [3:0][                 1:0] in_map_i,
     input logic               [3:0][                 4:0] in_mark_i,
-    input wn_pkg::wn_credit_t [3:0]                       eject_credit_i
+    input wn_pkg::wn_credit_t [3:0]                       eject_credit_i,
+    // Outputs of a disabled tile
+    input logic               [3:0][4:0][FlitWidth+FlitWidth/8+wn_pkg::WnVcBits+2:0] loose_flit_i,
+    input wn_pkg::wn_credit_t [3:0][4:0]                                            loose_credit_i,
+    input logic               [3:0][4:0][                      wn_pkg::WnCntBits-1:0] loose_credits_i,
+    input logic               [3:0][4:0][                      wn_pkg::WnCntBits-1:0] loose_occupancy_i
 );
 
   import wn_pkg::*;
@@ -57,6 +64,27 @@ module fv_net #(
   `WN_TYPEDEF_FLIT(flit_t, FlitWidth)
 
   localparam int unsigned WordWidth = FlitWidth + FlitWidth / 8;
+
+  // --------------------------------------------------------------------------
+  // Harvest map
+  // --------------------------------------------------------------------------
+
+  localparam wn_harvest_t Harvest = harvest_map(Cfg, WnMaxDim'(DisabledX), WnMaxDim'(DisabledY));
+
+  function automatic logic [Tiles-1:0] enabled_tiles();
+    logic [Tiles-1:0] tiles;
+    for (int tile = 0; tile < Tiles; tile++)
+      tiles[tile] = Harvest.x.enabled[tile%2] && Harvest.y.enabled[tile/2];
+    return tiles;
+  endfunction
+
+  localparam logic [Tiles-1:0] Enabled = enabled_tiles();
+
+  // A disabled neighbour may drive anything
+  function automatic flit_t isolate(input flit_t flit, input bit on);
+    isolate       = flit;
+    isolate.valid = flit.valid && on;
+  endfunction
 
   function automatic int unsigned neighbour(input int unsigned tile, input int unsigned port);
     int unsigned x;
@@ -121,13 +149,14 @@ module fv_net #(
     wn_mc_route #(
         .Cfg(Cfg)
     ) u_mc_route (
-        .cur_x_i(TileX),
-        .cur_y_i(TileY),
-        .mc_i   (mc),
-        .map_i  (WnMcMapBits'(in_map_i[tile])),
-        .dst_x_i(TileX),
-        .dst_y_i(in_minus_i[tile] ? 4'(1 - tile / 2) : TileY),
-        .route_o(mc_route)
+        .cur_x_i  (TileX),
+        .cur_y_i  (TileY),
+        .mc_i     (mc),
+        .map_i    (WnMcMapBits'(in_map_i[tile])),
+        .dst_x_i  (TileX),
+        .dst_y_i  (in_minus_i[tile] ? 4'(1 - tile / 2) : TileY),
+        .harvest_i(Harvest),
+        .route_o  (mc_route)
     );
 
     always_comb begin
@@ -151,11 +180,24 @@ module fv_net #(
       word[WnHdrBits+:2]                   = mcast ? in_map_i[tile] : 2'b00;
       word[47:43]                          = in_mark_i[tile];
       inject[tile]                         = '0;
-      inject[tile].valid                   = in_ctrl_i[tile][0] && Sources[tile];
+      inject[tile].valid                   = in_ctrl_i[tile][0] && Sources[tile] && Enabled[tile];
       inject[tile].head                    = in_ctrl_i[tile][1];
       inject[tile].tail                    = in_ctrl_i[tile][2];
       inject[tile].vc                      = in_vc_i[tile];
       {inject[tile].be, inject[tile].data} = word;
+    end
+
+    // Enabled destinations only
+    always_comb begin
+      if (inject[tile].valid && inject[tile].head) begin
+        if (mcast) begin
+          assume (!in_minus_i[tile] || Harvest.y.enabled[1-tile/2]);
+          assume ((in_map_i[tile] & ~Harvest.x.enabled[1:0]) == '0);
+        end else begin
+          assume (Harvest.x.enabled[in_dst_i[tile][3:0]] &&
+                  Harvest.y.enabled[in_dst_i[tile][7:4]]);
+        end
+      end
     end
 
     // Link wires
@@ -163,48 +205,64 @@ module fv_net #(
     assign out_credit[tile][WnPortLocal] = eject_credit_i[tile];
 
     for (genvar port = 1; port < Ports; port++) begin : g_port
-      assign in_flit[tile][port]    = out_flit[neighbour(tile, port)][opposite(port)];
-      assign out_credit[tile][port] = in_credit[neighbour(tile, port)][opposite(port)];
+      localparam int unsigned Down = neighbour(tile, port);
+      localparam int unsigned Back = opposite(port);
+      localparam bit          On   = Enabled[Down];
+
+      assign in_flit[tile][port]    = isolate(out_flit[Down][Back], On);
+      assign out_credit[tile][port] = On ? in_credit[Down][Back] : '0;
     end
 
-    wn_router #(
-        .Cfg   (Cfg),
-        .flit_t(flit_t)
-    ) u_router (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .my_x_i        (TileX),
-        .my_y_i        (TileY),
-        .in_flit_i     (in_flit[tile]),
-        .in_credit_o   (in_credit[tile]),
-        .out_flit_o    (out_flit[tile]),
-        .out_credit_i  (out_credit[tile]),
-        .out_credits_o (out_credits[tile]),
-        .in_occupancy_o(in_occupancy[tile])
-    );
+    if (Enabled[tile]) begin : g_on
+      wn_router #(
+          .Cfg   (Cfg),
+          .flit_t(flit_t)
+      ) u_router (
+          .clk_i         (clk_i),
+          .rst_ni        (rst_ni),
+          .my_x_i        (TileX),
+          .my_y_i        (TileY),
+          .harvest_i     (Harvest),
+          .in_flit_i     (in_flit[tile]),
+          .in_credit_o   (in_credit[tile]),
+          .out_flit_o    (out_flit[tile]),
+          .out_credit_i  (out_credit[tile]),
+          .out_credits_o (out_credits[tile]),
+          .in_occupancy_o(in_occupancy[tile])
+      );
 
-    // Only the tile ports are assumed. The network ports are driven by the
-    // neighbours and their rules are checked.
-    fv_router_check #(
-        .Cfg      (Cfg),
-        .flit_t   (flit_t),
-        .MaxLen   (MaxLen),
-        .Track    (1'b1),
-        .AssumeIn (5'b00001),
-        .AssumeOut(5'b00001)
-    ) u_check (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .my_x_i        (TileX),
-        .my_y_i        (TileY),
-        .in_flit_i     (in_flit[tile]),
-        .in_credit_o   (in_credit[tile]),
-        .out_flit_o    (out_flit[tile]),
-        .out_credit_i  (out_credit[tile]),
-        .out_credits_o (out_credits[tile]),
-        .in_occupancy_o(in_occupancy[tile]),
-        .track_i       (1'b1)
-    );
+      // Only the tile ports are assumed. The network ports are driven by the
+      // neighbours and their rules are checked.
+      fv_router_check #(
+          .Cfg      (Cfg),
+          .flit_t   (flit_t),
+          .MaxLen   (MaxLen),
+          .Track    (1'b1),
+          .AssumeIn (5'b00001),
+          .AssumeOut(5'b00001)
+      ) u_check (
+          .clk_i         (clk_i),
+          .rst_ni        (rst_ni),
+          .my_x_i        (TileX),
+          .my_y_i        (TileY),
+          .harvest_i     (Harvest),
+          .in_flit_i     (in_flit[tile]),
+          .in_credit_o   (in_credit[tile]),
+          .out_flit_o    (out_flit[tile]),
+          .out_credit_i  (out_credit[tile]),
+          .out_credits_o (out_credits[tile]),
+          .in_occupancy_o(in_occupancy[tile]),
+          .track_i       (1'b1)
+      );
+    end else begin : g_off
+      // Disabled tile cut loose
+      for (genvar port = 0; port < Ports; port++) begin : g_port
+        assign out_flit[tile][port] = flit_t'(loose_flit_i[tile][port]);
+      end
+      assign in_credit[tile]    = loose_credit_i[tile];
+      assign out_credits[tile]  = loose_credits_i[tile];
+      assign in_occupancy[tile] = loose_occupancy_i[tile];
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -215,7 +273,8 @@ module fv_net #(
       .Cfg   (Cfg),
       .flit_t(flit_t),
       .MaxLen  (MaxLen),
-      .LoneOnly(LoneOnly)
+      .LoneOnly(LoneOnly),
+      .Enabled (Enabled)
   ) u_net_check (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -17,7 +17,8 @@ module fv_net_check #(
     parameter int unsigned IndexLsb = 44,
     parameter int unsigned QuietCycles = 4,
     parameter int unsigned NetBound = 9,
-    parameter bit LoneOnly = 1'b0
+    parameter bit LoneOnly = 1'b0,
+    parameter logic [3:0] Enabled = 4'b1111
 ) (
     input logic                                                                       clk_i,
     input logic                                                                       rst_ni,
@@ -87,18 +88,24 @@ module fv_net_check #(
   // --------------------------------------------------------------------------
 
   logic [Tiles-1:0][Ports-1:1] p_link_credits;
+  logic [Tiles-1:0][Ports-1:1] p_link_fenced;
 
   for (genvar tile = 0; tile < Tiles; tile++) begin : g_link
     for (genvar port = 1; port < Ports; port++) begin : g_port
       localparam int unsigned Down = neighbour(tile, port);
       localparam int unsigned Back = opposite(port);
+      localparam bit Checked = Enabled[tile] && Enabled[Down];
 
       // Summed in the counters' own width, as the router checks do, so that
       // the rule is inductive without a range rule on each counter.
-      assign p_link_credits[tile][port] =
+      assign p_link_credits[tile][port] = !Checked ||
           count_t'(out_credits_i[tile][port]) + count_t'(out_flit_i[tile][port].valid) +
           count_t'(in_occupancy_i[Down][Back]) + count_t'(in_credit_i[Down][Back].valid) ==
           count_t'(Depth);
+
+      // Nothing is sent towards a disabled tile
+      assign p_link_fenced[tile][port] = !Enabled[tile] || Enabled[Down] ||
+                                         !out_flit_i[tile][port].valid;
     end
   end
 
@@ -116,13 +123,15 @@ module fv_net_check #(
     quiet    = 1'b1;
     for (int tile = 0; tile < Tiles; tile++) begin
       for (int port = 0; port < Ports; port++) begin
-        if (in_flit_i[tile][port].valid || in_occupancy_i[tile][port] != '0) quiet = 1'b0;
         // The injected header itself is left out, and a flit entering on a
-        // link shows as the neighbour's output.
-        if (out_flit_i[tile][port].valid || in_credit_i[tile][port].valid ||
-            in_occupancy_i[tile][port] != '0 ||
-            32'(out_credits_i[tile][port]) != (port == 0 ? EjectDepth : Depth))
-          net_idle = 1'b0;
+        // link shows as the neighbour's output. A disabled tile drives anything.
+        if (Enabled[tile]) begin
+          if (in_flit_i[tile][port].valid || in_occupancy_i[tile][port] != '0) quiet = 1'b0;
+          if (out_flit_i[tile][port].valid || in_credit_i[tile][port].valid ||
+              in_occupancy_i[tile][port] != '0 ||
+              32'(out_credits_i[tile][port]) != (port == 0 ? EjectDepth : Depth))
+            net_idle = 1'b0;
+        end
       end
     end
   end
@@ -151,7 +160,7 @@ module fv_net_check #(
     start_tile   = '0;
     mark_tile    = '0;
     for (int tile = Tiles - 1; tile >= 0; tile--) begin
-      inject_head[tile] = in_flit_i[tile][0].valid && in_flit_i[tile][0].head;
+      inject_head[tile] = Enabled[tile] && in_flit_i[tile][0].valid && in_flit_i[tile][0].head;
       inject_mark[tile] = inject_head[tile] && in_flit_i[tile][0].data[MarkBit];
       start_dest[tile]  = dest_tiles(tile, hdr_of(in_flit_i[tile][0].data[WnHdrBits-1:0]),
                                      map_of(in_flit_i[tile][0]));
@@ -182,6 +191,7 @@ module fv_net_check #(
   logic [Followers-1:0] p_fol_bound;
   logic [Followers-1:0] fol_mc_done;
   logic [Followers-1:0] fol_far_done;
+  logic [Followers-1:0] fol_cross_done;
   time_t                now_q;
 
   assign fol_start[0]   = |inject_mark && !fol_busy[0];
@@ -193,8 +203,9 @@ module fv_net_check #(
 
   always_comb begin
     for (int tile = 0; tile < Tiles; tile++) begin
-      fol_ours[0][tile] = out_flit_i[tile][0].valid && out_flit_i[tile][0].data[MarkBit];
-      fol_ours[1][tile] = fol_busy[1] && out_flit_i[tile][0].valid;
+      fol_ours[0][tile] = Enabled[tile] && out_flit_i[tile][0].valid &&
+                          out_flit_i[tile][0].data[MarkBit];
+      fol_ours[1][tile] = Enabled[tile] && fol_busy[1] && out_flit_i[tile][0].valid;
     end
   end
 
@@ -288,6 +299,7 @@ module fv_net_check #(
     assign fol_mc_done[fol] = busy_q && mcast_q && $countones(dest_q) >= 2 && &done;
     // The diagonal tile is two links away in a 2x2 torus
     assign fol_far_done[fol] = busy_q && dest_q[tile_q ^ 2'd3] && &done;
+    assign fol_cross_done[fol] = busy_q && !mcast_q && !dest_q[tile_q] && &done;
   end
 
   // --------------------------------------------------------------------------
@@ -315,6 +327,7 @@ module fv_net_check #(
     if (LoneOnly) assume (inject_count == '0 || fol_start[1]);
     if (rst_ni) begin
       f_link_credits : assert (&p_link_credits);
+      f_link_fenced : assert (&p_link_fenced);
       f_net_order : assert (p_fol_order[0]);
       f_net_lost : assert (p_fol_lost[0]);
       f_net_lone_order : assert (p_fol_order[1]);
@@ -322,6 +335,7 @@ module fv_net_check #(
       c_net_mcast : cover (fol_mc_done[0]);
       c_net_lone_mcast : cover (fol_mc_done[1]);
       c_net_lone_far : cover (fol_far_done[1]);
+      c_net_lone_cross : cover (fol_cross_done[1]);
     end
   end
 
