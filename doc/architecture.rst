@@ -307,6 +307,9 @@ through one AND and an OR over one row, and a compare of ``band`` and
      - out
      - lookahead route
 
+In a dimension with disabled indices both units follow the line rules of
+sections 9.4 and 9.5 instead, from the harvest map on ``harvest_i``.
+
 3.4 wn_xbar and wn_mc_next
 --------------------------
 
@@ -348,6 +351,11 @@ the 5:1 input select, the rewrite (a 2:1 map select and a mask), the route of
 one row, and a 2:1 select by packet type. The multicast rewrite runs beside
 the unicast route and uses no adder wider than the 4-bit coordinates and the
 5-bit ``rows`` field.
+
+Both units take the harvest map on ``harvest_i``, and in a dimension with
+disabled indices the neighbour's route, the branch masks and the ends of
+the half or half-row follow the line rules of section 9 instead of the ring
+rules above.
 
 3.5 wn_link
 -----------
@@ -1443,6 +1451,8 @@ row ``(ys + ceil(Y/2)) mod Y`` for a south trunk, column
 ``(xs + floor(X/2)) mod X`` for an east branch and column
 ``(xs + floor(X/2) + 1) mod X`` for a west branch. The route carries the VC of
 each output in ``route.mc_vc``, so stage 1 reads it from the header summary.
+These branch and end rules hold for a ring, and section 9.5 gives them for a
+line.
 
 A multicast VC holds one packet at a time in its fixed region of the input
 buffer (section 3.2). An upstream port admits a multicast packet to a

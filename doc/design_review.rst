@@ -905,3 +905,206 @@ its item in the Waratah-NoC Known Issues.
      - minor
      - The port and its coverage exclusion are removed.
      - ``make lint``, ``make coverage``
+
+11. Harvested dies
+==================
+
+The plan for harvested dies was reviewed before design work, from the
+requirements and the plan alone. Once section 9 of the Waratah-NoC
+Microarchitecture was written, it was reviewed afresh from the requirements
+and that section alone, which found no critical or major fault and the four
+minor findings of rows 85 to 88. Rows 89 to 92 were found while the change
+was integrated. Each row gives the failing case, its severity, the fix and
+the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 27 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 80
+     - A multicast set written in logical coordinates names disabled tiles.
+     - major
+     - Sets are taken on the ``ex`` by ``ey`` logical grid and translated to
+       physical tiles before the destinations are counted, and every router
+       asserts that no set bit of a copy lies in a disabled row or column.
+     - ``make test-top`` (``harvest_mcast``, ``harvest_hole``), ``make
+       test-mctree``, ``a_harvest`` in ``wn_router``
+   * - 81
+     - The ports of a disabled tile cannot be trusted, and an APB access to
+       one could hang a scan of the registers.
+     - major
+     - ``wn_noc`` forces the outputs of a disabled tile, and its APB port
+       answers every access at once with PSLVERR.
+     - every harvest test of ``make test-top``, with the disabled tiles'
+       outputs forced to random values and an APB scan of every tile
+   * - 82
+     - Error capture could mix physical and logical coordinates.
+     - minor
+     - The capture holds logical coordinates.
+     - ``make test-top`` (error capture checks of ``harvest_mcast``)
+   * - 83
+     - The link count of a broadcast is not one per destination where a half
+       needs bands.
+     - minor
+     - The claim of one link per enabled tile other than the source is
+       limited to maps where each half fits in one copy.
+     - ``make test-top`` (``perf_harvest_broadcast``), ``make test-mctree``
+   * - 84
+     - The plan did not place the isolation checks, or say when the state
+       derived from the straps is valid at reset.
+     - minor
+     - The checks sit after the forcing points, and the map is decoded from
+       the straps without a register.
+     - ``make test-top`` (``harvest_reset``, with accesses in the first
+       cycle after each reset as in ``reset_first_access``)
+   * - 85
+     - Software could not find the size of the logical grid.
+     - minor
+     - ``LOGICAL`` gives ``ex`` and ``ey`` and ``HARVEST`` the straps. The
+       text states that every coordinate of a network address, multicast set
+       or error capture is logical.
+     - ``make test-csr``, and the register checks of the reference model
+       (``regs`` and the harvest tests)
+   * - 86
+     - A map with every index of a dimension disabled leaves no tile to
+       report ``MAP_INVALID``.
+     - minor
+     - The text states that every tile then answers APB with PSLVERR and
+       that no interrupt is raised.
+     - ``make test-top`` (``harvest_all_off`` on 1x7 and 2x2)
+   * - 87
+     - Sections 3.10, 8.1 and 8.2 of the microarchitecture gave the band
+       ranges and the order of the halves for rings only.
+     - minor
+     - The text gives the ranges of a line, with up to 14 bands, and the
+       order of the halves as a condition.
+     - ``make test-mctree`` (line maps on each configuration of the unit
+       test, 16x16 among them)
+   * - 88
+     - It was not stated whether the translation adds cycles on a die with
+       nothing disabled.
+     - minor
+     - The text states that the translation sits between two existing
+       registers and adds no cycle on any die.
+     - ``make test-top`` (``perf_broadcast``, 48 cycles on the default die,
+       and ``perf_latency``)
+   * - 89
+     - The port checker bound into every router assumed ring routes, and
+       ``a_env_in`` fired on harvested maps.
+     - major
+     - The checker takes the harvest map and checks routes in lines.
+     - the harvest tests of ``make test-top``, run with the checkers
+   * - 90
+     - The assertion of the initiator's write-data hold (``a_data_hold``)
+       had been dropped in the harvest change.
+     - minor
+     - The assertion is restored in ``wn_ni_init_wr``.
+     - every top-level test of ``make test-top``
+   * - 91
+     - The mutant runner built every copy in one shared build folder.
+     - minor (test)
+     - Each copy has its own build folder.
+     - ``make mutants``
+   * - 92
+     - The proof of mutant M036 no longer held, because the multicast split
+       has more slots.
+     - minor (test)
+     - ``test-mctree`` kills M036. M074 is waived, with its reason in the
+       waiver table, and M075 is proved equivalent.
+     - ``make mutants``, ``make mutants-equiv``
+
+12. Release 1.0 code review
+===========================
+
+The code of release 1.0 was reviewed after the release, together with the
+figures of its documents. The findings are listed below with their fixes and
+the runs that cover them. A finding that is still open names its item in the
+Waratah-NoC Known Issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 27 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 93
+     - The derived resets of the crossing were made by gates. The network
+       half's link reset was the AND of the network reset and ``tile_open``,
+       the tile half's link reset the AND of the tile reset and
+       ``net_up_o``, and the ``tile_open`` synchronizer was cleared by the
+       AND of both resets.
+     - major
+     - Each derived reset comes from a reset synchronizer of its own domain
+       (Microarchitecture, section 7.1). The network half's link reset has a
+       one-stage synchronizer cleared by the network reset with
+       ``tile_open`` as data, one network cycle later on release. The
+       ``tile_open`` synchronizer is cleared by the tile reset and samples
+       the network reset. The tile half's link reset has a two-stage
+       synchronizer cleared by either reset. ``net_up_o`` has three stages
+       instead of two, one tile cycle later on release, so the tile side
+       never offers into a crossing half still held. In builds with
+       ``tile_sync`` set the resets stay gated (Known Issues, item 7).
+     - ``make test-top`` (``reset_open_time``, the initiator opening within
+       25,018 ps against a bound of 41,114 ps), ``make gate``, ``make pnr``
+   * - 94
+     - The network reset was used as data. Its synchronizer output had
+       11,315 loads, and through the AND of the crossing's link reset it
+       reached six data pins (``mc_returned_q`` and ``mc_old_q`` in
+       ``wn_cdc``).
+     - major
+     - With row 93 the two registers no longer take a reset as data. The
+       network reset reaches only clear pins, the data input of the
+       ``tile_open`` synchronizer and one AND2 into the clear pin of the tile
+       half's link-reset synchronizer. Placement buffers the tree as before.
+     - the load trace of a synthesis of the tile, ``make pnr`` (both
+       clocks met)
+   * - 95
+     - The three registers with no loads of the known issues were not traced
+       to their RTL.
+     - minor
+     - A synthesis of the tile, with unused cells removed as the floorplan
+       step does it, gives 11 such registers among 38 unused cells. Each was
+       traced, and each feeds only its own next-state logic. The reasons
+       each stays are given in Known Issues, item 8.
+     - ``make eq``
+   * - 96
+     - Verilator reported two combinational loops (UNOPTFLAT) in the build
+       with the crossing's new resets. Both were false loops through one
+       shared ``always`` block: the ready of the request injection through
+       the initiator guard, whose block also drives the request head and
+       data, and the ready of the response injection queue through the
+       target guard, whose block also drives the response head.
+     - minor
+     - Each ready is an ``assign`` of its own.
+     - a Verilator build with the flags of ``make coverage``, which no
+       longer reports UNOPTFLAT
+   * - 97
+     - The README gave a CI time of 101 minutes on two cores, and
+       asynchronous tile clock latencies taken on an earlier RTL.
+     - minor (text)
+     - The CI time is no longer repeated outside Verification, section 9.
+       The latencies were measured again on the current RTL (seed 19).
+     - ``make perf`` (``perf_latency`` on the 8x8 build), ``.ci/run``
+   * - 98
+     - The cost of known issue 4 (a packet shorter than the maximum waits
+       for room for a maximum-size packet) was not measured.
+     - minor
+     - A mixed-length read test was added. A trial build admitting two-flit
+       packets on room for their own length changed its run by less than
+       0.1 %, so the rule is kept (Known Issues, item 4).
+     - ``make perf`` (``perf_mixed``)
+   * - 99
+     - Lint gave index width warnings in ``wn_mc_split``, ``wn_csr``,
+       ``wn_cdc_inj``, the VC masks of ``wn_pkg``, and the new harvest decode
+       and map check of the router.
+     - minor
+     - Each index is sized to its range.
+     - ``make lint``

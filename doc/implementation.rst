@@ -211,8 +211,9 @@ has no per-path figure in this run.
 
 The table below divides the tile of the row "after" of section 2.3 among
 its units, from ``make synth`` on the RTL with the registered allocation
-target. That is the RTL laid out in section 3, and ``make synth`` writes the
-table to ``build/syn/wn_tile_top/breakdown.txt``. Registers and macros are
+target. That is the RTL of release 1.0, and the division was not taken again
+on the current RTL. ``make synth`` writes the table to
+``build/syn/wn_tile_top/breakdown.txt``. Registers and macros are
 counted by their instance names. The netlist is flat, so a combinational cell
 is counted in the unit that most of its loads belong to, and the cells that
 only drive tile outputs are counted at the top level. The crossings row
@@ -418,9 +419,9 @@ synthesis run.
      - -21.4 ns
      - 44 s
 
-``make synth`` was run again on the RTL laid out in section 3, with three
-threads on the shared machine. It gave the figures of the row "after" to the
-last cell and picosecond, in 318 processor seconds, 6.0 minutes and 2.5 GB.
+``make synth`` was run again on the RTL of release 1.0, with three threads
+on the shared machine. It gave the figures of the row "after" to the last
+cell and picosecond, in 318 processor seconds, 6.0 minutes and 2.5 GB.
 
 The tile now meets the network clock on the estimate, and no path from an
 input register's header is among its ten worst. Its worst paths run inside
@@ -435,6 +436,41 @@ to 194 ps short. They are longer than the 40 ps of the earlier router alone,
 where the outcome table paths were worst, which shows how far these figures
 move with the mapping (section 2). The output port paths remain to be
 shortened (Waratah-NoC Known Issues, item 1).
+
+The current RTL adds the harvest map and the crossing's reset synchronizers
+(Waratah-NoC Microarchitecture, sections 7.1 and 9). Its run of ``make
+synth`` is compared with release 1.0 in the table below. It took about 1.5
+minutes with four threads, and its netlist is byte for byte the one laid out
+in section 3. The router alone was not synthesized again on this RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure (``make synth``)
+     - Release 1.0
+     - Current RTL
+   * - cells
+     - 433,644
+     - 438,495
+   * - registers
+     - 81,065
+     - 81,175
+   * - area (um2)
+     - 85,243
+     - 85,677.7
+   * - clk_noc slack on the layout estimate
+     - +8 ps
+     - +11 ps
+   * - clk_noc worst slack before repair
+     - -222 ps
+     - -269 ps
+
+The worst path of the current RTL before repair runs from the charge
+register of output port 4 of the request router
+(``u_req_router.g_out[4].u_outport.charged_q``) to its admit flag
+``can_one_q``, one of the output port paths of Waratah-NoC Known Issues,
+item 1.
 
 3. Layout
 =========
@@ -496,8 +532,9 @@ removal checks fail by tens of nanoseconds at the floorplan step. The
 asynchronous register pins are therefore left out of the floorplan repair
 only (``syn/floorplan_pre.tcl``), and the exception is taken back before the
 constraints pass to placement (``syn/floorplan_post.tcl``). The floorplan
-step deletes 32 unused cells between the two scripts, three registers among
-them, so the second script looks the pins up again. Every later step and
+step deletes unused cells between the two scripts, registers among them
+(Waratah-NoC Known Issues, item 8), so the second script looks the pins up
+again. Every later step and
 the sign-off time them.
 
 3.2 Sign-off checks
@@ -517,50 +554,71 @@ The run fails on any of the following:
 3.3 Results
 -----------
 
-The figures below are those of ``make pnr`` on the RTL with the registered
-VC allocation target (row "after" of section 2.3). The run used five
-threads on a shared machine whose load stayed between 10 and 27. It passed
-every check of section 3.2: detailed routing ended with no violation, and
-setup at WC, hold at BC, recovery and removal are met on both clocks.
+The figures below are those of ``make pnr`` on the current RTL, from the
+netlist of section 2.3, beside those of release 1.0 (the RTL with the
+registered VC allocation target, row "after" of section 2.3). The current
+run used four threads (``NUM_CORES=4``) on a machine shared with other jobs
+and took 22.0 minutes for the whole ``make pnr``. The run of release 1.0 used
+five threads on a busier machine, whose load stayed between 10 and 27, and
+took 87.6 minutes. Both passed every check of section 3.2: detailed routing
+ended with no violation, and setup at WC, hold at BC, recovery and removal
+are met on both clocks. Recovery and removal are timed as a path group of
+their own.
 
 .. list-table::
    :header-rows: 1
-   :widths: 55 45
+   :widths: 46 27 27
 
    * - Figure (``make pnr``)
-     - Value
+     - Release 1.0
+     - Current RTL
    * - die
+     - 440 um x 440 um
      - 440 um x 440 um
    * - cells, without fill and tap cells
      - 500,804, of which 133 macros
+     - 501,535, of which 133 macros
    * - cell area, macros included
      - 92,383 um2
+     - 92,799 um2
    * - core utilization
      - 50.0 %
+     - 50.2 %
    * - clk_noc setup at WC, worst slack and total
      - +201.7 ps, 0 ns
+     - +255.0 ps
    * - clk_tile setup at WC, worst slack and total
      - +515.8 ps, 0 ns
+     - +565.3 ps
    * - hold at BC, worst slack (clk_noc, clk_tile)
      - +10.8 ps, +14.7 ps
+     - +10.3 ps, +17.0 ps
    * - recovery at WC and removal at BC, worst slack
      - +451.9 ps, +92.8 ps
+     - +514.1 ps, +36.4 ps
    * - clock tree delay, clk_noc at WC and BC
      - 464 to 519 ps, 286 to 322 ps
+     - 446.8 to 501.1 ps, 270.5 to 318.9 ps
    * - clock tree delay, clk_tile at WC and BC
      - 322 to 371 ps, 198 to 231 ps
+     - 353.5 to 415.8 ps, 214.1 to 253.3 ps
    * - detailed router violations
+     - 0
      - 0
    * - unrouted signal nets
      - 0
+     - 0
    * - wire length
      - 5,372,263 um
+     - 5,550,796 um
    * - largest resident memory (detailed routing)
      - 8.0 GB
+     - not given
 
-The run times of the steps are given in the table below. The floorplan step
-includes the repair of section 3.1, and placement includes the port buffers
-and the repair after it.
+The run times of the steps of release 1.0 are given in the table below. The
+steps of the current run were not timed apart. The floorplan step includes
+the repair of section 3.1, and placement includes the port buffers and the
+repair after it.
 
 .. list-table::
    :header-rows: 1
@@ -593,8 +651,8 @@ and the repair after it.
    * - ``make pnr``, wall clock
      - 87.6
 
-The synthesized netlist had 433,644 cells. Besides fill and tap cells, the
-flow added 7,331 port buffers at placement, 5,613 buffers in the repair
+On release 1.0 the synthesized netlist had 433,644 cells. Besides fill and
+tap cells, the flow added 7,331 port buffers at placement, 5,613 buffers in the repair
 after the clock trees, 5,797 hold buffers (2,636 after the clock trees and
 3,161 after global routing), 25,105 tie cells, and the clock trees.
 
@@ -605,33 +663,37 @@ buffers, and detailed routing was stopped with 5,074 violations, mostly M4
 spacing to the macros' fixed shapes. The port delay reference and the M5
 blockage of section 3.1 were made for those faults.
 
-The worst network clock path at WC runs from a claim register of the
-request router's VC allocation to the shared count of an output port, the
-stage-1 path of known issue 1, and meets the 2,222 ps cycle with 201.7 ps
-to spare. The worst tile clock path runs from an AXI input port into the
-initiator's write path. The worst hold paths are a request link input into
+On release 1.0 the worst network clock path at WC ran from a claim register
+of the request router's VC allocation to the shared count of an output port,
+the stage-1 path of known issue 1, and met the 2,222 ps cycle with 201.7 ps
+to spare. The worst tile clock path ran from an AXI input port into the
+initiator's write path. The worst hold paths were a request link input into
 an input register (clk_noc) and a reorder buffer register into a macro
-(clk_tile).
+(clk_tile). The worst paths of the current run are not given here.
 
 3.4 Equivalence
 ---------------
 
 ``make eq`` compares the routed netlist of ``make pnr`` with the RTL it was
 synthesized from, with the register-file macros compared at their pins, and
-passes only on exit 0. It was run on the routed netlist of section 3.3
-(500,804 cells) against the reference of the same synthesis run, with a wall
-budget of 30 minutes, and passed (exit 0). All 20,419 compare points (3,659
-outputs and 16,760 internal points) were proved equal, with none open or
-skipped. Registers are compared without pairing them one to one, an x in
-the reference may take any value, and glitches on clocks and resets are not
-checked, because the tile has two clocks.
+passes only on exit 0. Registers are compared without pairing them one to
+one, an x in the reference may take any value, and glitches on clocks and
+resets are not checked, because the tile has two clocks.
 
-The run took 14.6 minutes and 1,858 processor seconds. The checker's first
-engine grew to 14.7 GB within three minutes and was ended by the system's
-out-of-memory handler, and the checker finished without it. On a machine
-shared with other jobs the check therefore needs about 15 GB free, or it
-depends on that fallback. The netlist of the previous RTL, written after
-global routing (573,851 cells), had ended undecided after its budget.
+On the current RTL it was run on the routed netlist of section 3.3 (501,535
+cells) against the reference of the same synthesis run and passed (exit 0).
+All 20,419 compare points (3,659 outputs and 16,760 internal points) were
+proved equal, with none open or skipped. The run took 23.2 minutes and 3,495
+processor seconds, with a peak of 17.0 GB.
+
+On release 1.0 (routed netlist of 500,804 cells, wall budget of 30 minutes)
+the check passed on the same 20,419 compare points in 14.6 minutes and 1,858
+processor seconds. The checker's first engine grew to 14.7 GB within three
+minutes and was ended by the system's out-of-memory handler, and the checker
+finished without it. On a machine shared with other jobs that check
+therefore needed about 15 GB free, or it depended on that fallback. The netlist of the
+RTL before release 1.0, written after global routing (573,851 cells), had
+ended undecided after its budget.
 
 3.5 Gate-level tests
 --------------------
@@ -659,14 +721,16 @@ every tile to itself, its four neighbours and the far tile, 16-beat bursts
 from and to tile 36, and 256-byte broadcasts from tile 36 and from
 tile 0, and reads every broadcast back.
 
-The results are given in the table below. On the RTL laid out in section
-3.3, ``gate-reset`` was run on the routed netlist (``6_final.v``, 500,804
-cells) and on the synthesized netlist, and passed on both. ``gate-top`` was
-run on the same routed netlist with seeds 1 to 3 and passed. The earlier
-rows are those of the previous RTL, on its netlist written after global
-routing (573,851 cells), where seeds 1 and 2 also passed on the synthesized
-netlist. No control output was unknown and the netlist tile never differed
-from its RTL copy, so no reset fault was found.
+The results are given in the table below. On the current RTL,
+``gate-reset`` and ``gate-top`` (seeds 1 to 3) were run on the routed
+netlist of section 3.3 (501,535 cells) and passed. On release 1.0,
+``gate-reset`` was run on the routed netlist (500,804 cells) and on the
+synthesized netlist, and ``gate-top`` on the routed netlist, and all passed.
+The first ``gate-top`` rows are those of the RTL before release 1.0, on its
+netlist written after global routing (573,851 cells), where seeds 1 and 2
+also passed on the synthesized netlist. No control output was unknown and
+the netlist tile never differed from its RTL copy, so no reset fault was
+found.
 
 .. list-table::
    :header-rows: 1
@@ -676,23 +740,31 @@ from its RTL copy, so no reset fault was found.
      - Netlist
      - Result
    * - ``gate-reset``
-     - routed, current RTL
+     - routed, release 1.0
      - pass, 0 unknown controls in 228 network and 152 tile cycles
    * - ``gate-reset``
-     - synthesized, current RTL
+     - synthesized, release 1.0
      - pass, 0 unknown controls in 228 network and 152 tile cycles
    * - ``gate-top``, seeds 1, 2 and 3
-     - after global routing, previous RTL
+     - after global routing, before release 1.0
      - pass, 840 transactions and 1,542 network cycles each, 0 differences
        from the RTL tile
+   * - ``gate-top``, seeds 1, 2 and 3
+     - routed, release 1.0
+     - pass, 840 transactions and 1,542 network cycles each, 0 differences
+       from the RTL tile
+   * - ``gate-reset``
+     - routed, current RTL
+     - pass, 0 unknown controls in 228 network and 152 tile cycles
    * - ``gate-top``, seeds 1, 2 and 3
      - routed, current RTL
      - pass, 840 transactions and 1,542 network cycles each, 0 differences
        from the RTL tile
 
-On the current netlist, ``make gate-top`` (the 8x8 build with the netlist
-tile and three seeds) took 17.3 minutes, 1,109 processor seconds and 4.5 GB
-on six cores beside other jobs. On the previous netlist the build alone took
+On the current netlist ``make gate`` took 7.2 minutes. On the release 1.0
+netlist, ``make gate-top`` (the 8x8 build with the netlist tile and three
+seeds) took 17.3 minutes, 1,109 processor seconds and 4.5 GB on six cores
+beside other jobs. On the previous netlist the build alone took
 17.5 minutes and 3.4 GB, and each seed about 20 minutes at low priority on
 the shared machine. The reset test
 takes under a minute.

@@ -19,16 +19,17 @@ features and no known data corruption, loss, duplication or hang.
      - Reason or state
    * - 1
      - Router stage 1 misses the 450 MHz network clock at the slow corner in
-       the per-path report before repair. The tile (``make synth``) meets its
-       layout estimate by 8 ps on the network clock, with paths up to 222 ps
-       short and 130 ns of total negative slack before repair. The router
-       alone (``make synth-unit UNIT=wn_router``) meets its estimate by 3 ps,
-       with paths up to 194 ps short and 21.4 ns of total negative slack.
+       the per-path report before repair. On the current RTL the tile
+       (``make synth``) meets its layout estimate by 11 ps on the network
+       clock, and its worst path before repair is 269 ps short, from the
+       charge register of output port 4 of the request router
+       (``u_req_router.g_out[4].u_outport.charged_q``) to ``can_one_q``.
        After routing (``make pnr``) the same RTL meets the network clock at
-       WC with 201.7 ps to spare, on a path from a claim register of VC
-       allocation to an output port's shared count. The 222 ps short is the
-       best per-path figure of any tile run so far, against 400 to 576 ps in
-       the earlier runs.
+       WC with 255.0 ps to spare. Release 1.0 met the estimate by 8 ps, with
+       paths up to 222 ps short and 130 ns of total negative slack before
+       repair. The router alone (``make synth-unit UNIT=wn_router``) was last
+       run on release 1.0, where it met its estimate by 3 ps with paths up to
+       194 ps short.
      - VC allocation now takes a waiting header's target from a register and
        the input register's header from the register itself, and no path
        from an input register's header is among the tile's ten worst, where
@@ -97,10 +98,23 @@ features and no known data corruption, loss, duplication or hang.
        new feature. Unicast traffic and copies on other VCs are not held.
    * - 4
      - A packet longer than one flit and shorter than the maximum waits for
-       room for a maximum-size packet.
+       room for a maximum-size packet. The measured cost is below 0.1 %, and
+       the rule is kept as a design choice. In ``perf_mixed`` (``make perf``,
+       perf8x8, seed 23) every tile reads from the tile four hops away in X
+       and in Y, in 48 rounds of two 256-byte reads (nine-flit responses)
+       and four one-word reads (two-flit responses). The 18,432 reads
+       complete in 4,720 network cycles, at 0.28 response flits per tile per
+       cycle. A trial build that admitted two-flit packets on room for their
+       own length took 4,722 cycles. Two earlier versions of the test gave
+       2,950 and 2,956 cycles for the two builds (uniform 256-byte and
+       one-word reads) and 2,564 cycles in both (uniform 256-byte reads and
+       writes).
      - The registered admit flags exist for one flit and the maximum length
-       only, to keep stage 1 short. The cost was not measured apart, because
-       the throughput tests send maximum-size writes and one-flit acks only.
+       only, to keep stage 1 short. Every VC reserves a maximum-size packet,
+       so a free VC lacks room for the maximum only while the flits of its
+       last packet are still held downstream and the shared space is short.
+       A third admit flag would lengthen stage 1 for no measurable gain, and
+       none is planned. The trial build is not kept in the repository.
    * - 5
      - Age is compared only among the headers of one input. Across inputs the
        allocators use a least-recently-served order.
@@ -131,17 +145,73 @@ features and no known data corruption, loss, duplication or hang.
        Keeping the classes apart in the VC queues would be the next step. The
        test is listed in ``TOP_KNOWN_FAIL``.
    * - 7
-     - In the default tile, the output of the network reset synchronizer
-       also drives data logic, through one inverter to 11,315 loads in the
-       crossing (``mc_returned_q``). Before any buffering the floorplan step
-       of ``make pnr`` shows that net 12.3 ns short at WC.
-     - Placement builds a buffer tree for it, and the routed tile meets the
-       network clock (Implementation, section 3.3). The use of the reset
-       as a synchronous clear of that state was not changed, and its load
-       was not reduced.
+     - In builds with ``tile_sync`` set (one clock), ``net_up_o``,
+       ``tile_open`` and ``tile_up`` are still the AND of the two resets, so
+       those builds keep resets made by a gate.
+     - Registering them would break the rule that a port opens in the first
+       cycle after both resets end, so this is left open. In the default
+       tile no reset is used as data in the crossing any more. On release
+       1.0 the 11,315 loads of the network reset synchronizer's output were
+       11,313 clear pins and two AND2 inputs, and through that AND, which
+       made the crossing's link reset, the reset reached six data pins
+       (``mc_returned_q`` and ``mc_old_q``, three bits each, in ``wn_cdc``).
+       Each derived reset of the crossing now comes from a reset
+       synchronizer of its own domain (Microarchitecture, section 7.1), and
+       the network reset reaches only clear pins, the data input of the
+       tile-side open synchronizer, which samples the network reset level on
+       purpose, and one AND2 that combines both domains' resets into the
+       clear pin of the tile half's link-reset synchronizer. Placement
+       buffers the reset tree as before, and the routed tile meets both
+       clocks (Implementation, section 3.3).
    * - 8
-     - The floorplan step of ``make pnr`` removes 32 unused cells of the
-       synthesized tile, three of them registers with no loads.
-     - The three registers were not traced to their RTL lines. The
-       equivalence check of the routed netlist against the RTL (``make eq``)
-       passes, so they change no output.
+     - Synthesis of the tile leaves 38 unused cells, 11 of them registers,
+       when they are removed as the floorplan step of ``make pnr`` does.
+       Each of the registers feeds only its own next-state logic. They are
+       listed below.
+
+       - ``out_flit_q[4].valid`` in both routers, replaced at the output by
+         ``out_valid_q`` and never read.
+       - Bit 3 of ``out_flit_q[0].vc`` and of ``s2_vc_q`` at the local
+         output of both routers, and bit 2 of each in the response router.
+         The ejection port reads the VC only in an assertion that it is 0.
+       - ``slot_q[0..1].threshold[4]`` and ``fill_q.threshold[5]`` in
+         ``wn_ni_targ_wdata``, since the early-start threshold is used only
+         with ``tile_sync`` set.
+     - Each stays. ``flit_t`` is a type parameter, so the valid field cannot
+       be left out of the output register, and layout removes the bit.
+       Forcing the local VC to zero would rely on VC allocation never
+       granting another VC at the local output, which is asserted but not
+       proved. The threshold field belongs to a struct shared by ``slot_q``,
+       ``fill_q`` and the drain. None of the registers changes an output,
+       and ``make eq`` passes. The release 1.0 figure of 32 cells and three
+       registers was read from the floorplan log.
+   * - 9
+     - On a harvested die a 256-byte broadcast reaches its last tile up to
+       54 cycles after the source's last W handshake
+       (``perf_harvest_broadcast``, perf8x8 with column 2 and row 5
+       disabled, five sources).
+     - No time target is set on a harvested die, so the figure is not
+       judged. The link count is checked, at 48 links, one per enabled tile
+       other than the source. The 48-cycle target of the default die is
+       unchanged.
+   * - 10
+     - The 2x2 network proof of a harvested die (row 0 disabled, two enabled
+       tiles in a line) is bounded to depth 8, steps 0 to 7
+       (``net:bmc_harvest`` in ``make formal``, Verification, section 7.3).
+       None of its properties is proved unbounded.
+     - Induction needs the strengthening invariants of item 2, which are not
+       written, and step 8 alone took about 590 solver seconds in a longer
+       run. The harvested top-level tests check isolation and delivery on
+       larger maps in simulation (Verification, section 3.10).
+   * - 11
+     - The assertions inside ``wn_router``, among them the check that no
+       output towards a disabled neighbour sends and that no set bit of an
+       arriving multicast copy lies in a disabled row or column, are not
+       part of any proof model.
+     - The proof front end defines ``SYNTHESIS``, and these assertions sit
+       under its guard, so the router and network proofs hold only the
+       properties of their checkers. The network harness checks that no flit
+       leaves an enabled tile towards a disabled one (``f_link_fenced``).
+       The multicast map rule is checked by the assertion in every
+       top-level and router test and by the multicast tree unit test, and is
+       not proved.

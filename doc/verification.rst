@@ -1306,6 +1306,134 @@ The statements below are checked, but by a looser rule than the one stated.
      - The reset model accepts OKAY or SLVERR for every packet that was
        performed before the reset.
 
+3.10 Harvested dies
+-------------------
+
+A test file selects a harvested die with a ``harvest`` line, which must come
+before any command that names a tile. Its forms are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Line
+     - Meaning
+   * - ``harvest x=LIST y=LIST``
+     - disable the columns of the X list and the rows of the Y list. Either
+       part may be left out, and a part given twice takes the later list.
+   * - ``LIST`` of indices and ranges
+     - indices separated by commas, each a single index or a range
+       ``first-last`` (``2``, ``3,0``, ``2-4``). Each index is taken modulo
+       the size of its dimension.
+   * - ``none``, ``all``
+     - no index, or every index of the dimension
+
+The testbench drives the lists to ``disabled_x_i`` and ``disabled_y_i``
+before the first reset is asserted and holds them for the whole test. With a
+``harvest`` line the tile tokens of the file (``0``, ``last``, ``mid``) count
+the enabled tiles in logical order, the directions (``east``, ``far`` and the
+rest) step on the logical grid, and ``xy:X,Y`` gives logical coordinates,
+also past the grid, where the access must end in DECERR (interface
+specification, section 5.1). The register checks then also read ``HARVEST``
+and ``LOGICAL``, expect ``IRQ_EN`` to reset with ``MAP_INVALID`` enabled, and
+expect ``MAP_INVALID`` and ``irq_o`` set while the map is invalid and clear
+otherwise. A disabled tile must answer every APB access at once with PSLVERR
+and hold ``irq_o`` low. A ``harvest`` line with nothing disabled still adds
+these register checks. The log gives the map on its ``MAP`` line.
+
+From the first reset on, the testbench forces every output of each disabled
+tile (its AXI, APB and interrupt outputs and its link flits and credits) to
+new random values in every network cycle. It checks that no flit of a
+disabled neighbour reaches a router input of an enabled tile, that no credit
+of one reaches the link credit inputs, and that the ports of ``wn_noc`` for
+a disabled tile hold the values of the interface specification, section
+3.1.2. The router checkers of section 7.4 take the harvest map and check
+routes in lines. The harvested tests are added to the builds of section 3.1
+and run in ``make test-top``. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 24 48
+
+   * - Build
+     - Test
+     - Disabled
+     - Checks
+   * - 8x8
+     - ``harvest_unicast``
+     - column 2, row 5
+     - unicast over the wraparound links of both lines, same-ID reads on
+       different paths, DECERR for logical indices past the 7 by 7 grid
+   * - 8x8
+     - ``harvest_mcast``
+     - column 2, row 5
+     - multicast sets on the logical grid, bitmap bits past the grid,
+       rectangles that wrap at 7 and an empty set
+   * - 8x8
+     - ``harvest_reset``
+     - column 2, row 5
+     - a tile reset, a network reset and a reset of both domains in
+       harvested traffic, with accesses in the first cycle after each
+   * - 4x4
+     - ``harvest_hole``
+     - column 1, row 2
+     - unicast, multicast and resets on a 3 by 3 logical grid whose lines
+       both run over the wraparound links
+   * - 4x4
+     - ``harvest_rows``
+     - rows 3 and 0
+     - one disabled run around the ring, unicast and multicast
+   * - 4x4
+     - ``harvest_invalid``
+     - columns 0 and 2
+     - an invalid map of two runs, ``MAP_INVALID`` and ``irq_o`` at every
+       enabled tile and DECERR for every network and window address
+   * - 3x5
+     - ``harvest_narrow``
+     - columns 2 and 0
+     - one enabled column, unicast and multicast
+   * - 1x7
+     - ``harvest_line``
+     - rows 2 to 4
+     - a line in a single column, unicast and multicast
+   * - 1x7, 2x2
+     - ``harvest_all_off``
+     - every row
+     - no enabled tile, PSLVERR for every APB access and no interrupt
+
+All of them pass. The perf8x8 build runs three performance tests with
+column 2 and row 5 disabled, which leaves a 7 by 7 logical grid, in ``make
+test-top`` only. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 40 32
+
+   * - Test
+     - Check
+     - Result
+   * - ``perf_harvest_latency``
+     - zero-load latency of at most 3H + 6 at every distance H, counted
+       over enabled tiles
+     - 3H + 6 at every H from 0 to 12
+   * - ``perf_harvest_broadcast``
+     - broadcasts from five sources, each crossing exactly one link per
+       enabled tile other than the source. The time to the last tile is a
+       figure.
+     - 48 links each, last W beat up to 54 cycles after the last W
+       handshake
+   * - ``perf_harvest_uniform``
+     - uniform random 256-byte writes, a figure without a target
+     - 0.417 flits per tile per cycle
+
+The units that route in lines are checked alone as well. ``make
+test-route`` checks every pair of enabled tiles and every escape walk of all
+81 size pairs with harvested maps against a model in the testbench. ``make
+test-mctree`` runs line maps with broadcasts and random sets and checks the
+copies, routes, dateline VCs and link counts. ``make test-csr`` checks
+``HARVEST``, ``LOGICAL``, ``MAP_INVALID`` and the reset value of
+``IRQ_EN``.
+
 4. Router tests
 ===============
 
@@ -1485,6 +1613,87 @@ below.
      - ``wn_outport:274-317``
      - 2
 
+The fourth draw gave M066 to M075 over the lines that the harvest change
+added or changed (microarchitecture, section 9). ``draw.py --changed
+5bc7934`` (``make mutants-draw CHANGED=5bc7934``) keeps only the lines of
+``rtl/`` that ``git diff`` gives as added or changed since that commit, the
+last one before the harvest map. ``--lines`` takes such a list from a file
+instead, one ``path:line`` or ``path:first-last`` a line. The operators and
+the split between control and datapath lines are unchanged. The draw was
+made as three draws, one per part, and they are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 48 12
+
+   * - Part
+     - Units
+     - Rows
+   * - routing in lines
+     - ``wn_route``, ``wn_mc_route``, ``wn_mc_next``
+     - 4
+   * - isolation of disabled tiles
+     - ``wn_tile``, ``wn_noc``
+     - 2
+   * - logical coordinates and multicast sets
+     - ``wn_ni_init_decode``, ``wn_ni_init_wr``, ``wn_ni_init``,
+       ``wn_mc_split``, ``wn_csr``
+     - 4
+
+Both rows of the isolation part fell in ``wn_noc``, the only unit of that
+part with datapath lines. The rows of the fourth draw and the test that each
+names are listed below. They were added to the table ahead of their first
+run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 34 18 38
+
+   * - Row
+     - Line
+     - Operator
+     - Test
+   * - M066
+     - ``wn_mc_next.sv:66``
+     - lt-le
+     - ``test-mctree``
+   * - M067
+     - ``wn_mc_route.sv:65``
+     - lt-le
+     - ``test-mctree``
+   * - M068
+     - ``wn_route.sv:47``
+     - flip-constant
+     - ``test-route``
+   * - M069
+     - ``wn_mc_route.sv:52``
+     - flip-constant
+     - ``test-mctree``
+   * - M070
+     - ``wn_noc.sv:179``
+     - flip-constant
+     - ``top 1x7/harvest_line``
+   * - M071
+     - ``wn_noc.sv:181``
+     - drop-term
+     - ``top 1x7/harvest_line``
+   * - M072
+     - ``wn_ni_init_decode.sv:85``
+     - flip-constant
+     - ``test-rob``
+   * - M073
+     - ``wn_mc_split.sv:81``
+     - invert-condition
+     - ``test-mctree``
+   * - M074
+     - ``wn_ni_init_decode.sv:94``
+     - gt-ge
+     - ``top 1x7/harvest_line``
+   * - M075
+     - ``wn_csr.sv:443``
+     - flip-constant
+     - ``mutants-equiv-M075``
+
 Each row names the shortest test found to catch it. A row of the router suite
 names the one run that kills it, as a ``ROUTER_RUNS`` setting beside
 ``test-router`` (M029 ``single:starve``, M031 and M032 ``single:random``). The
@@ -1497,6 +1706,18 @@ it in 2 s. Under this mutant ``test-mctree`` runs about 58 times as long as
 without it before it fails. Of the third draw, M056 and M057 run
 against ``single:random:1:150`` and M060 against ``single:race:1:0``.
 
+A row caught by a top-level run names it as ``top <build>/<test>`` (M070
+``top 1x7/harvest_line``), and ``run.py`` then makes the result file of that
+run in the copy. The rule of a result file records the exit code of the
+testbench and does not fail, so a failing make is a build error. A failed run
+is a kill only when its log holds the report of the testbench or of an
+assertion.
+
+Each copy builds in its own ``build`` folder. ``run.py`` drops the variables
+of the calling make from ``MAKEFLAGS`` and keeps its options and job slots,
+because a ``BUILD`` given to ``make mutants`` would otherwise send every copy
+to one shared folder, where one row's testbench can run another row's build.
+
 The outcome of the last run is given in the table below.
 
 .. list-table::
@@ -1506,10 +1727,12 @@ The outcome of the last run is given in the table below.
    * - Outcome
      - Rows
    * - killed by the catching test
-     - 41
+     - 49, M066 to M073 among them
    * - proved equivalent (``make mutants-equiv``)
-     - M004, M009, M021, M022, M030, M036, M041, M048, M050, M054, M055,
-       M058 and M059 (SymbiYosys miter, abc pdr)
+     - M004, M009, M021, M022, M030, M041, M048, M050, M054, M055, M058,
+       M059 and M075 (SymbiYosys miter, abc pdr)
+   * - killed after its proof failed
+     - M036, by ``test-mctree``
    * - killed by a new check
      - M018, by the check of unused request header fields in ``test-rob``,
        M035, by ``test-xbar``, M045, by the error response case of
@@ -1522,7 +1745,7 @@ The outcome of the last run is given in the table below.
        it, and M015 and M025, whose lines tied the flush input of a FIFO
        that no longer has one
    * - waived
-     - M028
+     - M028 and M074
 
 The rows per unit are listed below, with removed rows left out.
 
@@ -1541,8 +1764,8 @@ The rows per unit are listed below, with removed rows left out.
      - 2
      - 0
    * - ``wn_route``
-     - 2
-     - 2
+     - 3
+     - 3
      - 0
      - 0
    * - ``wn_link``
@@ -1601,9 +1824,9 @@ The rows per unit are listed below, with removed rows left out.
      - 0
      - 0
    * - ``wn_csr``
+     - 3
      - 2
-     - 2
-     - 0
+     - 1
      - 0
    * - ``wn_vcalloc``
      - 11
@@ -1611,18 +1834,18 @@ The rows per unit are listed below, with removed rows left out.
      - 2
      - 1
    * - ``wn_mc_split``
+     - 5
      - 4
-     - 2
-     - 2
+     - 1
      - 0
    * - ``wn_mc_next``
-     - 6
-     - 6
+     - 7
+     - 7
      - 0
      - 0
    * - ``wn_mc_route``
-     - 2
-     - 2
+     - 4
+     - 4
      - 0
      - 0
    * - ``wn_cdc_targ_guard``
@@ -1645,16 +1868,49 @@ The rows per unit are listed below, with removed rows left out.
      - 1
      - 1
      - 0
-   * - total
-     - 59
-     - 45
-     - 13
+   * - ``wn_noc``
+     - 2
+     - 2
+     - 0
+     - 0
+   * - ``wn_ni_init_decode``
+     - 2
      - 1
+     - 0
+     - 1
+   * - total
+     - 69
+     - 54
+     - 13
+     - 2
 
-One survivor is waived. M028 turns a header high one cycle after its age
-reaches ``age_threshold`` instead of at that cycle. No test observes the cycle
-at which a header turns high, and the service bound of the microarchitecture,
-section 4.3, holds either way.
+Two survivors are waived, the most that the requirements allow. M028 turns a
+header high one cycle after its age reaches ``age_threshold`` instead of at
+that cycle. No test observes the cycle at which a header turns high, and the
+service bound of the microarchitecture, section 4.3, holds either way. M074
+changes the physical index that the decoder gives for a logical index equal
+to the grid size. Such an address is past the logical grid and is answered
+at the port with DECERR, so the index reaches only the hazard compare of
+that local answer. It can hold a later request of the same ID for the cycles
+of the answer and changes no response, so it survives ``1x7/harvest_line``
+and every other test, and it is not cycle-equivalent, so no proof applies.
+
+M075 sets the default of the logical grid mask of the register block to all
+ones. The entries' bitmaps are as wide as the torus and zero-extended, so
+the mask bits it changes meet only zero bits. It is proved by a miter built
+as for M048 (``make mutants-equiv-M075``, 21 processor seconds). Both copies
+of the register block hold the same X constants, which the proof takes as
+zero in both.
+
+M036 sets the default of a north slot of the multicast split to all ones.
+It was proved equivalent while the split had ``ceil(Y/2)`` slots, each of
+them filled from a row of the set. A half of a line can hold up to *Y*-1
+rows, so the split now has ``max(Y-1, ceil(Y/2))`` slots, and in a ring of
+four or more rows the north slots from ``ceil(Y/2)`` on keep their default.
+The proof now fails in its first step, and ``test-mctree`` kills the row in
+2 s through the split's own check that the loaded halves count the whole
+set. Its proof and the wrapper that tied the proof's harvest map to a ring
+were removed.
 
 M004 sets the input register's tail flag to one in reset and is proved
 equivalent (``make mutants-equiv-M004``), so no test can kill it. A unicast VC
@@ -1703,10 +1959,12 @@ change the outcome. It prints the row as waived and not run, with its reason,
 and counts it against the two survivors allowed. ``make mutants-waived`` runs
 the waived rows alone.
 
-The run of the whole table (``make mutants MUTANT_JOBS=1``, one row at a time
-on the shared machine) is given below, before and after the waived rows were
-left out and M038 moved to ``test-xbar``. Both runs hold the same 56 rows
-with the same outcomes.
+The runs of the whole table are given below. The first two were made with
+``make mutants MUTANT_JOBS=1``, one row at a time on the shared machine,
+before and after the waived rows were left out and M038 moved to
+``test-xbar``. Both hold the same 56 rows with the same outcomes. The third
+ran the 45 rows that a test kills again after the harvest change, three at a
+time (``MUTANT_JOBS=3``), and every one was killed again.
 
 .. list-table::
    :header-rows: 1
@@ -1721,8 +1979,76 @@ with the same outcomes.
    * - waived rows left out, M038 on ``test-xbar``
      - 213
      - 236
+   * - after the harvest change, three rows at a time
+     - 132
+     - 50
 
-In the first run, M028 took 499 processor seconds and M038 took 391.
+In the first run, M028 took 499 processor seconds and M038 took 391. In the
+third, M037 took the longest, 49 processor seconds on ``test-mctree``.
+Before the third run, every catching test passed on an unchanged copy.
+
+The proofs were also run again after the harvest change, three at a time
+with ``make -j3 mutants-equiv``. Every one of them passed but that of M036,
+which is explained above. The times that SymbiYosys reports are given below.
+The proof of M009 takes the crossbar's new harvest map as a free input, so
+it holds for every map.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 20 20
+
+   * - Row
+     - Unit
+     - Wall (s)
+     - Processor (s)
+   * - M004
+     - ``wn_inbuf``
+     - 35
+     - 21
+   * - M009
+     - ``wn_xbar``
+     - 23
+     - 13
+   * - M021
+     - ``wn_cdc_inj``
+     - 18
+     - 10
+   * - M022
+     - ``wn_cdc_inj``
+     - 16
+     - 9
+   * - M030
+     - ``wn_vcalloc``
+     - 93
+     - 83
+   * - M041
+     - ``wn_mc_split``
+     - 6
+     - 3
+   * - M048
+     - ``wn_cdc_ini_guard``
+     - 1
+     - 0
+   * - M050
+     - ``wn_rob_wr``
+     - 31
+     - 22
+   * - M054
+     - ``wn_inbuf``
+     - 83
+     - 46
+   * - M055
+     - ``wn_vcalloc``
+     - 68
+     - 44
+   * - M058
+     - ``wn_swalloc``
+     - 11
+     - 6
+   * - M059
+     - ``wn_outport``
+     - 12
+     - 6
 
 The rows of the second draw proved equivalent are explained below.
 
@@ -1748,7 +2074,8 @@ ports that the request passes into the tile only after every error response
 of the reset has left the guard (microarchitecture, section 7.3).
 
 The table below gives the run of each row of the second draw, measured one
-row at a time on a shared machine. The processor time counts the make of
+row at a time on a shared machine. The lines in this table and the next are
+those of the current RTL. The processor time counts the make of
 the copy and everything it starts. The proofs ran with two jobs and give wall
 time only.
 
@@ -1763,61 +2090,61 @@ time only.
      - Wall (s)
      - CPU (s)
    * - M039
-     - ``wn_mc_next.sv:65``
+     - ``wn_mc_next.sv:96``
      - ``test-xbar``
      - killed
      - 2
      - 1
    * - M040
-     - ``wn_mc_route.sv:87``
+     - ``wn_mc_route.sv:119``
      - ``test-xbar``
      - killed
      - 3
      - 1
    * - M041
-     - ``wn_mc_split.sv:174``
+     - ``wn_mc_split.sv:206``
      - ``mutants-equiv-M041``
      - equivalent
      - 32
      - \-
    * - M042
-     - ``wn_mc_next.sv:53``
+     - ``wn_mc_next.sv:72``
      - ``test-xbar``
      - killed
      - 1
      - 0
    * - M043
-     - ``wn_mc_split.sv:79``
+     - ``wn_mc_split.sv:121``
      - ``test-rob-3x5``
      - killed
      - 2
      - 1
    * - M044
-     - ``wn_mc_next.sv:87``
+     - ``wn_mc_next.sv:118``
      - ``test-xbar``
      - killed
      - 2
      - 1
    * - M045
-     - ``wn_cdc_targ_guard.sv:135``
+     - ``wn_cdc_targ_guard.sv:136``
      - ``test-cdc-reset``
      - killed
      - 4
      - 1
    * - M046
-     - ``wn_cdc_targ_guard.sv:140``
+     - ``wn_cdc_targ_guard.sv:141``
      - ``test-cdc-reset``
      - killed
      - 1
      - 1
    * - M047
-     - ``wn_cdc_targ_guard.sv:91``
+     - ``wn_cdc_targ_guard.sv:92``
      - ``test-cdc-reset``
      - killed
      - 1
      - 1
    * - M048
-     - ``wn_cdc_ini_guard.sv:160``
+     - ``wn_cdc_ini_guard.sv:162``
      - ``mutants-equiv-M048``
      - equivalent
      - 75
@@ -1879,31 +2206,31 @@ the proof tool reports, and eqy ran with two jobs.
      - Wall (s)
      - CPU (s)
    * - M051
-     - ``wn_inbuf.sv:467``
+     - ``wn_inbuf.sv:477``
      - ``test-inbuf``
      - killed
      - 2
      - 1
    * - M052
-     - ``wn_inbuf.sv:476``
+     - ``wn_inbuf.sv:486``
      - ``test-inbuf``
      - killed
      - 2
      - 1
    * - M053
-     - ``wn_inbuf.sv:192``
+     - ``wn_inbuf.sv:199``
      - ``test-inbuf``
      - killed
      - 7
      - 4
    * - M054
-     - ``wn_inbuf.sv:330``
+     - ``wn_inbuf.sv:340``
      - ``mutants-equiv-M054``
      - equivalent
      - 236
      - 182
    * - M055
-     - ``wn_vcalloc.sv:459``
+     - ``wn_vcalloc.sv:721``
      - ``mutants-equiv-M055``
      - equivalent
      - 389
@@ -2398,6 +2725,8 @@ properties below.
      - on every one of the 16 links, the upstream credit count plus the flit
        on the link plus the downstream buffer occupancy plus the credit on the
        link equal the buffer size, summed in the 9-bit width of the counters
+   * - ``f_link_fenced``
+     - no flit leaves an enabled tile on a link towards a disabled tile
    * - ``f_net_order``, ``f_net_lost``
      - the marked packet (one in the network at a time) is ejected at every
        tile of its set and at no other, each flit exactly once and in order,
@@ -2461,6 +2790,26 @@ traffic, so the network's lone-packet follower never started and its rules
 were checked on no packet, in ``net:bmc`` as well. The injection port is now
 left out of the condition. ``net:bmc`` passed again to depth 7 with the
 follower running, in 1,059 processor seconds (26 minutes).
+
+A harvested die is checked with the harness parameter ``DisabledY`` set to
+1, which disables row 0 (microarchitecture, section 9), so tiles 2 and 3
+form a line of two. Each router and its checker take the map of
+``wn_pkg::harvest_map``. A disabled tile has no router, and its link outputs
+are free inputs that the enabled tiles isolate as ``wn_tile`` does. Packets
+are injected at the enabled tiles only, to enabled tiles, and a multicast
+copy covers the source row alone. The link credit rule is checked on the
+four links between the enabled tiles, and the router checks stay on at every
+port, because an isolated port sees an idle neighbour. The assertions inside
+``wn_router``, ``a_harvest`` among them, are not in the model, because
+``read_slang`` defines ``SYNTHESIS``, so ``f_link_fenced`` checks the
+isolated outputs instead. ``net:bmc_harvest`` checks every property of the
+network and of the two routers and passed to depth 8 (steps 0 to 7) in 488
+processor seconds, 167 of them in the solver. Step 8 took about 590 solver
+seconds in a longer run. ``net:cover_harvest`` takes lone packets and
+reached a unicast packet ejected completely at the other enabled tile
+(``c_net_lone_cross``) and a multicast packet ejected at both, each in step
+7, in 256 processor seconds. With the valid bit of the isolated flits left
+as the disabled tile drives it, ``net:bmc_harvest`` failed in step 1.
 
 7.4 Checkers in simulation
 --------------------------

@@ -39,6 +39,11 @@ registers) at the default configuration.
   error responses for requests that meet a tile in reset, and SLVERR
   completion of every outstanding transaction after a network reset.
 - Token-bucket injection limits and two header priorities.
+- Harvested dies: whole rows and columns of tiles disabled by two straps,
+  with unicast and multicast routed in lines around them and the enabled
+  tiles addressed as a dense grid of logical coordinates.
+- Disabled tiles held in reset and isolated at their neighbours and at the
+  array's ports, with every register access to one answered by PSLVERR.
 
 ## 2. Use
 
@@ -85,17 +90,30 @@ below are those of `make test` in the two-core CI run. Timing is measured by
 | accepted throughput, transpose 256-byte writes (flits per tile per cycle) | 0.45 | 0.515 | `make test` (`perf_transpose`) |
 | 256-byte broadcast from every tile, links crossed | 63 | 63 | `make test` (`perf_broadcast`) |
 | 256-byte broadcast, last W handshake at the source to last W beat at the last tile | 48 cycles | 48 cycles | `make test` (`perf_broadcast`) |
-| tile synthesis, 450 MHz and 300 MHz, slow corner | met | 300 MHz met, 450 MHz met by 8 ps on the layout estimate (per-path report before repair -222 ps) | `make synth` |
-| whole-tile layout, routed with no DRC and no negative slack at WC and BC | met | met, with 0 DRC violations, setup at WC +201.7 ps (450 MHz) and +515.8 ps (300 MHz), and hold at BC +10.8 ps and +14.7 ps | `make pnr` |
+| tile synthesis, 450 MHz and 300 MHz, slow corner | met | 450 MHz met by 11 ps on the layout estimate (per-path report before repair -269 ps), 300 MHz met after layout | `make synth` |
+| whole-tile layout, routed with no DRC and no negative slack at WC and BC | met | met, with 0 DRC violations, setup at WC +255.0 ps (450 MHz) and +565.3 ps (300 MHz), and hold at BC +10.3 ps and +17.0 ps | `make pnr` |
 
-The layout of the tile (`make pnr`, five threads on a shared machine) has
-500,804 cells with 133 macros, 92,383 um2 of cell area at 50.0 % core
-utilization on a 440 um by 440 um die, and 5.37 m of wire. It took 81
-minutes to the sign-off report (floorplan and macro placement 15, placement
-30, clock trees 15, global routing 9, detailed routing 9, fill and report 3)
-and 88 minutes for the whole `make pnr`, GDS merge included, with at most
-8.0 GB in detailed routing. Waratah-NoC Implementation, section 3, gives the
-rest.
+The layout of the tile (`make pnr`, four threads on a machine shared with
+other jobs) has 501,535 cells with 133 macros, 92,799 um2 of cell area at
+50.2 % core utilization on a 440 um by 440 um die, and 5.55 m of wire. The
+whole `make pnr` took 22.0 minutes. The layout of release 1.0 took 87.6
+minutes with five threads on a busier machine. Waratah-NoC Implementation,
+section 3, gives the rest.
+
+A harvested die was measured on the `perf8x8` build with column 2 and row 5
+disabled, which leaves a 7 by 7 logical grid of 49 tiles. The figures below
+are those of `make test`. The latency target applies with the distance H
+counted in links over enabled tiles, and the link count of a broadcast is
+one link per enabled tile other than the source. The requirements set no
+broadcast time or throughput target for a harvested die, so those are given
+as figures.
+
+| Measure | Target | Measured | Make target |
+|---|---|---|---|
+| zero-load latency, every distance H = 0 to 12 over enabled tiles | 3H + 6 | 3H + 6 | `make test` (`perf_harvest_latency`) |
+| 256-byte broadcast from five sources, links crossed | 48 | 48 | `make test` (`perf_harvest_broadcast`) |
+| 256-byte broadcast, last W handshake at the source to last W beat at the last tile | none | up to 54 cycles | `make test` (`perf_harvest_broadcast`) |
+| accepted throughput, uniform random 256-byte writes (flits per tile per cycle) | none | 0.417 | `make test` (`perf_harvest_uniform`) |
 
 Sustained 256-byte broadcasts on the same network, from `make perf`
 (`perf_mcast_stream`), have no target. One tile streaming them gets 15.6
@@ -107,22 +125,24 @@ VC at a time (known issue 3).
 
 With the default asynchronous tile clock (300 MHz against 450 MHz), `make
 perf` also runs `perf_latency` on the `8x8` build, as a figure without a
-target. Its last recorded figures are 12.5 network cycles at H = 0 and
-3H + 14 beyond for reads, 3H + 12.5 for one-word writes and 3H + 17 for full
-256-byte writes, with 36.5 recorded at six hops. They were taken on an
-earlier RTL, before the allocation changes and the default of two adaptive
-VCs, and were not measured again.
+target. On the current RTL (seed 19, 192 transactions in 14,443 network
+cycles) the largest latency over the tile pairs at each distance is 12.5
+network cycles at H = 0 and 3H + 14 beyond for reads. One-word writes take
+3H + 12.5, except 26.0 cycles at H = 4, and full 256-byte writes take
+3H + 17, except 24.5 cycles at H = 2 and 36.5 at H = 6.
 
 ## 4. Release 1.0
 
-This is release 1.0 of the block. It holds the RTL of the tile and the array
-(`rtl/`, with its `.f` file lists), the interface specification,
-microarchitecture, implementation, verification plan, design review and
-known issues (`doc/`), the register header (`sw/`), the testbench with its
-C++ reference model, the unit and router testbenches, the proof harnesses and
-the mutant table (`dv/`), and the synthesis and layout set-up (`syn/`).
+This is release 1.0 of the block. Routing around disabled rows and columns
+for harvested dies has been added since. The release holds the RTL of the
+tile and the array (`rtl/`, with its `.f` file lists), the interface
+specification, microarchitecture, implementation, verification plan, design
+review and known issues (`doc/`), the register header (`sw/`), the testbench
+with its C++ reference model, the unit and router testbenches, the proof
+harnesses and the mutant table (`dv/`), and the synthesis and layout set-up
+(`syn/`).
 Every feature of the requirements is built, and the tile is laid out whole,
-proved equal to its RTL and run at gate level. Every target in the table of
+proved equal to its RTL and run at gate level. Every target in the tables of
 section 3 is met. One target of the requirements is missed, the priority
 margin at saturation (Waratah-NoC Known Issues, item 6). The open items are those of the known issues, none of
 which is a known data corruption, loss, duplication or hang.
@@ -135,12 +155,12 @@ Verification gives the runs behind them.
 | Check | Figure | Make target |
 |---|---|---|
 | line and branch coverage of `rtl/` (unit, router and 1x1 top-level builds) | 99.9 % of lines, 99.3 % of branches, every cover point of the test plan hit | `make coverage` |
-| mutants (59 deliberate one-line faults) | 45 killed, 13 proved equivalent, 1 waived survivor | `make mutants`, `make mutants-equiv` |
+| mutants (69 deliberate one-line faults) | 54 killed, 13 proved equivalent, 2 waived survivors | `make mutants`, `make mutants-equiv` |
 | input buffer proofs | unbounded for the stage-2 valid, head flag and credit properties (`make formal-ci`), bounded to depth 12 for the rest (`make formal`) and to depth 8 with a multicast pair (`make formal-ci`) | `make formal-ci`, `make formal` |
 | router proofs with a multicast pair, reduced configuration (no loss or duplication, release after every branch, lone-packet delivery bound) | credit rules unbounded (k-induction), the rest bounded to depth 6 and not proved unbounded | `make formal-ci` |
 | 2x2 network proofs, reduced configuration | link credit rule unbounded by k-induction (`make formal-ci`). Every property bounded to depth 7, where no packet reaches another tile. Lone-packet order, release and delivery bound to depth 11 with lone packets only, and to depth 12 with lone packets from one tile, which covers the delivery bound at the tile two links away (`make formal`) | `make formal-ci`, `make formal` |
-| routed tile netlist against its RTL, register-file macros at their pins | equal, 20,419 compare points, none open | `make eq` |
-| routed tile netlist from unknown values, alone | pass, no unknown control output | `make gate` (`gate-reset`) |
+| routed tile netlist against its RTL, register-file macros at their pins | equal, 20,419 compare points (3,659 outputs and 16,760 internal), none open or skipped | `make eq` |
+| routed tile netlist from unknown values, alone | pass, no unknown control output in 228 network and 152 tile cycles | `make gate` (`gate-reset`) |
 | 8x8 array with the routed tile netlist, random initial values, seeds 1 to 3 | pass, 840 transactions each, no difference from the RTL tile | `make gate` (`gate-top`) |
 
 ## 6. Known issues
@@ -148,6 +168,8 @@ Verification gives the runs behind them.
 Missed targets and known weaknesses are listed in `doc/known_issues.rst`. In
 short, the network clock is missed by the router's stage-1 paths in the
 per-path report before repair (the routed tile meets it), the router and
-network proofs are bounded except for the credit rules, high priority gains
-less than the stated margin at saturation, and CI takes 101 minutes on two
-cores against the 90 that such a machine is given.
+network proofs are bounded except for the credit rules, the 2x2 proof of a
+harvested die is bounded, and high priority gains less than the stated margin
+at saturation. A broadcast on the measured harvested die takes up to 54
+cycles, for which no target is set. The run time of CI on two cores is given
+in Waratah-NoC Verification, section 9.
