@@ -2910,10 +2910,10 @@ it.
 8.1 Results
 -----------
 
-The figures below were printed by ``make coverage`` in the CI measurement of
-section 9.1, on a clean clone of main, with every run passing. Both totals
-are above the 90 % target, and every cover point of section 8.4 was hit in
-its builds. The table below gives them per unit group.
+The figures below were printed by ``make coverage`` on main after the
+harvested die was added (six jobs), with every run passing. Both totals are
+above the 90 % target, and every cover point of section 8.4 was hit in its
+builds. The table below gives them per unit group.
 
 .. list-table::
    :header-rows: 1
@@ -2926,11 +2926,11 @@ its builds. The table below gives them per unit group.
      - 42 of 42 (100.0 %)
      - 44 of 44 (100.0 %)
    * - router
-     - 641 of 642 (99.8 %)
-     - 335 of 336 (99.7 %)
+     - 657 of 658 (99.8 %)
+     - 349 of 350 (99.7 %)
    * - initiator port
-     - 398 of 398 (100.0 %)
-     - 276 of 278 (99.3 %)
+     - 430 of 430 (100.0 %)
+     - 283 of 290 (97.6 %)
    * - target port
      - 164 of 164 (100.0 %)
      - 150 of 152 (98.7 %)
@@ -2938,15 +2938,24 @@ its builds. The table below gives them per unit group.
      - 200 of 200 (100.0 %)
      - 192 of 194 (99.0 %)
    * - registers and QoS
-     - 119 of 119 (100.0 %)
-     - 40 of 40 (100.0 %)
+     - 131 of 131 (100.0 %)
+     - 38 of 38 (100.0 %)
+   * - tile and top
+     - 6 of 6 (100.0 %)
+     - 3 of 6 (50.0 %)
    * - Total
-     - 1,564 of 1,565 (99.9 %)
-     - 1,037 of 1,044 (99.3 %)
+     - 1,630 of 1,631 (99.9 %)
+     - 1,059 of 1,074 (98.6 %)
 
-No file is below 90 %. The lowest are ``wn_cdc.sv`` at 90.0 % of its 10
-branches and ``wn_mc_next.sv`` at 94.7 % of its 19 lines, whose missing
-points section 8.3 gives.
+Two files are below 90 %, both on branches of the harvested die that the
+builds with counters cannot reach. The 1x1 build, the only top-level build
+with counters, has no disabled tile and no line, so ``wn_noc.sv`` misses the
+arms that force the ports of a disabled tile (lines 179, 180 and 183, 3 of 6
+branches), and ``wn_ni_init_decode.sv`` misses the arms for a logical index
+past the grid and for a translation that wraps (lines 94 and 96, 2 of 4
+branches). The harvested top-level tests of section 3.10 run every one of
+these arms on builds without counters, and mutants M070, M071, M072 and M074
+sit on them.
 
 8.2 Exclusions
 --------------
@@ -2969,12 +2978,12 @@ report repeats them. The table below lists them.
    * - ``rtl/top/wn_tile_top.sv``, ``rtl/top/wn_noc_top.sv``
      - synthesis and lint tops holding one instance, not used by the
        testbenches
-   * - ``rtl/top/wn_noc.sv`` lines 51 to 78
+   * - ``rtl/top/wn_noc.sv`` lines 53 to 80
      - neighbour and port functions, evaluated only at elaboration for the
        link wiring
    * - ``rtl/common/wn_ram_1r1w.sv`` lines 43 to 57
      - macro choice functions, evaluated only at elaboration
-   * - ``rtl/ni/wn_csr.sv`` lines 84 to 90
+   * - ``rtl/ni/wn_csr.sv`` lines 93 to 99
      - flit width code function, evaluated only at elaboration for ``CONFIG``
    * - every file, the blocks under ``ifndef SYNTHESIS``
      - assertions and their helper logic, which synthesis leaves out. Their
@@ -2993,7 +3002,7 @@ table below gives each with its reason, from the report of section 8.1.
 
    * - File, lines or branches
      - Reason
-   * - ``wn_cdc.sv`` branch 314 (if)
+   * - ``wn_cdc.sv`` branch 387 (if)
      - count of the multicast packets held across a link reset, lowered as
        each of them leaves. No run with counters resets the tile while
        multicast packets wait on the network side.
@@ -3001,7 +3010,7 @@ table below gives each with its reason, from the report of section 8.1.
      - write pointer of the header store moved back across its first slot by
        a drop. No run with counters drops a packet whose header sits in the
        last slot.
-   * - ``wn_ni_init.sv`` branch 207 (then), ``wn_ni_targ.sv`` branch 458
+   * - ``wn_ni_init.sv`` branch 210 (then), ``wn_ni_targ.sv`` branch 459
        (then)
      - a high-priority packet that leaves while the low class is already
        due. The choice gives the low packet the port once it is due, so
@@ -3009,17 +3018,27 @@ table below gives each with its reason, from the report of section 8.1.
        can take this arm. The 1x1 build, the only top-level build with
        counters, never holds one at that moment. Read from the RTL, not
        traced in a run.
-   * - ``wn_ni_init_wr.sv`` branch 571 (then)
+   * - ``wn_ni_init_wr.sv`` branch 625 (then)
      - a write already refused by decode, and so carrying its own response,
        that is still buffered when a network reset alone starts. No run with
        counters makes the two meet.
    * - ``wn_ni_targ_wdata.sv`` branch 398 (if)
      - write drain that starts without issuing its first beat in the same
        cycle. Every start in the runs with counters issued at once.
-   * - ``wn_mc_next.sv`` line 97
+   * - ``wn_mc_next.sv`` line 128
      - empty default arm of the case on the ``Port`` parameter. Only the
        local output's instance takes it, and the empty arm's counter stays at
        zero there.
+   * - ``wn_ni_init_wr.sv`` branches 301 (else), 321 (if) and 330 (if),
+       ``wn_ni_init_decode.sv`` branches 94 (if) and 96 (if)
+     - translation of a logical index or set on a line whose first index is
+       not 0, and a logical index past the grid. The 1x1 build has no
+       disabled index. The harvested top-level tests (section 3.10) take
+       these arms on builds without counters.
+   * - ``wn_noc.sv`` branches 179, 180 and 183
+     - the forced ports of a disabled tile. The 1x1 build has no disabled
+       tile. Every harvested top-level test takes these arms, and M070 and
+       M071 sit on them.
    * - ``wn_vcalloc.sv`` branch 72 (if)
      - compare of a second adaptive VC's free count on a network output,
        which exists only with two adaptive VCs. The single router
