@@ -139,8 +139,9 @@ port check of ``power_on`` starts at the second edge.
 
 The parameter range is covered by the builds below, each a set of defines in
 ``dv/configs``. The table gives each build's own test list. The allocation,
-multicast and reset lists of sections 3.6 to 3.8 add their tests to several
-builds, which brings 2x2 to 42 CI tests, 4x4 to 31, 1x7 to 28 and 3x5 to 19. Every value of the configuration fields of the requirements
+multicast, reset and harvest lists of sections 3.6 to 3.8 and 3.10 add
+their tests to several builds, which brings 2x2 to 43 CI tests, 4x4 to 34,
+1x7 to 30 and 3x5 to 20. Every value of the configuration fields of the requirements
 appears in at least one build, and each AXI width meets each flit width in an
 asynchronous build. The tile clock of an asynchronous build runs at the period
 given (``+tile_period_ps``, or ``tile_period`` in a test file) against the
@@ -410,7 +411,8 @@ value is unique. Capture when several errors report in one cycle and
 3.4 Performance checks
 ----------------------
 
-The four performance tests run in ``make test-top`` and alone in
+The four performance tests of the default die, and the three of the harvested
+die (section 3.10), run in ``make test-top``, and the four run alone in
 ``make perf``, which also runs ``perf_latency`` on the asynchronous 8x8 build
 as a figure only. A met target is a check that fails the test: latency of
 reads, one-word and full 256-byte writes above 3H + 6, transpose throughput
@@ -677,20 +679,20 @@ runs with the design's assertions.
      - CI tests
      - Model optimisation and notes
    * - 8x8
-     - 8
+     - 11
      - none, asynchronous tile clock
    * - 16x16
      - 1
      - ``-O2``, synchronous tile clock, AXI width 256
    * - perf8x8
-     - 4
+     - 7
      - ``-O2``, fast X assignments, no assertions, the four performance tests
-       of section 3.4
+       of section 3.4 and the three of the harvested die
    * - 4x4, 1x7, 2x2
-     - 31, 28, 42
+     - 34, 30, 43
      - none
    * - 3x5, 1x1
-     - 19, 14
+     - 20, 14
      - none
    * - 5x1, 4x3, 7x1
      - 7, 6, 6
