@@ -927,7 +927,11 @@ the test or run that covers it.
      - Fix
      - Covered by
    * - 80
-     - A multicast set written in logical coordinates names disabled tiles.
+     - On 8x8 with columns 2 and 3 disabled, an entry for columns 0 to 7 of
+       row 0 named logical columns 6 and 7, which mapped to the disabled
+       physical columns 2 and 3. The branch at (1,0) waited for ever on an
+       output that is never a candidate, and the slot expected 8 acks
+       against 6.
      - major
      - Sets are taken on the ``ex`` by ``ey`` logical grid and translated to
        physical tiles before the destinations are counted, and every router
@@ -935,28 +939,32 @@ the test or run that covers it.
      - ``make test-top`` (``harvest_mcast``, ``harvest_hole``), ``make
        test-mctree``, ``a_harvest`` in ``wn_router``
    * - 81
-     - The ports of a disabled tile cannot be trusted, and an APB access to
-       one could hang a scan of the registers.
+     - On 8x8 with column 2 disabled, a dead tile drove ``irq_o`` high, and
+       an APB scan of every tile waited for ever on a tile held in reset.
      - major
      - ``wn_noc`` forces the outputs of a disabled tile, and its APB port
        answers every access at once with PSLVERR.
      - every harvest test of ``make test-top``, with the disabled tiles'
        outputs forced to random values and an APB scan of every tile
    * - 82
-     - Error capture could mix physical and logical coordinates.
+     - With columns 2 and 3 disabled, an SLVERR ack from physical tile (5,0)
+       was captured as column 5, which software reads as logical column 5,
+       another tile.
      - minor
      - The capture holds logical coordinates.
      - ``make test-top`` (error capture checks of ``harvest_mcast``)
    * - 83
-     - The link count of a broadcast is not one per destination where a half
-       needs bands.
+     - On 16x16 with 256-bit flits and row 15 disabled, a broadcast from
+       (0,0) has a half of 15 rows, which needs two copies, and crosses 246
+       links instead of 239.
      - minor
      - The claim of one link per enabled tile other than the source is
        limited to maps where each half fits in one copy.
      - ``make test-top`` (``perf_harvest_broadcast``), ``make test-mctree``
    * - 84
-     - The plan did not place the isolation checks, or say when the state
-       derived from the straps is valid at reset.
+     - Random values on a dead tile's outputs broke a check that its link
+       carries nothing, and a strap-derived register reset to zero would
+       decode a request in the first cycle after reset with the wrong map.
      - minor
      - The checks sit after the forcing points, and the map is decoded from
        the straps without a register.
