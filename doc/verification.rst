@@ -1384,7 +1384,8 @@ and run in ``make test-top``. They are listed below.
    * - 4x4
      - ``harvest_rows``
      - rows 3 and 0
-     - one disabled run around the ring, unicast and multicast
+     - one disabled run around the ring, unicast and multicast, a reset of
+       each domain in mid-traffic
    * - 4x4
      - ``harvest_invalid``
      - columns 0 and 2
@@ -1393,11 +1394,13 @@ and run in ``make test-top``. They are listed below.
    * - 3x5
      - ``harvest_narrow``
      - columns 2 and 0
-     - one enabled column, unicast and multicast
+     - one enabled column, unicast and multicast, a reset of each domain in
+       mid-traffic
    * - 1x7
      - ``harvest_line``
      - rows 2 to 4
-     - a line in a single column, unicast and multicast
+     - a line in a single column, unicast and multicast, a reset of each
+       domain in mid-traffic
    * - 1x7, 2x2
      - ``harvest_all_off``
      - every row
