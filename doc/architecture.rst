@@ -50,7 +50,7 @@ flits) carried 0.44 flits per tile per cycle of uniform traffic, because
 every adaptive packet of an input queued behind the front packet of one list
 and the buffers filled behind it. The second adaptive VC gives each input two
 such lists, and the shared packets keep both supplied. The throughput of each
-build is given in the implementation notes, section 4.
+build is given in Waratah-NoC Implementation, section 4.
 
 Both buffers fit in one row of five ``fakeregfile`` macros of 128x64 (1,404
 square microns) instead of five of 64x64 (1,170 square microns), so the macro

@@ -140,7 +140,7 @@ its outcome.
        the epoch filters only responses.
      - critical
      - Writes are held at the reopened port until every older epoch's
-       expected-response count is zero (microarchitecture section 7).
+       expected-response count is zero (Waratah-NoC Microarchitecture, section 7).
      - ``make test-top`` (``reset_stale_write``); ``make model`` (message
        model)
    * - 15

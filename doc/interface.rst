@@ -118,7 +118,8 @@ data flits, so 17, 9 or 5 flits.
 
 ``wn_noc`` is the whole network, and ``wn_noc_top`` wraps it for one build
 with the same ports (section 3.1.1). Tile *i* sits at ``x = i mod num_x`` and
-``y = i / num_x``, and bit or element *i* of every port below belongs to it.
+``y = i / num_x``, and bit or element *i* of every port below other than
+``disabled_x_i`` and ``disabled_y_i`` belongs to it.
 In the clock column, tile *i* stands for ``clk_tile_i[i]``. The AXI and APB
 structs are type parameters, built by the macros of ``wn_typedef.svh``
 (``WN_TYPEDEF_ALL(Cfg)`` gives ``ini_req_t``, ``ini_resp_t``, ``targ_req_t``,

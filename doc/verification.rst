@@ -885,8 +885,8 @@ compared until they are written again.
        once, writes with zero strobes allowed on missing bytes. Their bytes
        stay unknown until performed, and a write of another tile does not
        make them known before then. Once a newer write of the tile has been
-       performed, no older packet of it may be performed. ``ERR_STATUS`` and
-       ``IRQ_EN`` of the tile read zero after the reset.
+       performed, no older packet of it may be performed. Bits 3 to 0 of
+       ``ERR_STATUS`` and ``IRQ_EN`` of the tile read zero after the reset.
    * - tile reset, its target
      - A packet to the tile that was not performed before its response
        returned must have been sent while the tile was in reset or been cut

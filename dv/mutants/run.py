@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# run.py : apply each mutant to a copy and run its test
+# run.py : run each mutant copy against its test
 # ============================================================================
 
 import argparse

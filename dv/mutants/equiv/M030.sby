@@ -1,5 +1,5 @@
 # ============================================================================
-# M030.sby : extra VC index in wn_vcalloc's flag pick, against the original
+# M030.sby : extra VC index in wn_vcalloc's flag pick
 # ============================================================================
 
 [options]

@@ -1,5 +1,5 @@
 # ============================================================================
-# M050.sby : ones as the idle retire slot in wn_rob_wr, against the original
+# M050.sby : ones as idle retire slot in wn_rob_wr
 # ============================================================================
 
 [options]
