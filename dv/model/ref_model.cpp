@@ -297,18 +297,20 @@ void RefModel::complete(const TxnPtr& txn) {
     } else if (failed) {
       // Each failing packet, at its first beat address, is a candidate
       const Config& cfg = env.cfg;
-      ErrCapture    capture{{}, {}, !txn->mcast};
+      ErrCapture    capture{{}, {}, true};
       for (const Packet& packet : txn->packets) {
         int resp = txn->write ? packet.status : txn->beat_resp[packet.first_beat];
         if (resp == kOkay) continue;
         capture.addrs.push_back(cfg.tile_addr(packet.tile, packet.addr));
         capture.infos.push_back(error_info(*txn, resp));
       }
-      // The answering tile of a multicast ack is free, so its status is too.
-      // A failure that a reset caused has no error range behind it.
-      if (txn->mcast) {
-        capture.addrs = {0};
-        capture.infos = {error_info(*txn, kSlverr), error_info(*txn, kDecerr)};
+      // A multicast ack names the logical tile that answered, and its status
+      // is that of any failing packet. A failure that a reset caused has no
+      // error range behind it, so a packet cut by a reset leaves the address
+      // open.
+      if (txn->mcast && !capture.infos.empty()) {
+        capture.addr_known = txn->delivered == int(txn->packets.size());
+        capture.infos      = {error_info(*txn, kSlverr), error_info(*txn, kDecerr)};
       } else if (capture.infos.empty()) {
         capture.addr_known = false;
         capture.addrs.push_back(0);
