@@ -561,9 +561,9 @@ findings in the table below.
      - The stage-1 budget did not show that the router at the default meets
        450 MHz after the change.
      - major
-     - Not closed. The router alone misses by 40 ps and the tile by 553 ps
+     - Not closed. At the time the router alone missed by 40 ps and the tile by 553 ps
        before repair, on allocation paths that end in the output ports and
-       the claim registers. Known issue 1 gives the figures.
+       the claim registers. Known issue 1 gives the current figures.
      - ``make synth-unit UNIT=wn_router``, ``make synth``
 
 8. Priority under load
@@ -696,7 +696,8 @@ Rows 61, 62 and 65 were then worked through the RTL (``wn_vcalloc``,
        change with one or two such cycles on each of seeds 1 to 4, and the
        claimant check of every single-router run); ``single:starve``;
        ``make synth-unit UNIT=wn_router`` after the change (estimate met by
-       3 ps, worst path 77 ps short before repair)
+       3 ps, worst path 194 ps short before repair, Implementation, section
+       2.3)
    * - 62
      - A multicast header high by age alone turned low when one branch was
        granted, so its other branches could wait ``age_threshold`` cycles
@@ -816,7 +817,8 @@ its item in the Waratah-NoC Known Issues.
      - minor
      - It is proved equivalent, with the tail bits of the front and second
        elements, the valid flags and the pending reads kept as registers
-       from reset. M028 remains the one waived survivor.
+       from reset. M028 was then the one waived survivor (M074 was waived
+       later, row 92).
      - ``make mutants-equiv-M004``, run in CI
    * - 72
      - CI does not finish on a two-core machine within its limit.
@@ -837,9 +839,10 @@ its item in the Waratah-NoC Known Issues.
      - Implementation, section 2.2, traces the gap to the mapping of
        high-fan-out nets in the tile and to the wire load of the per-path
        report. The registered allocation target took the input register's
-       header off the worst paths. The tile now meets its estimate by 8 ps
+       header off the worst paths. At release 1.0 the tile met its estimate by 8 ps
        and the router by 3 ps, with worst paths of -222 ps and -194 ps before
-       repair. The rest is open, as the known issue "Router stage 1 misses
+       repair. On the current RTL the tile meets it by 11 ps, with a worst
+       path of -269 ps. The rest is open, as the known issue "Router stage 1 misses
        the 450 MHz network clock at the slow corner" states.
      - ``make synth``, ``make synth-unit UNIT=wn_router``
    * - 74
@@ -849,9 +852,10 @@ its item in the Waratah-NoC Known Issues.
      - major
      - The port delays are now taken from the clock at the last register of
        each reset synchronizer, so both ends of a port see the same tree at
-       every corner. On the current RTL, hold repair added 5,797 buffers,
-       and setup is met at WC by 201.7 ps on the network clock and 515.8 ps
-       on the tile clock (Implementation, section 3.3).
+       every corner. On release 1.0, hold repair added 5,797 buffers,
+       and setup was met at WC by 201.7 ps on the network clock and 515.8 ps
+       on the tile clock. On the current RTL setup is met by 255.0 ps and
+       565.3 ps (Implementation, section 3.3).
      - ``make pnr``
    * - 75
      - Most of the 5,074 violations left by detailed routing were M4 spacing
@@ -1116,3 +1120,24 @@ Waratah-NoC Known Issues.
      - minor
      - Each index is sized to its range.
      - ``make lint``
+   * - 100
+     - The reference model left the address of a multicast write's error
+       capture unchecked, so no test compared the logical coordinates of
+       row 82.
+     - minor
+     - The model takes every failing packet of a multicast write as a
+       candidate address at its logical tile, and leaves the address open
+       only when a reset cut one of its packets. ``harvest_mcast`` gives
+       logical tile 3, at physical (6,6), an error range and checks the
+       capture of a broadcast with that one failing member. With the model
+       expecting the physical tile, the test fails at the capture read.
+     - ``make test-top`` (``harvest_mcast`` on 8x8)
+   * - 101
+     - Several documents gave figures of earlier runs as current (the tile's
+       estimate and layout slack in rows 73 and 74, the router proof's
+       time in the known issues) and counts of tests, runs, formal jobs
+       and mutant rows that no longer matched the repository.
+     - minor (text)
+     - Each figure names the run it came from, and the counts follow the
+       test lists, the formal jobs and the mutant table.
+     - ``make synth``, ``make pnr``, ``.ci/run``

@@ -38,7 +38,7 @@ features and no known data corruption, loss, duplication or hang.
        the admit flags, and from an output port's admit flag or an input
        buffer's packet summary through VC allocation to the claim registers
        and the output port state (Waratah-NoC Implementation, section 2.3).
-       Their figures move by about 100 ps with the mapping. The per-path
+       Their figures move by up to about 180 ps with the mapping. The per-path
        report times them with wire load by fan-out and without repair, which
        the layout's buffering and sizing recover (Implementation, section
        3.3). Closing them before repair needs fewer levels in the output
@@ -62,8 +62,9 @@ features and no known data corruption, loss, duplication or hang.
        release rule of the input buffer is checked to depth 8 and not proved
        unbounded.
      - Each step of the router model takes several times as long as the one
-       before (step 5 takes more than half of the 283 processor seconds of
-       ``router:bmc``), and the network model has about 42,000 registers.
+       before (step 5 takes more than half of the 128 processor seconds of
+       ``router:bmc`` beside the 91 s of the shared router model, Verification,
+       section 7), and the network model has about 42,000 registers.
        Induction of the copy, release, order and bound rules needs
        strengthening invariants over the lists, counts and regions of every
        input buffer and the charges, claims and busy bits of every output port,
@@ -103,9 +104,10 @@ features and no known data corruption, loss, duplication or hang.
        perf8x8, seed 23) every tile reads from the tile four hops away in X
        and in Y, in 48 rounds of two 256-byte reads (nine-flit responses)
        and four one-word reads (two-flit responses). The 18,432 reads
-       complete in 4,720 network cycles, at 0.28 response flits per tile per
-       cycle. A trial build that admitted two-flit packets on room for their
-       own length took 4,722 cycles. Two earlier versions of the test gave
+       complete in 4,720 network cycles. Each tile injects 1,248 response
+       flits, at 0.28 flits per cycle as the test's QoS counters give it.
+       A trial build that admitted two-flit packets on room for their own
+       length took 4,722 cycles. Two earlier versions of the test gave
        2,950 and 2,956 cycles for the two builds (uniform 256-byte and
        one-word reads) and 2,564 cycles in both (uniform 256-byte reads and
        writes).
@@ -129,7 +131,7 @@ features and no known data corruption, loss, duplication or hang.
        10). The 4x4 run of ``make test-top`` (seed 53, 824 network cycles)
        gives 46.1 network cycles for the high class and 46.0 for the low
        class, where the allocation before the registered target gave 43.4
-       and 45.2, a gap of 4.0 % and the best of a built design so far. At
+       and 45.2, a gap of 4.0 % and the best of a released design so far. At
        two requests outstanding (``qos_priority``) the high class is faster.
      - The high class waits in the routers, mostly in the input VC queues and
        at the output of the last router, where both classes share each VC in

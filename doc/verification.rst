@@ -127,7 +127,7 @@ Every test is a text file in ``dv/tests/cases`` with a fixed seed. The CI set
        disabled with a low rate programmed; high- and low-priority sources at
        two and at eight requests outstanding per direction; a few low-priority
        requests beside a saturating high class
-   * - perf_latency, perf_uniform, perf_transpose
+   * - perf_latency, perf_uniform, perf_transpose, perf_broadcast
      - the targets of the interface specification, section 13
 
 In simulation from a random state, a flop whose reset net starts low sees no
@@ -142,7 +142,7 @@ The parameter range is covered by the builds below, each a set of defines in
 multicast, reset and harvest lists of sections 3.6 to 3.8 and 3.10 add
 their tests to several builds, which brings 2x2 to 43 CI tests, 4x4 to 34,
 1x7 to 30 and 3x5 to 20. Every value of the configuration fields of the requirements
-appears in at least one build, and each AXI width meets each flit width in an
+appears in at least one build, except those listed in section 3.9, and each AXI width meets each flit width in an
 asynchronous build. The tile clock of an asynchronous build runs at the period
 given (``+tile_period_ps``, or ``tile_period`` in a test file) against the
 2222 ps network clock, so tile clocks slower than, faster than and in no simple
@@ -413,8 +413,11 @@ value is unique. Capture when several errors report in one cycle and
 
 The four performance tests of the default die, and the three of the harvested
 die (section 3.10), run in ``make test-top``, and the four run alone in
-``make perf``, which also runs ``perf_latency`` on the asynchronous 8x8 build
-as a figure only. A met target is a check that fails the test: latency of
+``make perf``, which also runs ``perf_latency`` on the asynchronous 8x8 build,
+``perf_mcast_stream`` and ``perf_mixed`` as figures only. ``perf_mixed``
+(seed 23) has every tile read from the tile four hops away in X and in Y,
+in 48 rounds of two 256-byte reads and four one-word reads, so that
+nine-flit and two-flit responses share the response network. A met target is a check that fails the test: latency of
 reads, one-word and full 256-byte writes above 3H + 6, transpose throughput
 below 0.45, a broadcast crossing other than its tree's links, and a broadcast
 reaching its last tile after more than 48 cycles. Uniform throughput below
@@ -489,7 +492,7 @@ cycles with its former 3,000-cycle warm-up cost 13 to 15 processor
 minutes. With assertions the simulator moves to its assertion engine, which
 ran the 8x8 network at about 9 cycles per processor second (``smoke`` on
 8x8, 760 cycles in 88 s) before the assertions were regrouped (section 9.3),
-and at about 18 after (43 s in the measurement of section 9.1).
+and at about 18 after (43 s in an earlier CI measurement).
 
 The table below gives what each option or change did to the processor time
 of the same run or build. The machine was shared at load averages of 14 to 30
@@ -586,7 +589,7 @@ stall monitor off, gave the same log as the run before it, line for line.
      - perf8x8 keeps ``-O2``
    * - model optimisation ``-O1`` instead of ``-O2``
      - ``top-build-16x16``
-     - 696 in section 9.1
+     - 696 in an earlier CI measurement
      - stopped at 496 and 8.7 GB, unfinished
      - 16x16 keeps ``-O2``
    * - counting of the stall monitor left out (probe only)
@@ -737,8 +740,8 @@ on the same loaded machine. Together they add about 9 processor minutes to
      - 20; 57 on 1x7, where it is not in the CI list
 
 The processor time of a top-level run follows its network cycles, at about
-25 cycles per processor second on 4x4 and 3x5, 120 on 2x2 and 9 on 8x8 with
-assertions, and every run spends about 250 cycles on reset, the register
+25 cycles per processor second on 4x4 and 3x5, 120 on 2x2 and about 18 on 8x8
+with assertions (section 3.5), and every run spends about 250 cycles on reset, the register
 checks at its start and the 200-cycle drain at its end. The stimulus of the
 tests below was therefore cut to what their checks need. Each still passes
 and hits every cover point that it hit before (``err_capture`` on 1x7 and
@@ -1370,7 +1373,8 @@ and run in ``make test-top``. They are listed below.
      - ``harvest_mcast``
      - column 2, row 5
      - multicast sets on the logical grid, bitmap bits past the grid,
-       rectangles that wrap at 7 and an empty set
+       rectangles that wrap at 7, an empty set, and the logical tile in the
+       error capture of a failing broadcast ack
    * - 8x8
      - ``harvest_reset``
      - column 2, row 5
@@ -1547,8 +1551,8 @@ written from the unit's contract.
        out-of-order responses, with W gaps allowed only where the payload came
        more slowly than the network delivers it at zero load
    * - ``test-route``, ``test-xbar``, ``test-link``
-     - every source and destination pair for sizes 1 to 16, escape paths hop
-       by hop, header rewrite, 0 to 2 link stages
+     - every source and destination pair for sizes 1, 2, 3, 4, 5, 7, 8, 15
+       and 16 in each dimension (81 size pairs), escape paths hop by hop, header rewrite, 0 to 2 link stages
    * - ``test-csr``, ``test-qos``, ``test-ram``
      - every register, error capture and interrupt, multicast sets from
        bitmaps and wrapping rectangles; the token bucket against a model;
@@ -1595,7 +1599,9 @@ counting of the reorder buffer (``--units wn_rob_wr:81-176``, a line range
 of the draw) and in the two port guards. The third gave M051 to M060 in the
 router's allocation and multicast logic. It was made as four draws, one per
 part, so that every part got rows, and its draws are listed in the table
-below.
+below. Rows M061 to M065 were written by hand for the registered allocation
+target of ``wn_vcalloc``, which came after the third draw, and each drops
+one term of its logic.
 
 .. list-table::
    :header-rows: 1
@@ -1743,6 +1749,8 @@ The outcome of the last run is given in the table below.
        M035, by ``test-xbar``, M045, by the error response case of
        ``test-cdc-reset``, and M053, by the check of the multicast-only ports
        of unicast VCs in ``test-inbuf``
+   * - removed, did not build
+     - M011 and M012 in the register block
    * - removed, line gone
      - M002, whose line left the input buffer when its occupancy began to
        count credits, M024, whose line in the target port changed when
@@ -2325,7 +2333,7 @@ runs under a load average of 25 to 50, so the wall times are upper bounds.
        completely, a marked multicast flit is freed while a branch is still
        to send, and a multicast region is used by a second packet
      - all reached by step 5
-     - 100 processor s, 4 min
+     - 37 processor s beside the shared model
    * - net prove_links
      - the credit rule of the 16 links (``f_link_credits``)
      - proved (k-induction, depth 3)
@@ -2349,6 +2357,16 @@ runs under a load average of 25 to 50, so the wall times are upper bounds.
      - as ``net:bmc_lone``, with lone packets injected at tile 0 only
      - bounded, depth 12
      - 1,249 processor s, 24 min
+   * - net bmc_harvest
+     - every property of the network and of its two routers, with row 0
+       disabled (section 7.3)
+     - bounded, depth 8
+     - 488 processor s
+   * - net cover_harvest
+     - a lone unicast packet and a lone multicast packet ejected at the
+       other enabled tile, with row 0 disabled
+     - both reached, by step 7
+     - 256 processor s
 
 The three network properties are checked as follows:
 
@@ -2402,7 +2420,7 @@ about 10 both times. The table below gives the processor time of each job.
      - 624
 
 The total fell by 36 % against the run before, and by 41 % against the
-1,049 seconds of section 9.1. No property, depth or harness parameter was
+1,049 seconds of an earlier CI measurement. No property, depth or harness parameter was
 changed. The savings come from three changes:
 
 * The router jobs other than the lone ones read one model of the router
@@ -2447,9 +2465,10 @@ section 7.2. The credit rules are proved unbounded there, and every other
 router and network property is bounded. Their depths and what they leave out
 are given in sections 7.2 and 7.3 and in the known issues.
 
-``make formal`` adds ``inbuf:bmc``, ``router:cover``, ``net:bmc`` and the
+``make formal`` adds ``inbuf:bmc``, ``router:cover``, ``net:bmc``, the
 three lone-packet jobs of section 7.3 (``net:bmc_lone``,
-``net:cover_lone`` and ``net:bmc_far``). The lone jobs are kept out of
+``net:cover_lone`` and ``net:bmc_far``) and its two harvest jobs
+(``net:bmc_harvest`` and ``net:cover_harvest``). The lone jobs are kept out of
 ``make formal-ci``, because each takes more processor time than the whole
 CI list, and none of them replaces a job there. After the changes above,
 ``inbuf:bmc`` (depth 12), ``net:bmc`` (depth 7), ``net:bmc_lone`` (depth
@@ -2876,7 +2895,7 @@ The builds with counters and their runs are listed below.
        ``test-rob`` on
        the 2x2 configuration with its throughput run
    * - router suite
-     - the 15 runs of the single configuration
+     - the 16 runs of the single configuration
    * - top level
      - the 14 tests of the 1x1 build
 
@@ -3376,9 +3395,9 @@ It keeps its counters. The other builds with counters miss two branches of
 ``wn_mc_next.sv`` (lines 55 and 112) and five of ``wn_mc_split.sv`` (lines
 74, 127, 128, 176 and 196), which section 8.3 does not list, so only
 ``test-mctree`` reaches them. With ``test-mctree`` at its earlier figure,
-coverage now adds about 2,180 processor seconds to CI. The totals of section
-8.1 and the cover points of section 8.4 were not measured again after these
-changes, because ``make coverage`` was not run to the end on them.
+coverage now adds about 2,180 processor seconds to CI. The coverage totals and
+cover points were not measured again after these changes until the run of
+sections 8.1 and 8.4.
 
 ``test-targ`` was added to the builds with counters later. Built without
 optimization, at a load average of about 30, it took 103 processor seconds
@@ -3511,7 +3530,7 @@ configuration or a measurement. Each was measured alone with
        on the simulator
      - ``test-mctree`` with counters, then ``test-mctree-cov`` and
        ``test-mctree``
-     - 730 in the run of section 9.1, 1,016 in section 8.5
+     - 730 in an earlier CI measurement, 1,016 in section 8.5
      - 367 and 15
    * - Verilator runtime of the coverage builds through ccache
      - ``test-qos`` built after ``test-link``
@@ -3519,7 +3538,7 @@ configuration or a measurement. Each was measured alone with
      - 6
    * - warm-up of 1,000 cycles instead of 3,000 (section 3.4)
      - ``perf_uniform``, ``perf_transpose``
-     - 838 and 772 in the run of section 9.1
+     - 838 and 772 in an earlier CI measurement
      - about 75 less each
    * - one transaction per tile instead of two (``mcast_random_wide``)
      - the 16x16 multicast test
@@ -3640,11 +3659,11 @@ configuration or a measurement. Each was measured alone with
      - 1.0 and 45, with the Verilator runtime compiled in the build
 
 The data of ``test-mctree-cov`` hit exactly the points that the build of all
-31 configurations hit in the run of section 9.1: 129 line and branch points
+31 configurations hit in an earlier CI run: 129 line and branch points
 of the split, route, rewrite and crossbar modules, of which the same three
 are missed in both (``wn_mc_next.sv`` lines 97 and 112, ``wn_route.sv``
 line 114). The runtime of Verilator takes about 16 processor seconds to
-compile in each build with counters, and ten such builds run in CI. The watchdog changes no
+compile in each build with counters, and eleven such builds run in CI. The watchdog changes no
 row of the current table, whose multicast tree rows are caught at once, but
 it turns a mutant that keeps the walk going into a kill instead of a
 wall-clock time-out.
@@ -3868,7 +3887,7 @@ coverage, as the crossing reset test does. The code part
 of the coverage report (lines and branches per file, per unit group and in
 total, and every point not hit) was written from the data of each run and
 was the same line for line, 1,564 of 1,565 lines and 1,037 of 1,044
-branches as in section 8.1. It was the same again with the data of
+branches, the totals of that time. It was the same again with the data of
 ``test-csr-cov`` in place of the three-configuration build. The cover
 points of the test plan come from top-level builds on the simulator that
 these changes leave alone, and were not run again.

@@ -77,8 +77,9 @@ The specification is in `doc/interface.rst`, the microarchitecture in
 ## 3. Measured results
 
 The figures below are on the default 8x8 request network with `tile_sync` set
-and no link stages, measured on fixed seeds. The performance runs of the
-`perf8x8` build are part of both `make test` and `make perf`, and the figures
+and no link stages, measured on fixed seeds. The four performance runs of
+the default die on the `perf8x8` build are part of both `make test` and
+`make perf`, and the figures
 below are those of `make test` in the two-core CI run. Timing is measured by
 `make synth` and `make pnr`. The targets are those of the requirements.
 
@@ -90,13 +91,13 @@ below are those of `make test` in the two-core CI run. Timing is measured by
 | accepted throughput, transpose 256-byte writes (flits per tile per cycle) | 0.45 | 0.515 | `make test` (`perf_transpose`) |
 | 256-byte broadcast from every tile, links crossed | 63 | 63 | `make test` (`perf_broadcast`) |
 | 256-byte broadcast, last W handshake at the source to last W beat at the last tile | 48 cycles | 48 cycles | `make test` (`perf_broadcast`) |
-| tile synthesis, 450 MHz and 300 MHz, slow corner | met | 450 MHz met by 11 ps on the layout estimate (per-path report before repair -269 ps), 300 MHz met after layout | `make synth` |
+| tile synthesis, 450 MHz and 300 MHz, slow corner | met | 450 MHz met by 11 ps on the layout estimate (per-path report before repair -269 ps), 300 MHz met after layout (`make pnr`) | `make synth` |
 | whole-tile layout, routed with no DRC and no negative slack at WC and BC | met | met, with 0 DRC violations, setup at WC +255.0 ps (450 MHz) and +565.3 ps (300 MHz), and hold at BC +10.3 ps and +17.0 ps | `make pnr` |
 
 The layout of the tile (`make pnr`, four threads on a machine shared with
 other jobs) has 501,535 cells with 133 macros, 92,799 um2 of cell area at
 50.2 % core utilization on a 440 um by 440 um die, and 5.55 m of wire. The
-whole `make pnr` took 22.0 minutes. The layout of release 1.0 took 87.6
+whole `make pnr` took 22.0 minutes. The whole `make pnr` of release 1.0 took 87.6
 minutes with five threads on a busier machine. Waratah-NoC Implementation,
 section 3, gives the rest.
 
@@ -171,5 +172,5 @@ per-path report before repair (the routed tile meets it), the router and
 network proofs are bounded except for the credit rules, the 2x2 proof of a
 harvested die is bounded, and high priority gains less than the stated margin
 at saturation. A broadcast on the measured harvested die takes up to 54
-cycles, for which no target is set. The run time of CI on two cores is given
+cycles (`make test`, `perf_harvest_broadcast`), for which no target is set. The run time of CI on two cores is given
 in Waratah-NoC Verification, section 9.
