@@ -411,8 +411,8 @@ package wn_pkg;
     return map;
   endfunction
 
-  // Position of index c in its line, (c - start) mod size; the index itself
-  // in a ring
+  // Position of index c in its line, (c - start) mod size, or the index
+  // itself in a ring
   function automatic logic [WnCoordBits-1:0] line_pos(
       input wn_dim_map_t map, input logic [WnCoordBits-1:0] index, input int unsigned size);
     logic [WnCoordBits:0] diff;

@@ -11,7 +11,7 @@ module wn_route
     input  logic        [WnCoordBits-1:0] cur_y_i,
     input  logic        [WnCoordBits-1:0] dst_x_i,
     input  logic        [WnCoordBits-1:0] dst_y_i,
-    // Each dimension's flag is read, and the map's flag repeats both
+    // The map's valid flag is not read, because the dimensions' flags repeat it
     /* verilator lint_off UNUSEDSIGNAL */
     input  wn_harvest_t                   harvest_i,
     /* verilator lint_on UNUSEDSIGNAL */

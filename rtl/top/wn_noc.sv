@@ -133,8 +133,8 @@ module wn_noc
     apb_resp_t raw_apb_resp;
     logic      raw_irq;
 
-    // The straps are static, so the gated resets never toggle while the
-    // array runs; a disabled tile stays in reset for good
+    // A disabled tile stays in reset for good, because the straps never
+    // change while the array runs
     assign tile_on    = !disabled_x_i[tile%Cfg.num_x] && !disabled_y_i[tile/Cfg.num_x];
     assign noc_rst_n  = rst_noc_ni && tile_on;
     assign tile_rst_n = rst_tile_ni[tile] && tile_on;
