@@ -17,11 +17,10 @@ order.
 On a harvested die, whole rows and columns of tiles are disabled by two strap
 inputs (section 3.1.2). The network routes around the disabled tiles, and
 software addresses the enabled tiles as a dense grid of logical coordinates
-(section 5.1). A die with no disabled row or column behaves exactly as
-release 1.0, with the same figures.
+(section 5.1). With both straps zero every dimension is a ring, and logical
+coordinates equal physical ones.
 
-Every value that verification needs is stated once in this document. A
-testbench drives and checks the behaviour at the ports, which sections 2 to
+A testbench drives and checks the behaviour at the ports, which sections 2 to
 8, 10, 12 and 13 give. The packet format and the observation points
 (sections 9 and 11) name what a testbench may read inside the design to check
 the network invariants.
@@ -240,12 +239,16 @@ address width, ``age_threshold`` or ``net_base`` needs ``wn_noc`` or
 
 A tile is disabled when its column is set in ``disabled_x_i`` or its row is
 set in ``disabled_y_i``. Both inputs are straps. They must be stable before
-the network reset of the array ends, and they must not change while the
-network or any tile is out of reset. In each dimension the disabled indices
+any reset of the array ends, and must not change while the network reset or
+the tile reset of any enabled tile is deasserted. In each dimension the disabled indices
 must form at most one run, contiguous around the torus (a run may hold both
 the last index and index 0), and at least one index must stay enabled.
-A map that breaks either rule is invalid, and every enabled tile then
-reports it and refuses every network access (sections 5 and 12).
+A map that breaks either rule is invalid. The tiles that the straps name are
+disabled whether the map is valid or not. Every enabled tile then sets
+``MAP_INVALID`` and answers every burst to a network or multicast window
+address with DECERR and no packet, and its register port works as usual
+(sections 5 and 12). A map that disables every index of a dimension
+disables every tile, so every port drives the values of the table below.
 
 ``wn_noc`` holds a disabled tile in both resets and drives its outputs from
 the straps, whatever the tile itself drives. The outputs of a disabled tile
@@ -470,7 +473,8 @@ The outcome of each reset is given in the table below.
    * - one tile alone
      - The tile's ports close. Requests of other tiles to this tile are
        answered with SLVERR without reaching its SRAM, and each request
-       packet receives exactly one response (one ack per multicast copy). A
+       packet receives exactly one response (for a multicast write, one ack from
+       this tile). A
        request whose whole response had entered the network half of the
        tile's crossing keeps that response. Every other request that had
        reached the tile is answered with SLVERR, also one already performed,
@@ -1079,8 +1083,9 @@ in three forms:
   plus ``<net>_ej_occupancy_o``, equals ``2 * max_pkt``.
 
 On a harvested die the invariant holds in these forms at every enabled tile
-and on every link between two enabled tiles. A link to or from a disabled
-tile carries nothing and is not checked. The signals of a disabled tile have
+and on every link between two enabled tiles. A link from a disabled tile
+may carry any value, which its enabled neighbour ignores, and the invariant
+is not checked on a link to or from a disabled tile. The signals of a disabled tile have
 no defined value.
 
 12. Registers
@@ -1093,8 +1098,8 @@ written only while the tile's injection paths are idle, and they reach the
 network domain two to three network cycles after the write.
 
 Registers are accessed as whole words at addresses that are multiples of 4.
-Any other address, and offsets 0x18 and 0x1C of a multicast entry, complete
-with PSLVERR. Writes honour PSTRB byte by byte in RW and W1C registers. A
+Any other address, and offsets 0x18 and 0x1C within a multicast entry
+(0x418 + 0x40 n and 0x41C + 0x40 n), complete with PSLVERR. Writes honour PSTRB byte by byte in RW and W1C registers. A
 write to a read-only register is ignored and completes without error. PPROT
 is ignored. The port inserts no wait states once it has left reset (section
 4). ``MC_BASE`` and ``MC_MASK`` hold the address bits below
@@ -1229,7 +1234,7 @@ The map is given below.
    * - 0x020
      - ``ERR_STATUS``
      - W1C
-     - [0] DECODE (DECERR for an unmapped address), [1] MCAST_READ (read of
+     - [0] DECODE (DECERR at the decode, section 6.3), [1] MCAST_READ (read of
        a multicast window, or write to a window whose set is empty), [2] RESP
        (error response from a target), [3] NET_RESET (transactions ended by a
        network reset), [4] MAP_INVALID (read-only, the harvest map is
@@ -1302,10 +1307,12 @@ taken as ``max_pkt``.
 13. Performance
 ===============
 
-The targets of the requirements are listed below. They apply to the default
-8x8 request network with no disabled row or column. On a harvested die the
-unicast latency target applies with the links counted on the path over
-enabled tiles (section 9.5).
+The performance targets are listed below. They apply to the default 8x8
+request network with no disabled row or column. On a harvested die the
+unicast latency target applies with H the number of links on the shortest
+path over enabled tiles (section 9.5), and H = 0 for a tile addressing
+itself. The throughput and broadcast targets do not apply to a harvested
+die.
 
 .. list-table::
    :header-rows: 1
