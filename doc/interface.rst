@@ -1118,12 +1118,14 @@ reset sets bits 3:0 of ``ERR_STATUS``, ``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and
 ``ERR_STATUS`` bit 4 (``MAP_INVALID``) is not an error kind. It reads 1 while
 the harvest map is invalid (section 3.1.2), a write of 1 does not clear it,
 and it takes no part in the capture. ``IRQ_EN`` bit 4 resets to 1, so on a
-die with an invalid map ``irq_o`` of every enabled tile rises after its tile
-reset ends, before software has run. Each burst that the invalid map
+die with an invalid map ``irq_o`` of every enabled tile rises at the
+first tile clock edge after its tile reset ends, before software has run. Each burst that the invalid map
 refuses reports DECODE as any other decode error does.
 
 ``HARVEST`` and ``LOGICAL`` report the harvest map and the logical grid
-(section 5.1). ``LOGICAL`` reads zero while the map is invalid. ``COORD``,
+(section 5.1). Both are decoded from the straps and have no reset value.
+``HARVEST`` reads the straps whether the map is valid or not, and
+``LOGICAL`` reads zero while the map is invalid. ``COORD``,
 ``SIZE`` and ``DATELINE`` report physical values on every die.
 
 Errors are reported at the following points:

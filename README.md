@@ -67,9 +67,8 @@ The test command is `make test`. CI runs `.ci/run`, which checks its tools
 with `make tools-check` and then runs `make lint`, `make elab`, `make test`,
 `make coverage`, `make formal-ci`, `make mutants-equiv` and `make mutants` in
 two makes, one after the other, with a job per core. The builds of the
-longest runs start first and those runs next. The last run took 29 minutes on
-six cores and 79 minutes pinned to two (Waratah-NoC Verification, section
-9). The team's tool commands are kept in `tools/` (see `tools/README.rst`).
+longest runs start first and those runs next. Its run times are given in
+Waratah-NoC Verification, section 9. The team's tool commands are kept in `tools/` (see `tools/README.rst`).
 
 The specification is in `doc/interface.rst`, the microarchitecture in
 `doc/architecture.rst`, and the register header in `sw/wn_regs.h`.
