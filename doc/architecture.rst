@@ -1821,13 +1821,12 @@ enabled tiles as they are.
 The route limits ``count - 1 - p(cur)`` and ``k - p(cur)`` of section 9.4
 depend only on the straps and on the coordinates of the router that receives
 the header. Each output's lookahead is computed for a fixed neighbour, so
-the limits are static and are computed away from the header path, for
-example as limits or as a direction mask per destination. The header then
-meets one compare per direction, as in a ring, and the header path keeps its
-depth. The multicast masks of section 9.5 are static in the same way. The
-latency budget of section 6 applies with H counted over enabled tiles.
-Because the router and the initiator change, the tile is synthesized and
-laid out again.
+the limits are static. They are turned into one direction mask per
+dimension away from the header path, and the destination field of the
+header only selects a bit of each mask, so the header path is no deeper
+than in a ring. The multicast masks of section 9.5 are static in the same
+way. The latency budget of section 6 applies with H counted over enabled
+tiles.
 
 9.9 Example on 8x8
 ------------------

@@ -915,10 +915,11 @@ its item in the Waratah-NoC Known Issues.
 
 The plan for harvested dies was reviewed before design work, from the
 requirements and the plan alone. Once section 9 of the Waratah-NoC
-Microarchitecture was written, it was reviewed afresh from the requirements
-and that section alone, which found no critical or major fault and the four
-minor findings of rows 85 to 88. Rows 89 to 92 were found while the change
-was integrated. Each row gives the failing case, its severity, the fix and
+Microarchitecture was written, it was reviewed again from the requirements
+and that section alone. That review found no critical or major fault and the
+four minor findings of rows 85 to 88. Rows 80 to 84 come from the review of
+the plan and give what the plan would have done. Rows 89 to 92 were found
+while the change was integrated. Each row gives the failing case, its severity, the fix and
 the test or run that covers it.
 
 .. list-table::
@@ -932,9 +933,9 @@ the test or run that covers it.
      - Covered by
    * - 80
      - On 8x8 with columns 2 and 3 disabled, an entry for columns 0 to 7 of
-       row 0 named logical columns 6 and 7, which mapped to the disabled
-       physical columns 2 and 3. The branch at (1,0) waited for ever on an
-       output that is never a candidate, and the slot expected 8 acks
+       row 0 would name logical columns 6 and 7, which map to the disabled
+       physical columns 2 and 3. The branch at (1,0) would wait forever on
+       an output that is never a candidate, and the slot would expect 8 acks
        against 6.
      - major
      - Sets are taken on the ``ex`` by ``ey`` logical grid and translated to
@@ -943,8 +944,9 @@ the test or run that covers it.
      - ``make test-top`` (``harvest_mcast``, ``harvest_hole``), ``make
        test-mctree``, ``a_harvest`` in ``wn_router``
    * - 81
-     - On 8x8 with column 2 disabled, a dead tile drove ``irq_o`` high, and
-       an APB scan of every tile waited for ever on a tile held in reset.
+     - On 8x8 with column 2 disabled, a defective disabled tile could drive
+       ``irq_o`` high, and an APB scan of every tile would hang on a tile
+       held in reset.
      - major
      - ``wn_noc`` forces the outputs of a disabled tile, and its APB port
        answers every access at once with PSLVERR.
@@ -952,8 +954,8 @@ the test or run that covers it.
        outputs forced to random values and an APB scan of every tile
    * - 82
      - With columns 2 and 3 disabled, an SLVERR ack from physical tile (5,0)
-       was captured as column 5, which software reads as logical column 5,
-       another tile.
+       would be captured as column 5, which software reads as logical column
+       5, another tile.
      - minor
      - The capture holds logical coordinates.
      - ``make test-top`` (error capture checks of ``harvest_mcast``)
@@ -966,8 +968,8 @@ the test or run that covers it.
        limited to maps where each half fits in one copy.
      - ``make test-top`` (``perf_harvest_broadcast``), ``make test-mctree``
    * - 84
-     - Random values on a dead tile's outputs broke a check that its link
-       carries nothing, and a strap-derived register reset to zero would
+     - Random values on a disabled tile's outputs would break a check that
+       its link carries nothing, and a strap-derived register reset to zero would
        decode a request in the first cycle after reset with the wrong map.
      - minor
      - The checks sit after the forcing points, and the map is decoded from

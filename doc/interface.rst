@@ -250,8 +250,8 @@ address with DECERR and no packet, and its register port works as usual
 (sections 5 and 12). A map that disables every index of a dimension
 disables every tile, so every port drives the values of the table below.
 
-``wn_noc`` holds a disabled tile in both resets and drives its outputs from
-the straps, whatever the tile itself drives. The outputs of a disabled tile
+``wn_noc`` holds a disabled tile in both resets and forces its outputs to
+the values below, whatever the tile itself drives. The outputs of a disabled tile
 are given below.
 
 .. list-table::
@@ -560,9 +560,8 @@ X0 = 5 and X1 = 1 on a grid 7 tiles wide select X 5, 6, 0 and 1.
 The set is translated to physical tiles before its destinations are counted,
 so a multicast write expects one ack from each enabled tile that it names.
 A write to a window whose set is empty returns SLVERR and sends no packet. A
-set may hold the writing tile itself. The translation is done between two
-registers that the decode already has, so it adds no cycle to a multicast
-write.
+set may hold the writing tile itself. The translation adds no cycle to a
+multicast write.
 
 The window and its set are taken when the burst is decoded, and a later change
 to the table does not affect it. A burst decoded in the cycle of a register

@@ -192,10 +192,10 @@ features and no known data corruption, loss, duplication or hang.
        54 cycles after the source's last W handshake
        (``perf_harvest_broadcast``, perf8x8 with column 2 and row 5
        disabled, five sources).
-     - No time target is set on a harvested die, so the figure is not
-       judged. The link count is checked, at 48 links, one per enabled tile
-       other than the source. The 48-cycle target of the default die is
-       unchanged.
+     - No time target is set on a harvested die, so the figure is given
+       for information. The link count is checked, at 48 links, one per enabled tile
+       other than the source. The 48-cycle target applies to the default
+       die.
    * - 10
      - The 2x2 network proof of a harvested die (row 0 disabled, two enabled
        tiles in a line) is bounded to depth 8, steps 0 to 7

@@ -1338,8 +1338,8 @@ before the first reset is asserted and holds them for the whole test. With a
 ``harvest`` line the tile tokens of the file (``0``, ``last``, ``mid``) count
 the enabled tiles in logical order, the directions (``east``, ``far`` and the
 rest) step on the logical grid, and ``xy:X,Y`` gives logical coordinates,
-also past the grid, where the access must end in DECERR (interface
-specification, section 5.1). The register checks then also read ``HARVEST``
+also past the grid, where the access must end in DECERR (Waratah-NoC
+Interface Specification, section 5). The register checks then also read ``HARVEST``
 and ``LOGICAL``, expect ``IRQ_EN`` to reset with ``MAP_INVALID`` enabled, and
 expect ``MAP_INVALID`` and ``irq_o`` set while the map is invalid and clear
 otherwise. A disabled tile must answer every APB access at once with PSLVERR
@@ -1437,7 +1437,10 @@ test-top`` only. They are listed below.
 
 The units that route in lines are checked alone as well. ``make
 test-route`` checks every pair of enabled tiles and every escape walk of all
-81 size pairs with harvested maps against a model in the testbench. ``make
+81 size pairs against a model in the testbench, on the ring and on a set of
+disabled runs per dimension (at either edge, across the wraparound, in the
+middle, and runs that leave one or two indices enabled), in X alone, in Y
+alone and in both. ``make
 test-mctree`` runs line maps with broadcasts and random sets and checks the
 copies, routes, dateline VCs and link counts. ``make test-csr`` checks
 ``HARVEST``, ``LOGICAL``, ``MAP_INVALID`` and the reset value of

@@ -133,8 +133,8 @@ network cycles at H = 0 and 3H + 14 beyond for reads. One-word writes take
 
 ## 4. Release 1.0
 
-This is release 1.0 of the block. Routing around disabled rows and columns
-for harvested dies has been added since. The release holds the RTL of the
+The repository holds release 1.0 of the block and the support for harvested
+dies that follows it. The release holds the RTL of the
 tile and the array (`rtl/`, with its `.f` file lists), the interface
 specification, microarchitecture, implementation, verification plan, design
 review and known issues (`doc/`), the register header (`sw/`), the testbench
