@@ -3457,14 +3457,13 @@ make's shell, which logs the user and system time of every recipe line, and
    .ci/recipe-table times.tsv
 
 The last measurement ran both makes of ``.ci/run`` this way on a clean clone
-of main, with an empty home folder and six jobs pinned to six cores, while
-the two-core run of section 9.4 started on the other two after 10 minutes.
-Every check passed. It took 28.7 minutes and 143.7 processor minutes, against
-218.4 processor minutes (41.4 minutes on six cores) before the cuts of the
-last rows of section 9.2. Between the two measurements the mutant proofs
-fell by 24 processor minutes, the formal jobs by 7, the unit tests and the
-router suite by 15 and the top-level tests by 16. These differences also
-hold the spread of the load, which was lower in the second run. The table below gives the targets in groups.
+of main after the harvested die, with an empty home folder and six jobs
+pinned to six cores, while the two-core run of section 9.4 ran on the other
+two, started 8 minutes earlier. Every check passed. It took 25.4 minutes and
+128.1 processor minutes. The measurement before the harvested die took 28.7
+minutes and 143.7 processor minutes on a machine with more load, so the two
+are not compared target by target. The table below gives the targets in
+groups.
 
 .. list-table::
    :header-rows: 1
@@ -3474,45 +3473,50 @@ hold the spread of the load, which was lower in the second run. The table below 
      - Runs
      - Processor (s)
    * - top-level tests
-     - the 184 CI runs of the 16 builds other than perf8x8 and 16x16, with
-       the design's assertions (4x4 802, 3x5 513, 8x8 321, 1x7 259, 2x2
-       206)
-     - 2,578
+     - the 194 CI runs of the 16 builds other than perf8x8 and 16x16, with
+       the design's assertions (4x4 672, 3x5 391, 8x8 382, 1x7 204, 2x2
+       165)
+     - 2,169
    * - ``perf_uniform``, ``perf_transpose``
      - the two throughput runs on perf8x8, 21,000 cycles each
-     - 990 and 917
+     - 841 and 805
    * - 16x16
-     - build at ``-O2`` (516) and ``mcast_random_wide`` (258)
-     - 774
-   * - ``formal-ci``
-     - the nine proof jobs and the shared router model (92)
-     - 647
-   * - top-level builds
-     - the other 17 builds (1x1 with counters 291, perf8x8 244)
-     - 589
+     - build at ``-O2`` (633) and ``mcast_random_wide`` (225)
+     - 858
    * - unit tests
      - unit testbenches, those of section 8 with counters
-       (``test-mctree-cov`` 123, ``test-targ`` 101, ``test-cdc-reset`` 82,
-       ``test-rob-2x2`` 43)
-     - 476
+       (``test-mctree-cov`` 203, ``test-targ`` 82, ``test-cdc-reset`` 75,
+       ``test-csr-cov`` 42)
+     - 527
+   * - ``formal-ci``
+     - the nine proof jobs and the shared router model (79)
+     - 521
+   * - top-level builds
+     - the other 17 builds (1x1 with counters 256, perf8x8 125)
+     - 426
    * - router suite
-     - 17 builds and 66 runs, the single configuration with counters
-     - 460
+     - 17 builds (119) and 66 runs (249), the single configuration with
+       counters
+     - 368
    * - ``lint``
      - Verilator and slang on every shipped build
-     - 362
-   * - ``mutants-equiv``
-     - the 13 equivalence proofs (M030 101, M054 85, M055 58)
-     - 361
+     - 262
    * - ``perf_latency``, ``perf_broadcast``
      - zero-load runs on perf8x8
-     - 159 and 145
+     - 138 and 116
+   * - ``mutants-equiv``
+     - the 13 equivalence proofs (M030 65, M054 46, M055 39)
+     - 240
    * - ``mutants``
-     - the 45 rows that a test kills, each in its own copy
-     - 146
+     - the 54 rows that a test kills, each in its own copy
+     - 238
+   * - harvested perf8x8 runs
+     - ``perf_harvest_latency``, ``perf_harvest_uniform`` and
+       ``perf_harvest_broadcast``
+     - 88, 57 and 21
    * - ``elab``, ``coverage`` report
      - elaboration check of every shipped build, the merge and report
-     - 18
+     - 12
 
 9.2 Cuts
 --------
