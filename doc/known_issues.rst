@@ -27,9 +27,9 @@ features and no known data corruption, loss, duplication or hang.
        After routing (``make pnr``) the same RTL meets the network clock at
        WC with 255.0 ps to spare. Release 1.0 met the estimate by 8 ps, with
        paths up to 222 ps short and 130 ns of total negative slack before
-       repair. The router alone (``make synth-unit UNIT=wn_router``) was last
-       run on release 1.0, where it met its estimate by 3 ps with paths up to
-       194 ps short.
+       repair. On the current RTL the router alone
+       (``make synth-unit UNIT=wn_router``) meets its estimate by 10 ps with
+       paths up to 120 ps short, where release 1.0 gave 3 ps and 194 ps.
      - VC allocation now takes a waiting header's target from a register and
        the input register's header from the register itself, and no path
        from an input register's header is among the tile's ten worst, where
