@@ -4165,10 +4165,12 @@ the PDK and flow folders set::
 
    env -i PATH=... HOME=$(mktemp -d) taskset -c 0,1 ./.ci/run
 
-Every check passed. The run took 79.1 minutes and 156.4 processor minutes,
-with a peak of 9.2 GB (the 16x16 build), within the 90 minutes that a
-two-core machine is given. For its first 20 minutes the measurement of
-section 9.1 ran on the other six cores of the machine, and for the next 73
-the bounded jobs of ``make formal`` ran on four of them. Before the cuts of
-the last rows of section 9.2 the same run took 100.7 minutes and 200.4
-processor minutes.
+Every check passed. The run took 54.2 minutes and 106.1 processor minutes,
+with a peak of 9.1 GB (the 16x16 build), within the 90 minutes that a
+two-core machine is given. It ran on main after the harvested die, before
+commits that changed only documents and three comments of the RTL. Starting
+8 minutes in, the measurement of section 9.1 ran for 25 minutes on the other
+six cores of the machine, and a synthesis of the router alone ran there for
+about 3 minutes later on. The run before the harvested die took 79.1 minutes
+and 156.4 processor minutes on a machine with more load, and 100.7 minutes
+before the cuts of the last rows of section 9.2.
