@@ -550,10 +550,10 @@ The set of an entry is taken on the logical grid. The set of a bitmap entry
 is its ``MC_MAP`` bits, where bit *b* names the logical tile
 (``b mod num_x``, ``b div num_x``), and bits of logical tiles at or above
 ``ex`` or ``ey`` are ignored. The set of a rectangle entry holds the tiles
-with logical X from X0 to X1 and logical Y from Y0 to Y1, and a range wraps
-past the grid edge when its first bound is above the second. A range is
-taken over the coordinate values 0 to 15, and a value at or above ``ex`` or
-``ey`` stands for no column or row, so only enabled tiles are ever in a set.
+whose logical column and row are both selected. Column *c* is selected when
+*c* is below ``ex`` and either X0 <= *c* <= X1 (for X0 <= X1) or *c* >= X0
+or *c* <= X1 (for X0 > X1). Rows are selected the same way with Y0, Y1 and
+``ey``, so only enabled tiles are ever in a set.
 For example, X0 = 10 and X1 = 2 on a grid 8 tiles wide select X 0 to 2, and
 X0 = 5 and X1 = 1 on a grid 7 tiles wide select X 5, 6, 0 and 1.
 
