@@ -1980,3 +1980,235 @@ With ``p(0)`` = 5 in X, every trunk router sends an east branch to column 1
 first hop from column 0 to 7, on VC1, and takes VC0 from column 7 onwards.
 The broadcast crosses 6 trunk links and 7 x 6 = 42 branch links, 48 links
 for the 48 enabled tiles other than the source.
+
+10. In-network reduction
+========================
+
+Reduction adds one engine per tile in the network domain, a reduction half
+beside the guards in ``wn_cdc``, reduction windows in ``wn_ni_init`` and four
+groups in ``wn_csr``. Only the request network takes part, and its router
+gains a second VC on the local output. Traffic of no reduction group keeps
+every rule of sections 1 to 9. The behaviour seen at the ports is given in
+Waratah-NoC Interface Specification, section 14. ``red_slots`` set to zero
+builds a tile without the engine, and the response network is built that way.
+
+.. code-block:: text
+
+   wn_ni_init --contribution--> wn_cdc (guard, wn_cdc_red: stamp, record)
+                                   |                        ^ result rewrite
+                                   v                        |
+                               wn_reduce <--VC1-- request router local output
+                                   |
+                                   +--partials, results--> wn_cdc_inj queue 2
+
+10.1 Packets
+------------
+
+Three packet types carry reduction traffic (``wn_pkg::wn_pkt_type_e``). A
+contribution (3) is a write header built by ``wn_ni_init`` with its group in
+``dst_x`` and its generation in ``dst_y``, and it never enters a router. A
+partial (6) is a one-hop unicast packet to the parent, and a result (7) is a
+multicast copy, which the routers treat as a multicast write
+(``wn_pkg::ptype_mcast``). Partials, results and stamped contributions use
+the view ``wn_pkg::wn_red_hdr_t``, in which the fields below take the places
+of ``tag``, ``resp_count`` and ``beats``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``seq``
+     - 26:19
+     - sequence number of the group, modulo 256
+   * - ``group``, ``gen``
+     - 34:33, 36:35
+     - group and its generation
+   * - ``root_x``, ``root_y``
+     - 78:75, 82:79
+     - logical root of the group
+   * - ``addr``, ``bytes``
+     - 74:43, 96:88
+     - local address and byte count of the first input of the sequence
+   * - ``resp``
+     - 101:100
+     - worst status of the inputs summed so far
+
+``len`` is the length of the packet, the same for every input of a sequence.
+The data flits of a partial or result are the lines of its slot in order, with
+byte enables set for the lanes present. The request router ejects a partial at
+its destination on local VC 1 and every other packet on VC 0.
+
+10.2 Group settings and role
+----------------------------
+
+``wn_csr`` holds the group registers and, for each group, the physical set
+and the role of the tile (``wn_pkg::wn_red_group_t``), computed in the tile
+clock from the group's logical set when ``ENABLE`` is written to 1 and held
+until the group is disabled. The enable reaches the network domain two tile
+cycles after the role and set are registered, and every field crosses through
+a two-stage synchronizer of its own, as the QoS settings do. These registers
+are reset by the network reset brought to the tile clock. The role follows
+the tree rules of the interface specification (section 14.4) on the logical
+grid, so the same logic serves a ring and a line. ``parent`` is the router port
+towards the parent, and the partial's destination is the physical neighbour on
+that port.
+
+``wn_csr`` gives ``wn_ni_init`` each group's window, enable, generation and
+``ACTIVE`` flag (``wn_pkg::wn_red_window_t``). ``ACTIVE`` is set when the
+enable and generation that the network half reports back equal the
+register's for two tile cycles in a row.
+
+10.3 Contributions and window in the tile domain
+------------------------------------------------
+
+``wn_ni_init`` keeps, per group, the count of contribution packets it has
+admitted, modulo 256. The free room of a window is V less that count less the
+result count that ``wn_cdc`` reports in the tile clock. While the port is
+closed after either reset, and while the group is not ``ACTIVE``, the count is
+loaded from the stamped count that ``wn_cdc`` reports, which brings it back
+into step with the network half across a reset alone. A burst is admitted when
+its packet count is at most the room, and the count then advances by the
+packet count at the decode. A refused burst takes the path of a write to an
+empty multicast set. A partly enabled lane is found per beat as a strobe
+nibble that is neither zero nor all ones, and sets the packet's ``resp`` to
+SLVERR.
+
+10.4 Reduction half of wn_cdc
+-----------------------------
+
+``wn_cdc_red`` sits in the network half. The request injection stream is
+steered per packet behind the initiator guard, which counts a contribution as
+a write with one response. A contribution goes to ``wn_cdc_red``, which takes
+the whole packet into a buffer of one maximum-size packet as flits and then:
+
+- drops it when its group is disabled or of another generation, and answers
+  it at once with an SLVERR write to its own tile with no byte enabled;
+- otherwise stamps the group's next sequence number, writes the record of
+  that sequence (tag, ``last``, address, byte count, burst shape, ``prot``,
+  priority and length) in slot ``seq mod V`` of the group's record table,
+  and hands the packet to the engine in the reduction view, with SLVERR when
+  the tile level fell while the packet was arriving.
+
+On the request ejection path, between ``wn_cdc_ej`` and the target guard, a
+result header is checked against the group and its record table. A result of
+the current generation whose record is outstanding is rewritten into a write
+request from and to this tile, with the record's tag, address, byte count,
+burst shape, ``last`` and ``prot``, ``resp`` set to the result's status and
+``resp_count`` 1. Its data entries pass with their enables, or with none when
+the status is SLVERR. The record is marked arrived, and the result count
+advances over the arrived records in sequence order, freeing each. Any other
+result is dropped whole. Answers to dropped contributions and to an abort
+are merged between packets on the same path as zero-enable writes of the
+record's shape. ``wn_ni_targ`` returns for each write the worse of the
+header's ``resp`` and the burst's B, so an SLVERR result completes its
+contribution with SLVERR.
+
+On an abort (the group's enable falls or its generation changes), every record
+that is outstanding is answered, the table is cleared and the stamped and
+result counts return to zero. The stamped count, the result count and the
+enable and generation as taken are brought to the tile clock in Gray code or
+through synchronizers, for ``wn_ni_init`` and ``RED_COUNT``. Faults of the
+engine and of ``wn_cdc_red`` cross as one event at a time with a toggle
+handshake. Kinds that occur while one is in flight are merged into the next,
+so every kind reaches ``RED_STATUS``, and the first one's fields are captured.
+The drop count crosses in Gray code.
+
+The engine's output joins ``wn_cdc_inj`` as a third queue. Partials are
+admitted to the unicast VCs of the local input as unicast packets are, and
+results to its multicast VCs. Engine packets are neither charged to nor held
+by ``wn_qos``. The local output's VC 1 credits come from the engine and are
+merged into the ejection credit port, after the VC 0 credit of the same cycle.
+
+10.5 Engine
+-----------
+
+``wn_reduce`` holds an accumulator array of ``WnRedGroups * red_slots *
+data_flits_max`` lines of ``flit_width`` data bits and one present bit per
+lane, behind ``wn_ram_1r1w``, and per slot in flops the sequence, the inputs
+counted, the address, byte count and length of the first input, a status and
+a done flag. Line *j* of a slot holds data flit *j* of the sequence's packets.
+
+Inputs come from the partial buffer, which takes the local output's VC 1 and
+holds one maximum-size packet in flops, and from ``wn_cdc_red``. An input is
+taken only when its whole packet is present, so its flits arrive on
+consecutive cycles, and the two sources alternate per packet. The header is
+checked against the group and its slot as in section 14.5 of the interface
+specification, in the cycle it is taken. Each data flit then reads its line,
+adds lane by lane in ``wn_red_alu`` and writes the line back ``RedLatency``
+cycles later. The first input of a slot writes its lanes without a read. An
+input whose lanes are ignored (SLVERR or mismatch) is counted and leaves the
+line as it was.
+
+A header whose slot has a write still in the adder pipeline waits until that
+write is done. This covers back-to-back inputs of short packets on one line,
+and it costs at most ``RedLatency`` cycles. The flits of one packet never meet
+on a line.
+
+When every other input of a slot is in and the engine's output buffer can
+take a whole packet, the last input's sums go both to the line and to the
+output buffer (cut-through). Otherwise the slot is marked done, and the
+forwarder reads it out later in cycles when no input reads the array, so
+absorbing an input never waits on injection. Each group forwards its slots in
+sequence order. A non-root node sends one partial, built with ``wn_route``
+towards its parent. The root starts ``wn_mc_split`` with the group's set and
+sends one copy per band, replaying the slot for every copy after the first.
+A slot is freed after its last packet has been read. The output buffer holds
+at least one maximum-size packet and offers header and data separately, as an
+injection queue does.
+
+``wn_red_alu`` adds one flit of lanes in ``RedLatency`` = 3 pipeline stages
+for both operations, so the FP32 adder meets the network clock. The integer
+add is delayed to the same latency.
+
+10.6 Unit interfaces
+--------------------
+
+The ports of ``wn_reduce`` are listed below (clock and reset omitted).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``tile_x_i``, ``tile_y_i``, ``harvest_i``
+     - in
+     - own physical coordinates and the harvest map
+   * - ``group_i[g]``
+     - in
+     - network-domain settings and role of group *g*
+   * - ``part_flit_i``
+     - in
+     - flits of the local output's VC 1, valid only for that VC
+   * - ``part_credit_o``
+     - out
+     - one flit of the partial buffer freed
+   * - ``loc_valid_i``, ``loc_ready_o``
+     - in, out
+     - contribution flits from ``wn_cdc_red``, taken on an edge where both
+       are high. Valid stays high through a packet once its header is
+       offered.
+   * - ``loc_head_i``, ``loc_tail_i``, ``loc_be_i``, ``loc_data_i``
+     - in
+     - framing, enables and data of a contribution flit, the header flit in
+       the reduction view
+   * - ``out_hdr_valid_o``, ``out_hdr_ready_i``, ``out_hdr_o``
+     - out, in, out
+     - next header flit as ``{be, data}``, with the multicast row map above
+       the header for a result copy
+   * - ``out_data_valid_o``, ``out_data_ready_i``, ``out_data_be_o``, ``out_data_o``
+     - out, in, out, out
+     - data flits of the packet whose header was last taken
+   * - ``event_o``
+     - out
+     - one fault per cycle (``wn_pkg::wn_red_event_t``)
+
+The ports of ``wn_red_alu`` are ``valid_i``, ``op_i``, ``old_i`` and
+``old_lanes_i`` (the line and its present bits), ``in_i`` and ``in_lanes_i``
+(the input flit and its present lanes), and ``valid_o``, ``sum_o`` and
+``lanes_o`` ``RedLatency`` cycles later. A lane present on one side only
+passes that side's value, and a lane present on neither is zero and absent.

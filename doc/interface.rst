@@ -105,6 +105,11 @@ elaboration.
      - 0, 1
      - 0
      - the tile clock is the network clock (every crossing is synchronous)
+   * - ``red_slots``
+     - 0, 4, 8, 16
+     - 8
+     - sequences each tile holds per reduction group (section 14), 0 for no
+       reduction engine
 
 The largest packet (``max_pkt``) is one header flit and 2048 / ``flit_width``
 data flits, so 17, 9 or 5 flits.
@@ -226,7 +231,7 @@ together with the bus types of ``WN_TYPEDEF_ALL(Cfg)``, and takes its values
 from the defines ``WN_NUM_X``, ``WN_NUM_Y``, ``WN_FLIT_WIDTH``,
 ``WN_VC_ADAPTIVE``, ``WN_VC_ESCAPE``, ``WN_VC_MCAST``, ``WN_BUF_PACKETS``,
 ``WN_LINK_STAGES``, ``WN_AXI_DATA_WIDTH``, ``WN_TARG_OUTSTANDING`` and
-``WN_TILE_SYNC`` (each defaults to the value of section 2). The other fields
+``WN_TILE_SYNC``, ``WN_RED_SLOTS`` (each defaults to the value of section 2). The other fields
 keep their defaults in a build, so a different ID width, address width, local
 address width, ``age_threshold`` or ``net_base`` needs ``wn_noc`` or
 ``wn_tile`` instantiated with a configuration of its own. ``wn_noc_top`` and
@@ -526,6 +531,11 @@ the table below.
    * - Region
      - Match
      - Destination
+   * - reduction window *g*
+     - group *g* enabled and ``(addr & RED_MASK) == (RED_BASE & RED_MASK)``,
+       lowest *g* first
+     - writes are contributions to group *g* at local address
+       ``addr[local_addr_width-1:0]`` (section 14.3), and reads return SLVERR
    * - multicast window *n*
      - entry *n* enabled and ``(addr & MASK) == (BASE & MASK)``, lowest *n*
        first
@@ -863,6 +873,9 @@ maximum-size packet of its own, and adaptive and escape VCs share a further
 ``buf_packets * max_pkt`` flits. The input buffer therefore holds
 ``(num_vcs + buf_packets) * max_pkt`` flits (``wn_pkg::buf_depth``). The local
 output port has one VC into an ejection buffer of ``2 * max_pkt`` flits.
+When ``red_slots`` is not zero, the local output of the request network has
+a second VC, which carries reduction partials into the tile's reduction
+engine and holds one maximum-size packet.
 
 9.3 Packets
 -----------
@@ -882,7 +895,8 @@ are reserved.
    * - ``ptype``
      - 2:0
      - packet type: 0 read request, 1 write request, 2 multicast write, 4 read
-       response, 5 write ack
+       response, 5 write ack, 6 reduction partial, 7 reduction result
+       (section 14)
    * - ``dst_x``, ``dst_y``
      - 6:3, 10:7
      - destination tile (for a multicast copy, the end of its trunk or branch)
@@ -1271,6 +1285,63 @@ The map is given below.
      - ``QOS_RSP``
      - RW
      - [8:0] ``RATE``, [23:16] ``DEPTH`` (reset 256, 32)
+   * - 0x050
+     - ``RED_STATUS``
+     - W1C
+     - reduction faults: [0] GEN, [1] ROOT, [2] SLOT, [3] MISMATCH (network
+       domain, section 14.5), [4] REFUSED, [5] LANE (initiator port, section
+       14.3)
+   * - 0x054
+     - ``RED_CAPTURE``
+     - RO
+     - first fault after ``RED_STATUS`` was last all zero: [1:0] group, [4:2]
+       fault bit number, [15:8] sequence, [19:16] logical X and [23:20]
+       logical Y of the tile that sent the input (this tile for a
+       contribution, a refused burst or a result), [31] valid (reset 0)
+   * - 0x058
+     - ``RED_DROPS``
+     - RO
+     - [15:0] inputs and results dropped by the network domain, wrapping
+       (reset 0 by the network reset)
+   * - 0x080 + 0x20 g
+     - ``RED_CTRL``
+     - RW
+     - group *g* (0 to 3): [0] ``ENABLE``, [1] ``OP`` (0 integer, 1 FP32),
+       [2] ``PRIO`` (high priority), [7:4] ``MC_INDEX``, [9:8] ``GEN``
+       (read-only generation), [16] ``ACTIVE`` (read-only)
+   * - 0x084 + 0x20 g
+     - ``RED_ROOT``
+     - RW
+     - [3:0] logical X and [11:8] logical Y of the root
+   * - 0x088 + 0x20 g
+     - ``RED_BASE_LO``
+     - RW
+     - [31:0] window base
+   * - 0x08C + 0x20 g
+     - ``RED_BASE_HI``
+     - RW
+     - [31:0] upper window base bits
+   * - 0x090 + 0x20 g
+     - ``RED_MASK_LO``
+     - RW
+     - [31:0] window mask (ones are compared)
+   * - 0x094 + 0x20 g
+     - ``RED_MASK_HI``
+     - RW
+     - [31:0] upper window mask bits
+   * - 0x098 + 0x20 g
+     - ``RED_ROLE``
+     - RO
+     - role of this tile while the group is enabled, else zero: [0] node,
+       [1] member, [2] root, [6:4] parent port (section 9.1, 0 at the root),
+       [10:8] inputs per sequence
+   * - 0x09C + 0x20 g
+     - ``RED_COUNT``
+     - RO
+     - [7:0] ``SEQ``, contributions taken by the network domain since the
+       group was enabled, [15:8] results arrived in window order, both
+       modulo 256 and brought to the tile clock, [31:16] ``REFUSED``,
+       bursts refused, wrapping
    * - 0x400 + 0x40 n
      - ``MC_BASE_LO``
      - RW
@@ -1334,3 +1405,235 @@ die.
        from the edge that completes the last W handshake at the source to the
        edge on which the last destination's target port accepts the last W
        beat
+
+14. In-network reduction
+========================
+
+An all-reduce sums one block of data from every member of a reduction group
+and leaves the sum in the SRAM of every member. Each tile's DMA contributes
+its block by writing it to the group's window. The partial sums climb the
+group's tree on the request network and are added at every tile of the tree,
+and the root returns the result to every member by multicast. Each member
+writes the result into its own SRAM at the address of its own contribution,
+and the B response of the contribution is returned once that write is done,
+so a B tells software that the sum is in its SRAM. The response network takes
+no part.
+
+14.1 Groups
+-----------
+
+Each tile has four reduction groups (0 to 3), set by the registers of section
+12. A group has an enable, an address window (``RED_BASE`` and ``RED_MASK``,
+compared as for a multicast window), an operation, a priority, a root tile in
+logical coordinates and the index of a multicast table entry whose set names
+the members (section 5). The root must be a member. A group must be
+programmed alike in every enabled tile, because a tile that is not a member
+can still be a node of the tree, and it is changed only while it is disabled.
+
+When ``RED_CTRL.ENABLE`` is written from 0 to 1, the group takes the set of its
+multicast entry as it is at that write, and later changes to the entry do not
+affect it. ``RED_CTRL.ACTIVE`` reads 1 once the network domain has taken the
+enable, within 8 network cycles and 8 tile cycles of the write. Software must
+see ``ACTIVE`` before it contributes, and a burst to a group whose ``ACTIVE``
+is 0 is refused (section 14.3).
+
+Two groups may use one multicast entry, or entries with equal sets, only when
+their trees (section 14.4), pass-through tiles included, have no tile in
+common. Row groups and column groups of a 2D array therefore fit in two
+indices. A tile takes part in every enabled group whose tree holds it,
+whether or not it is a member.
+
+The operations are listed below. A block is a sequence of 32-bit lanes, lane
+*l* at bytes ``4 l`` to ``4 l + 3`` of the 256-byte block image (section 9.3).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - ``OP``
+     - Sum of one lane
+   * - 0
+     - 32-bit two's complement add, wrapping
+   * - 1
+     - IEEE 754 binary32 add, rounded to nearest even. A subnormal input is
+       taken as a zero of its sign, and a result whose magnitude is below
+       2^-126 is returned as a zero of its sign. Any NaN input, and the sum
+       of infinities of opposite signs, give the quiet NaN 0x7FC0_0000. The
+       sum of two zeros of opposite signs is +0, and of two zeros of one
+       sign is that zero.
+
+The lanes present in a sequence's inputs are added. A lane is present in a
+contribution when all four of its byte strobes are set, and absent when none
+is. A lane that no member presents is absent from the result. The order of
+the additions is free, so an FP32 sum is exact only when every partial sum
+is, but every member receives the same bits.
+
+14.2 Software sequence
+----------------------
+
+An all-reduce of one group runs as follows:
+
+1. Program the multicast entry of the set in every enabled tile.
+2. In every enabled tile, with the group disabled, write ``RED_BASE``,
+   ``RED_MASK``, ``RED_ROOT`` and then ``RED_CTRL`` with ``ENABLE`` set.
+3. Wait for ``RED_CTRL.ACTIVE`` in every member.
+4. Each member writes its blocks to the window, one INCR or WRAP burst of at
+   most V packets each, and keeps at most V blocks of the group outstanding,
+   pacing on B. V is ``red_slots / 2`` (4 by default).
+5. The B of each contribution returns after the block's result has been
+   written into the member's SRAM at the contribution's own local address.
+
+Every member must contribute the same sequence of blocks, in the same order,
+with the same local address and byte count in each. The k-th packet that a
+member sends to a group is its contribution to sequence k of that group, and
+its sum is taken with the k-th packet of every other member.
+
+14.3 Contributions
+------------------
+
+A write burst whose AxADDR falls in the window of an enabled group is a
+contribution. Reduction windows are tried before the multicast windows, the
+lowest group first. The burst is cut into packets at 256-byte boundaries as
+any write (section 6.2), and each packet is one contribution at local address
+``addr[local_addr_width-1:0]``. Each packet takes a write slot of the reorder
+buffer like a write.
+
+A burst is admitted whole or refused whole. It is admitted when the group's
+``ACTIVE`` is set, its burst type is INCR or WRAP, and the window has room for
+every packet of it. The room is V less the contributions of the group whose
+results have not yet arrived at this tile, counted from the tile domain's
+view of the network half. A refused burst takes one reorder slot, has its W
+beats taken and dropped, sends nothing, returns one B with SLVERR, sets
+``RED_STATUS.REFUSED`` and counts in ``RED_COUNT.REFUSED``. The AXI write
+channel never waits on a window.
+
+A packet with a lane whose strobes are partly set is still sent, marked
+SLVERR, and its data takes no part in the sum. It sets ``RED_STATUS.LANE``.
+The result of its sequence is SLVERR at every member. A read burst to a
+reduction window returns SLVERR and reports MCAST_READ, as a read of a
+multicast window does.
+
+14.4 Tree
+---------
+
+The tree of a group is the multicast tree of section 9.3 from the root to the
+members, taken on the logical grid of ``ex`` by ``ey`` tiles with the halves
+and branches of section 9.5 on a harvested die. With (rx, ry) the root:
+
+- The trunk is the root's column. A trunk tile of half A (north) has its
+  parent one row south, a trunk tile of half B (south) one row north.
+- A row branch runs east or west from the trunk along a row. A branch tile
+  east of the trunk has its parent one column west, and a tile west of the
+  trunk one column east. A ring column c is east when ``(c - rx) mod ex``
+  lies in 1 to ``floor(ex / 2)`` and west otherwise, and a line column is
+  east when it comes after rx in the line.
+- A ring row r is in half A when ``(r - ry) mod ey`` is below
+  ``ceil(ey / 2)``, and in half B otherwise. A line row is in half A when it
+  is rx's row or comes after it in the line.
+
+A tile is a node of the tree when it is the root, or when a member lies at or
+beyond it in travel order along its own trunk half (for a trunk tile, in any
+row of the half at or beyond its own) or its own half-row (for a branch
+tile). A node expects one input per sequence for its own contribution when
+it is a member, and one for each of the following that holds a member: the
+trunk beyond it, the east half-row of its row when it is on the trunk, and
+the west half-row of its row when it is on the trunk. The root has up to five
+inputs, a trunk tile four and a branch tile two. ``RED_ROLE`` reports the
+role.
+
+14.5 Partials and results
+-------------------------
+
+Every node adds the inputs of one sequence as they arrive. When all of them
+are in, a node other than the root sends the partial sum to its parent as a
+one-hop packet, and the root sends the result as multicast copies of the
+group's set, one per band as any multicast write. A node forwards the
+sequences of one group in order. The sum of a sequence never waits on the
+sequences of another group.
+
+A member writes each result it receives into its own SRAM at the local
+address and byte count of its own contribution of that sequence, with the
+byte enables of the lanes present in the result. A result whose status is
+SLVERR is written with no byte enabled. The member's B then returns with the
+result's status: OKAY, or SLVERR when any input of the sequence at any node
+was SLVERR or mismatched. A member's SRAM is written by results only, never
+by another member's contribution.
+
+The inputs of one sequence must agree in local address, byte count and
+length. An input that does not agree with the first input of its sequence at
+a node is counted with its data ignored, and the result is SLVERR. It sets
+``RED_STATUS.MISMATCH`` at that node.
+
+Every node checks each input against its group. An input is dropped, sets a
+status bit and counts in ``RED_DROPS`` in the cases listed below. A dropped
+contribution is answered at once with an SLVERR B.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Status bit
+   * - the group is disabled, or the input carries another generation
+     - ``GEN``
+   * - the input carries another root
+     - ``ROOT``
+   * - the sequence lies outside the node's window of ``red_slots``
+       sequences, or its slot holds another sequence, or the sequence has
+       all its inputs already
+     - ``SLOT``
+
+A result that arrives at a member is dropped, with no SRAM write and no B, and
+sets ``GEN`` when its group is disabled or of another generation, and
+``SLOT`` when the member has no outstanding contribution of its sequence.
+A group whose members do not contribute alike stops, and it affects no other
+group and no other traffic.
+
+14.6 Window
+-----------
+
+A member admits its contribution of sequence s only after the result of
+s - V has arrived at its own tile. Every node holds ``red_slots`` = 2V
+sequences of each group, so an input always finds its slot free or holding
+its own sequence. The results of one group can arrive at a member out of
+order, and the window then advances in sequence order, once every older
+result has arrived.
+
+14.7 Abort
+----------
+
+Writing ``RED_CTRL.ENABLE`` from 1 to 0 aborts the group in that tile. The
+tile drops every partial sum of the group that it holds, clears its sequence
+count and window, and answers every outstanding contribution of the group
+with an SLVERR B. ``RED_CTRL.GEN`` advances by one at that write. Every
+contribution, partial and result carries the generation, and anything of a
+disabled group or another generation is dropped, results included. To abort
+an all-reduce, software disables the group in every enabled tile, waits for
+the B of every contribution it had outstanding, and only then enables the
+group again anywhere.
+
+14.8 Resets
+-----------
+
+The group registers (``RED_CTRL``, ``RED_ROOT``, ``RED_BASE``, ``RED_MASK``)
+and the group's taken set and role are reset by the network reset only, so
+that a tile reset alone leaves the tree running. ``RED_STATUS`` and
+``RED_COUNT.REFUSED`` are reset by the tile reset.
+
+A network reset loses every partial and result, clears every sequence count
+and window, and the reorder buffer completes every outstanding contribution
+with SLVERR (section 6.5).
+
+A tile reset alone keeps the engine, the sequence counts and the tree
+running. A contribution whose header has entered the network domain
+is completed there, and is SLVERR when the tile reset cut it. One still in
+the crossing is lost and was never counted. The results of contributions
+made before the reset are still written into the SRAM, and their acks are
+discarded by the epoch rule (section 7.2 of Waratah-NoC Architecture). Note that writes after a tile reset wait
+until every contribution made before it has completed (section 4), so a
+group that cannot complete must be aborted. ``RED_COUNT.SEQ`` tells software
+how many of its contributions the group took before the reset.
+
+A disabled tile is held in both resets. Its clocks may be stopped, because
+its resets hold every register and every enabled neighbour ignores its links
+(section 3.1.2).

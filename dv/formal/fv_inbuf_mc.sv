@@ -49,7 +49,8 @@ module fv_inbuf_mc #(
       targ_outstanding: 4,
       age_threshold: 12,
       net_base: 64'h0,
-      tile_sync: 1'b1
+      tile_sync: 1'b1,
+      red_slots: 0
   };
 
   localparam int unsigned FlitWidth = Cfg.flit_width;

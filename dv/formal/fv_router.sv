@@ -52,7 +52,8 @@ module fv_router #(
       targ_outstanding: 4,
       age_threshold: 12,
       net_base: 64'h0,
-      tile_sync: 1'b1
+      tile_sync: 1'b1,
+      red_slots: 0
   };
 
   `WN_TYPEDEF_FLIT(flit_t, FlitWidth)

@@ -50,6 +50,9 @@
 `ifndef TB_TILE_SYNC
 `define TB_TILE_SYNC 0
 `endif
+`ifndef TB_RED_SLOTS
+`define TB_RED_SLOTS 8
+`endif
 
 module tb_noc (
     input logic                           clk_noc_i,
@@ -88,7 +91,8 @@ module tb_noc (
       targ_outstanding: `TB_TARG_OUTSTANDING,
       age_threshold: 12,
       net_base: (`TB_NET_BASE_BIT >= 0) ? 64'd1 << `TB_NET_BASE_BIT : 64'd0,
-      tile_sync: `TB_TILE_SYNC
+      tile_sync: `TB_TILE_SYNC,
+      red_slots: `TB_RED_SLOTS
   };
 
   localparam int unsigned NumTiles = Cfg.num_x * Cfg.num_y;

@@ -27,6 +27,7 @@ package wn_pkg;
     int unsigned age_threshold;
     logic [63:0] net_base;
     logic        tile_sync;
+    int unsigned red_slots;
   } wn_cfg_t;
 
   localparam wn_cfg_t WnCfgDefault = '{
@@ -47,7 +48,8 @@ package wn_pkg;
       targ_outstanding: 16,
       age_threshold: 12,
       net_base: 64'h0,
-      tile_sync: 1'b0
+      tile_sync: 1'b0,
+      red_slots: 8
   };
 
   // --------------------------------------------------------------------------
@@ -94,8 +96,11 @@ package wn_pkg;
     WnPktReadReq    = 3'd0,
     WnPktWriteReq   = 3'd1,
     WnPktMcastWrite = 3'd2,
+    WnPktRedContrib = 3'd3,
     WnPktReadResp   = 3'd4,
-    WnPktWriteAck   = 3'd5
+    WnPktWriteAck   = 3'd5,
+    WnPktRedPartial = 3'd6,
+    WnPktRedResult  = 3'd7
   } wn_pkt_type_e;
 
   typedef enum logic [1:0] {
@@ -186,6 +191,99 @@ package wn_pkg;
     logic [WnMcMapBits-1:0] mc_map;
     wn_hdr_t                hdr;
   } wn_pkt_hdr_t;
+
+  // --------------------------------------------------------------------------
+  // Reduction
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned WnRedGroups = 4;
+  localparam int unsigned WnRedGroupBits = 2;
+  localparam int unsigned WnRedGenBits = 2;
+  localparam int unsigned WnRedSeqBits = 8;
+  localparam int unsigned WnRedInputBits = 3;
+  localparam int unsigned WnLaneBits = 32;
+  localparam logic [WnLaneBits-1:0] WnFp32QuietNan = 32'h7FC0_0000;
+
+  typedef enum logic {
+    WnRedOpInt  = 1'b0,
+    WnRedOpFp32 = 1'b1
+  } wn_red_op_e;
+
+  // A contribution from the initiator port is a write header of type
+  // WnPktRedContrib with its group in dst_x and its generation in dst_y, as
+  // it never enters a router. Partials, results and stamped contributions
+  // use the view below.
+  // Fields keep the places of wn_hdr_t, and seq, group, gen and the root take
+  // the places of tag, resp_count and beats.
+  typedef struct packed {
+    logic [1:0]                reserved;
+    wn_mc_t                    mc;
+    wn_route_t                 route;
+    wn_resp_e                  resp;
+    logic [2:0]                spare_prot;
+    logic [8:0]                bytes;
+    logic [4:0]                spare_shape;
+    logic [WnCoordBits-1:0]    root_y;
+    logic [WnCoordBits-1:0]    root_x;
+    logic [WnLocalAddrMax-1:0] addr;
+    logic                      last;
+    logic [4:0]                spare_count;
+    logic [WnRedGenBits-1:0]   gen;
+    logic [WnRedGroupBits-1:0] group;
+    logic [WnLenBits-1:0]      len;
+    logic                      qos_high;
+    logic [WnRedSeqBits-1:0]   seq;
+    logic [WnCoordBits-1:0]    src_y;
+    logic [WnCoordBits-1:0]    src_x;
+    logic [WnCoordBits-1:0]    dst_y;
+    logic [WnCoordBits-1:0]    dst_x;
+    wn_pkt_type_e              ptype;
+  } wn_red_hdr_t;
+
+  // Group settings as the network domain sees them, with the role of this
+  // tile in the group's tree. The root is logical, the set physical.
+  typedef struct packed {
+    logic                      enable;
+    logic [WnRedGenBits-1:0]   gen;
+    wn_red_op_e                op;
+    logic                      qos_high;
+    logic [WnCoordBits-1:0]    root_x;
+    logic [WnCoordBits-1:0]    root_y;
+    logic                      on_tree;
+    logic                      member;
+    logic                      is_root;
+    wn_port_e                  parent;
+    logic [WnRedInputBits-1:0] inputs;
+    logic [WnMaxTiles-1:0]     set;
+  } wn_red_group_t;
+
+  // Group window as the initiator port sees it
+  typedef struct packed {
+    logic                    enable;
+    logic                    active;
+    logic [WnRedGenBits-1:0] gen;
+    logic [63:0]             base;
+    logic [63:0]             mask;
+  } wn_red_window_t;
+
+  // Reduction faults, one bit each in RED_STATUS
+  localparam int unsigned WnRedErrGen = 0;
+  localparam int unsigned WnRedErrRoot = 1;
+  localparam int unsigned WnRedErrSlot = 2;
+  localparam int unsigned WnRedErrMismatch = 3;
+  localparam int unsigned WnRedErrRefused = 4;
+  localparam int unsigned WnRedErrLane = 5;
+  localparam int unsigned WnRedErrBits = 6;
+
+  // One fault seen in the network domain
+  typedef struct packed {
+    logic                      valid;
+    logic [WnRedErrBits-1:0]   kind;
+    logic [WnRedGroupBits-1:0] group;
+    logic [WnRedSeqBits-1:0]   seq;
+    logic [WnCoordBits-1:0]    src_x;
+    logic [WnCoordBits-1:0]    src_y;
+  } wn_red_event_t;
 
   // --------------------------------------------------------------------------
   // Register-side types
@@ -337,8 +435,18 @@ package wn_pkg;
   function automatic wn_cfg_t rsp_cfg(input wn_cfg_t cfg);
     wn_cfg_t rsp;
     rsp          = cfg;
-    rsp.vc_mcast = 0;
+    rsp.vc_mcast  = 0;
+    rsp.red_slots = 0;
     return rsp;
+  endfunction
+
+  // Reduction window of a group, half its slots
+  function automatic int unsigned red_window(input wn_cfg_t cfg);
+    return cfg.red_slots / 2;
+  endfunction
+
+  function automatic int unsigned red_lanes(input wn_cfg_t cfg);
+    return cfg.flit_width / WnLaneBits;
   endfunction
 
   // Multicast bitmap space beyond the fixed header
@@ -371,6 +479,8 @@ package wn_pkg;
     if (cfg.rob_read_slots != 32 || cfg.rob_write_slots != 32) ok = 1'b0;
     if (cfg.targ_outstanding < 4 || cfg.targ_outstanding > 32) ok = 1'b0;
     if (cfg.age_threshold < 1 || cfg.age_threshold >= 2 ** WnAgeBits) ok = 1'b0;
+    if (!(cfg.red_slots inside {0, 4, 8, 16})) ok = 1'b0;
+    if (cfg.red_slots != 0 && cfg.vc_mcast == 0) ok = 1'b0;
     return ok;
   endfunction
 
@@ -440,12 +550,17 @@ package wn_pkg;
     return wn_hdr_t'(low_bits);
   endfunction
 
+  // Packet types that travel as multicast copies
+  function automatic logic ptype_mcast(input wn_pkt_type_e ptype);
+    return (ptype == WnPktMcastWrite) || (ptype == WnPktRedResult);
+  endfunction
+
   function automatic wn_hdr_info_t hdr_info(input wn_hdr_t hdr);
     wn_hdr_info_t info;
     info.route    = hdr.route;
     info.len      = hdr.len;
     info.qos_high = hdr.qos_high;
-    info.mcast    = (hdr.ptype == WnPktMcastWrite);
+    info.mcast    = ptype_mcast(hdr.ptype);
     return info;
   endfunction
 

@@ -37,6 +37,9 @@
 `ifndef WN_TILE_SYNC
 `define WN_TILE_SYNC 0
 `endif
+`ifndef WN_RED_SLOTS
+`define WN_RED_SLOTS 8
+`endif
 
 package wn_build_pkg;
 
@@ -58,7 +61,8 @@ package wn_build_pkg;
       targ_outstanding: `WN_TARG_OUTSTANDING,
       age_threshold: 12,
       net_base: 64'h0,
-      tile_sync: 1'(`WN_TILE_SYNC)
+      tile_sync: 1'(`WN_TILE_SYNC),
+      red_slots: `WN_RED_SLOTS
   };
 
   // Used by the array top only, not by the single-tile top
