@@ -1253,7 +1253,7 @@ The map is given below.
        a multicast window, or write to a window whose set is empty), [2] RESP
        (error response from a target), [3] NET_RESET (transactions ended by a
        network reset), [4] MAP_INVALID (read-only, the harvest map is
-       invalid)
+       invalid), [5] RED (read-only, ``RED_STATUS`` is nonzero)
    * - 0x024
      - ``ERR_ADDR_LO``
      - RO
@@ -1270,8 +1270,8 @@ The map is given below.
    * - 0x030
      - ``IRQ_EN``
      - RW
-     - [4:0] enables for the ``ERR_STATUS`` bits, so that ``irq_o`` is
-       ``|(ERR_STATUS & IRQ_EN)`` (reset 0x10)
+     - [5:0] enables for the ``ERR_STATUS`` bits, bit 5 for RED, so that
+       ``irq_o`` is ``|(ERR_STATUS & IRQ_EN)`` (reset 0x10)
    * - 0x040
      - ``QOS_CTRL``
      - RW

@@ -24,6 +24,9 @@
 #define WN_REG_QOS_CTRL    0x040u
 #define WN_REG_QOS_REQ     0x044u
 #define WN_REG_QOS_RSP     0x048u
+#define WN_REG_RED_STATUS  0x050u
+#define WN_REG_RED_CAPTURE 0x054u
+#define WN_REG_RED_DROPS   0x058u
 
 #define WN_ID_VALUE        0x574E0100u
 
@@ -52,6 +55,33 @@
 #define WN_REG_MC_CTRL(n)    (WN_MC_ENTRY(n) + WN_MC_CTRL_OFS)
 #define WN_REG_MC_RECT(n)    (WN_MC_ENTRY(n) + WN_MC_RECT_OFS)
 #define WN_REG_MC_MAP(n, w)  (WN_MC_ENTRY(n) + WN_MC_MAP_OFS + 4u * (unsigned)(w))
+
+// ----------------------------------------------------------------------------
+// Reduction groups
+// ----------------------------------------------------------------------------
+
+#define WN_RED_GROUPS      4u
+#define WN_RED_TABLE       0x080u
+#define WN_RED_STRIDE      0x020u
+
+#define WN_RED_CTRL_OFS    0x00u
+#define WN_RED_ROOT_OFS    0x04u
+#define WN_RED_BASE_LO_OFS 0x08u
+#define WN_RED_BASE_HI_OFS 0x0Cu
+#define WN_RED_MASK_LO_OFS 0x10u
+#define WN_RED_MASK_HI_OFS 0x14u
+#define WN_RED_ROLE_OFS    0x18u
+#define WN_RED_COUNT_OFS   0x1Cu
+
+#define WN_RED_GROUP(g)       (WN_RED_TABLE + WN_RED_STRIDE * (unsigned)(g))
+#define WN_REG_RED_CTRL(g)    (WN_RED_GROUP(g) + WN_RED_CTRL_OFS)
+#define WN_REG_RED_ROOT(g)    (WN_RED_GROUP(g) + WN_RED_ROOT_OFS)
+#define WN_REG_RED_BASE_LO(g) (WN_RED_GROUP(g) + WN_RED_BASE_LO_OFS)
+#define WN_REG_RED_BASE_HI(g) (WN_RED_GROUP(g) + WN_RED_BASE_HI_OFS)
+#define WN_REG_RED_MASK_LO(g) (WN_RED_GROUP(g) + WN_RED_MASK_LO_OFS)
+#define WN_REG_RED_MASK_HI(g) (WN_RED_GROUP(g) + WN_RED_MASK_HI_OFS)
+#define WN_REG_RED_ROLE(g)    (WN_RED_GROUP(g) + WN_RED_ROLE_OFS)
+#define WN_REG_RED_COUNT(g)   (WN_RED_GROUP(g) + WN_RED_COUNT_OFS)
 
 // ----------------------------------------------------------------------------
 // Fields, as shift and in-place mask
@@ -114,8 +144,9 @@
 #define WN_ERR_NET_RESET            0x00000008u
 #define WN_ERR_ALL                  0x0000000Fu
 #define WN_ERR_MAP_INVALID          0x00000010u
+#define WN_ERR_RED                  0x00000020u
 
-#define WN_IRQ_EN_ALL               0x0000001Fu
+#define WN_IRQ_EN_ALL               0x0000003Fu
 #define WN_IRQ_EN_RESET             0x00000010u
 
 #define WN_ERR_INFO_ID_SHIFT        0u
@@ -150,6 +181,75 @@
 #define WN_MC_RECT_X1_MASK          0x00000F00u
 #define WN_MC_RECT_Y1_SHIFT         12u
 #define WN_MC_RECT_Y1_MASK          0x0000F000u
+
+#define WN_RED_ERR_GEN              0x00000001u
+#define WN_RED_ERR_ROOT             0x00000002u
+#define WN_RED_ERR_SLOT             0x00000004u
+#define WN_RED_ERR_MISMATCH         0x00000008u
+#define WN_RED_ERR_REFUSED          0x00000010u
+#define WN_RED_ERR_LANE             0x00000020u
+#define WN_RED_ERR_ALL              0x0000003Fu
+
+#define WN_RED_CAPTURE_GROUP_SHIFT  0u
+#define WN_RED_CAPTURE_GROUP_MASK   0x00000003u
+#define WN_RED_CAPTURE_FAULT_SHIFT  2u
+#define WN_RED_CAPTURE_FAULT_MASK   0x0000001Cu
+#define WN_RED_CAPTURE_SEQ_SHIFT    8u
+#define WN_RED_CAPTURE_SEQ_MASK     0x0000FF00u
+#define WN_RED_CAPTURE_X_SHIFT      16u
+#define WN_RED_CAPTURE_X_MASK       0x000F0000u
+#define WN_RED_CAPTURE_Y_SHIFT      20u
+#define WN_RED_CAPTURE_Y_MASK       0x00F00000u
+#define WN_RED_CAPTURE_VALID_SHIFT  31u
+#define WN_RED_CAPTURE_VALID_MASK   0x80000000u
+
+#define WN_RED_DROPS_COUNT_SHIFT    0u
+#define WN_RED_DROPS_COUNT_MASK     0x0000FFFFu
+
+#define WN_RED_CTRL_ENABLE_SHIFT    0u
+#define WN_RED_CTRL_ENABLE_MASK     0x00000001u
+#define WN_RED_CTRL_OP_SHIFT        1u
+#define WN_RED_CTRL_OP_MASK         0x00000002u
+#define WN_RED_CTRL_OP_INT          0u
+#define WN_RED_CTRL_OP_FP32         1u
+#define WN_RED_CTRL_PRIO_SHIFT      2u
+#define WN_RED_CTRL_PRIO_MASK       0x00000004u
+#define WN_RED_CTRL_MC_INDEX_SHIFT  4u
+#define WN_RED_CTRL_MC_INDEX_MASK   0x000000F0u
+#define WN_RED_CTRL_GEN_SHIFT       8u
+#define WN_RED_CTRL_GEN_MASK        0x00000300u
+#define WN_RED_CTRL_ACTIVE_SHIFT    16u
+#define WN_RED_CTRL_ACTIVE_MASK     0x00010000u
+
+#define WN_RED_ROOT_X_SHIFT         0u
+#define WN_RED_ROOT_X_MASK          0x0000000Fu
+#define WN_RED_ROOT_Y_SHIFT         8u
+#define WN_RED_ROOT_Y_MASK          0x00000F00u
+
+#define WN_RED_ROLE_NODE_SHIFT      0u
+#define WN_RED_ROLE_NODE_MASK       0x00000001u
+#define WN_RED_ROLE_MEMBER_SHIFT    1u
+#define WN_RED_ROLE_MEMBER_MASK     0x00000002u
+#define WN_RED_ROLE_ROOT_SHIFT      2u
+#define WN_RED_ROLE_ROOT_MASK       0x00000004u
+#define WN_RED_ROLE_PARENT_SHIFT    4u
+#define WN_RED_ROLE_PARENT_MASK     0x00000070u
+#define WN_RED_ROLE_INPUTS_SHIFT    8u
+#define WN_RED_ROLE_INPUTS_MASK     0x00000700u
+
+#define WN_RED_COUNT_SEQ_SHIFT      0u
+#define WN_RED_COUNT_SEQ_MASK       0x000000FFu
+#define WN_RED_COUNT_DONE_SHIFT     8u
+#define WN_RED_COUNT_DONE_MASK      0x0000FF00u
+#define WN_RED_COUNT_REFUSED_SHIFT  16u
+#define WN_RED_COUNT_REFUSED_MASK   0xFFFF0000u
+
+// Router ports, as RED_ROLE.PARENT gives them
+#define WN_PORT_LOCAL               0u
+#define WN_PORT_EAST                1u
+#define WN_PORT_WEST                2u
+#define WN_PORT_NORTH               3u
+#define WN_PORT_SOUTH               4u
 
 // Field value from a register word, and a register word from a field value
 #define WN_FIELD_GET(word, field) (((word) & field##_MASK) >> field##_SHIFT)

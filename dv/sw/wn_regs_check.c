@@ -7,6 +7,54 @@
 #include "reg_map.h"
 #include "wn_regs.h"
 
+// Reduction registers of section 12 of the interface specification, for as
+// long as the shared register map does not give them
+#ifndef REG_RED_STATUS
+#define REG_RED_STATUS          0x050u
+#define REG_RED_CAPTURE         0x054u
+#define REG_RED_DROPS           0x058u
+#define REG_RED_GROUPS          4u
+#define REG_RED_CTRL(g)         (0x080u + 0x20u * (unsigned)(g))
+#define REG_RED_ROOT(g)         (0x084u + 0x20u * (unsigned)(g))
+#define REG_RED_BASE_LO(g)      (0x088u + 0x20u * (unsigned)(g))
+#define REG_RED_BASE_HI(g)      (0x08Cu + 0x20u * (unsigned)(g))
+#define REG_RED_MASK_LO(g)      (0x090u + 0x20u * (unsigned)(g))
+#define REG_RED_MASK_HI(g)      (0x094u + 0x20u * (unsigned)(g))
+#define REG_RED_ROLE(g)         (0x098u + 0x20u * (unsigned)(g))
+#define REG_RED_COUNT(g)        (0x09Cu + 0x20u * (unsigned)(g))
+#define REG_ERR_RED             0x00000020u
+#define REG_IRQ_EN_RED_MASK     (REG_IRQ_EN_MASK | REG_ERR_RED)
+#define REG_RED_ERR_GEN         0x00000001u
+#define REG_RED_ERR_ROOT        0x00000002u
+#define REG_RED_ERR_SLOT        0x00000004u
+#define REG_RED_ERR_MISMATCH    0x00000008u
+#define REG_RED_ERR_REFUSED     0x00000010u
+#define REG_RED_ERR_LANE        0x00000020u
+#define REG_RED_CAPTURE_GROUP   0x00000003u
+#define REG_RED_CAPTURE_FAULT   0x0000001Cu
+#define REG_RED_CAPTURE_SEQ     0x0000FF00u
+#define REG_RED_CAPTURE_X       0x000F0000u
+#define REG_RED_CAPTURE_Y       0x00F00000u
+#define REG_RED_CAPTURE_VALID   0x80000000u
+#define REG_RED_DROPS_COUNT     0x0000FFFFu
+#define REG_RED_CTRL_ENABLE     0x00000001u
+#define REG_RED_CTRL_OP         0x00000002u
+#define REG_RED_CTRL_PRIO       0x00000004u
+#define REG_RED_CTRL_MC_INDEX   0x000000F0u
+#define REG_RED_CTRL_GEN        0x00000300u
+#define REG_RED_CTRL_ACTIVE     0x00010000u
+#define REG_RED_ROOT_X          0x0000000Fu
+#define REG_RED_ROOT_Y          0x00000F00u
+#define REG_RED_ROLE_NODE       0x00000001u
+#define REG_RED_ROLE_MEMBER     0x00000002u
+#define REG_RED_ROLE_ROOT       0x00000004u
+#define REG_RED_ROLE_PARENT     0x00000070u
+#define REG_RED_ROLE_INPUTS     0x00000700u
+#define REG_RED_COUNT_SEQ       0x000000FFu
+#define REG_RED_COUNT_DONE      0x0000FF00u
+#define REG_RED_COUNT_REFUSED   0xFFFF0000u
+#endif
+
 static int failures;
 
 static void expect(const char *name, unsigned seen, unsigned expected) {
@@ -28,6 +76,7 @@ static void expect(const char *name, unsigned seen, unsigned expected) {
 int main(void) {
   unsigned entry;
   unsigned word;
+  unsigned group;
 
   // Offsets
   expect("WN_REG_ID", WN_REG_ID, REG_ID);
@@ -92,7 +141,8 @@ int main(void) {
   expect("WN_ERR_NET_RESET", WN_ERR_NET_RESET, REG_ERR_NET_RESET);
   expect("WN_ERR_ALL", WN_ERR_ALL, REG_IRQ_EN_ALL);
   expect("WN_ERR_MAP_INVALID", WN_ERR_MAP_INVALID, REG_ERR_MAP_INVALID);
-  expect("WN_IRQ_EN_ALL", WN_IRQ_EN_ALL, REG_IRQ_EN_MASK);
+  expect("WN_ERR_RED", WN_ERR_RED, REG_ERR_RED);
+  expect("WN_IRQ_EN_ALL", WN_IRQ_EN_ALL, REG_IRQ_EN_RED_MASK);
   expect("WN_IRQ_EN_RESET", WN_IRQ_EN_RESET, REG_IRQ_EN_RESET);
   CHECK_FIELD(WN_ERR_INFO_ID, REG_ERR_INFO_ID);
   CHECK_FIELD(WN_ERR_INFO_WRITE, REG_ERR_INFO_WRITE);
@@ -108,6 +158,61 @@ int main(void) {
   CHECK_FIELD(WN_MC_RECT_Y0, REG_MC_RECT_Y0);
   CHECK_FIELD(WN_MC_RECT_X1, REG_MC_RECT_X1);
   CHECK_FIELD(WN_MC_RECT_Y1, REG_MC_RECT_Y1);
+
+  // Reduction registers
+  expect("WN_REG_RED_STATUS", WN_REG_RED_STATUS, REG_RED_STATUS);
+  expect("WN_REG_RED_CAPTURE", WN_REG_RED_CAPTURE, REG_RED_CAPTURE);
+  expect("WN_REG_RED_DROPS", WN_REG_RED_DROPS, REG_RED_DROPS);
+  expect("WN_RED_GROUPS", WN_RED_GROUPS, REG_RED_GROUPS);
+  for (group = 0; group < REG_RED_GROUPS; group++) {
+    expect("WN_REG_RED_CTRL", WN_REG_RED_CTRL(group), REG_RED_CTRL(group));
+    expect("WN_REG_RED_ROOT", WN_REG_RED_ROOT(group), REG_RED_ROOT(group));
+    expect("WN_REG_RED_BASE_LO", WN_REG_RED_BASE_LO(group), REG_RED_BASE_LO(group));
+    expect("WN_REG_RED_BASE_HI", WN_REG_RED_BASE_HI(group), REG_RED_BASE_HI(group));
+    expect("WN_REG_RED_MASK_LO", WN_REG_RED_MASK_LO(group), REG_RED_MASK_LO(group));
+    expect("WN_REG_RED_MASK_HI", WN_REG_RED_MASK_HI(group), REG_RED_MASK_HI(group));
+    expect("WN_REG_RED_ROLE", WN_REG_RED_ROLE(group), REG_RED_ROLE(group));
+    expect("WN_REG_RED_COUNT", WN_REG_RED_COUNT(group), REG_RED_COUNT(group));
+  }
+  expect("WN_RED_ERR_GEN", WN_RED_ERR_GEN, REG_RED_ERR_GEN);
+  expect("WN_RED_ERR_ROOT", WN_RED_ERR_ROOT, REG_RED_ERR_ROOT);
+  expect("WN_RED_ERR_SLOT", WN_RED_ERR_SLOT, REG_RED_ERR_SLOT);
+  expect("WN_RED_ERR_MISMATCH", WN_RED_ERR_MISMATCH, REG_RED_ERR_MISMATCH);
+  expect("WN_RED_ERR_REFUSED", WN_RED_ERR_REFUSED, REG_RED_ERR_REFUSED);
+  expect("WN_RED_ERR_LANE", WN_RED_ERR_LANE, REG_RED_ERR_LANE);
+  expect("WN_RED_ERR_ALL", WN_RED_ERR_ALL,
+         REG_RED_ERR_GEN | REG_RED_ERR_ROOT | REG_RED_ERR_SLOT | REG_RED_ERR_MISMATCH |
+             REG_RED_ERR_REFUSED | REG_RED_ERR_LANE);
+  CHECK_FIELD(WN_RED_CAPTURE_GROUP, REG_RED_CAPTURE_GROUP);
+  CHECK_FIELD(WN_RED_CAPTURE_FAULT, REG_RED_CAPTURE_FAULT);
+  CHECK_FIELD(WN_RED_CAPTURE_SEQ, REG_RED_CAPTURE_SEQ);
+  CHECK_FIELD(WN_RED_CAPTURE_X, REG_RED_CAPTURE_X);
+  CHECK_FIELD(WN_RED_CAPTURE_Y, REG_RED_CAPTURE_Y);
+  CHECK_FIELD(WN_RED_CAPTURE_VALID, REG_RED_CAPTURE_VALID);
+  CHECK_FIELD(WN_RED_DROPS_COUNT, REG_RED_DROPS_COUNT);
+  CHECK_FIELD(WN_RED_CTRL_ENABLE, REG_RED_CTRL_ENABLE);
+  CHECK_FIELD(WN_RED_CTRL_OP, REG_RED_CTRL_OP);
+  CHECK_FIELD(WN_RED_CTRL_PRIO, REG_RED_CTRL_PRIO);
+  CHECK_FIELD(WN_RED_CTRL_MC_INDEX, REG_RED_CTRL_MC_INDEX);
+  CHECK_FIELD(WN_RED_CTRL_GEN, REG_RED_CTRL_GEN);
+  CHECK_FIELD(WN_RED_CTRL_ACTIVE, REG_RED_CTRL_ACTIVE);
+  CHECK_FIELD(WN_RED_ROOT_X, REG_RED_ROOT_X);
+  CHECK_FIELD(WN_RED_ROOT_Y, REG_RED_ROOT_Y);
+  CHECK_FIELD(WN_RED_ROLE_NODE, REG_RED_ROLE_NODE);
+  CHECK_FIELD(WN_RED_ROLE_MEMBER, REG_RED_ROLE_MEMBER);
+  CHECK_FIELD(WN_RED_ROLE_ROOT, REG_RED_ROLE_ROOT);
+  CHECK_FIELD(WN_RED_ROLE_PARENT, REG_RED_ROLE_PARENT);
+  CHECK_FIELD(WN_RED_ROLE_INPUTS, REG_RED_ROLE_INPUTS);
+  CHECK_FIELD(WN_RED_COUNT_SEQ, REG_RED_COUNT_SEQ);
+  CHECK_FIELD(WN_RED_COUNT_DONE, REG_RED_COUNT_DONE);
+  CHECK_FIELD(WN_RED_COUNT_REFUSED, REG_RED_COUNT_REFUSED);
+  expect("WN_RED_CTRL_OP_INT", WN_RED_CTRL_OP_INT, 0u);
+  expect("WN_RED_CTRL_OP_FP32", WN_RED_CTRL_OP_FP32, 1u);
+  expect("WN_PORT_LOCAL", WN_PORT_LOCAL, 0u);
+  expect("WN_PORT_EAST", WN_PORT_EAST, 1u);
+  expect("WN_PORT_WEST", WN_PORT_WEST, 2u);
+  expect("WN_PORT_NORTH", WN_PORT_NORTH, 3u);
+  expect("WN_PORT_SOUTH", WN_PORT_SOUTH, 4u);
 
   // Field helpers
   expect("WN_FIELD_GET", WN_FIELD_GET(0x00000A05u, WN_COORD_Y), 0xAu);

@@ -144,7 +144,7 @@ module tb_csr;
     check(wn_regs_value("ERR_RESP") == 32'h4, "header ERR RESP");
     check(wn_regs_value("ERR_NET_RESET") == 32'h8, "header ERR NET_RESET");
     check(wn_regs_value("ERR_MAP_INVALID") == 32'h10, "header ERR MAP_INVALID");
-    check(wn_regs_value("IRQ_EN_ALL") == 32'h1F, "header IRQ_EN bits");
+    check(wn_regs_value("IRQ_EN_ALL") == 32'h3F, "header IRQ_EN bits");
     check(wn_regs_value("IRQ_EN_RESET") == 32'h10, "header IRQ_EN reset");
     check(wn_regs_value("HARVEST_COLUMNS") == 32'h0000_FFFF, "header HARVEST columns");
     check(wn_regs_value("HARVEST_ROWS") == 32'hFFFF_0000, "header HARVEST rows");
@@ -169,6 +169,372 @@ module tb_csr;
     check(wn_regs_value("MC_ENTRIES") == 16, "header entry count");
     check(wn_regs_value("MC_MAP_WORDS") == 8, "header map words");
     check(wn_regs_value("NO_SUCH_NAME") == 32'hFFFF_FFFF, "header lookup miss");
+    check(wn_regs_value("RED_STATUS") == 32'h050, "header offset of RED_STATUS");
+    check(wn_regs_value("RED_CAPTURE") == 32'h054, "header offset of RED_CAPTURE");
+    check(wn_regs_value("RED_DROPS") == 32'h058, "header offset of RED_DROPS");
+    check(wn_regs_value("RED_GROUPS") == 4, "header group count");
+    check(wn_regs_value("ERR_RED") == 32'h20, "header ERR RED");
+    check(wn_regs_value("RED_ERR_ALL") == 32'h3F, "header RED_STATUS bits");
+    check(wn_regs_value("RED_ERR_REFUSED") == 32'h10, "header RED_STATUS REFUSED");
+    check(wn_regs_value("RED_CAPTURE_GROUP") == 32'h0000_0003, "header RED_CAPTURE group");
+    check(wn_regs_value("RED_CAPTURE_FAULT") == 32'h0000_001C, "header RED_CAPTURE fault");
+    check(wn_regs_value("RED_CAPTURE_SEQ") == 32'h0000_FF00, "header RED_CAPTURE seq");
+    check(wn_regs_value("RED_CAPTURE_X") == 32'h000F_0000, "header RED_CAPTURE X");
+    check(wn_regs_value("RED_CAPTURE_Y") == 32'h00F0_0000, "header RED_CAPTURE Y");
+    check(wn_regs_value("RED_CAPTURE_VALID") == 32'h8000_0000, "header RED_CAPTURE valid");
+    check(wn_regs_value("RED_CTRL_ENABLE") == 32'h1, "header RED_CTRL enable");
+    check(wn_regs_value("RED_CTRL_OP") == 32'h2, "header RED_CTRL op");
+    check(wn_regs_value("RED_CTRL_PRIO") == 32'h4, "header RED_CTRL prio");
+    check(wn_regs_value("RED_CTRL_MC_INDEX") == 32'hF0, "header RED_CTRL index");
+    check(wn_regs_value("RED_CTRL_GEN") == 32'h300, "header RED_CTRL gen");
+    check(wn_regs_value("RED_CTRL_ACTIVE") == 32'h1_0000, "header RED_CTRL active");
+    check(wn_regs_value("RED_ROOT_X") == 32'h0000_000F, "header RED_ROOT X");
+    check(wn_regs_value("RED_ROOT_Y") == 32'h0000_0F00, "header RED_ROOT Y");
+    check(wn_regs_value("RED_ROLE_NODE") == 32'h1, "header RED_ROLE node");
+    check(wn_regs_value("RED_ROLE_MEMBER") == 32'h2, "header RED_ROLE member");
+    check(wn_regs_value("RED_ROLE_ROOT") == 32'h4, "header RED_ROLE root");
+    check(wn_regs_value("RED_ROLE_PARENT") == 32'h70, "header RED_ROLE parent");
+    check(wn_regs_value("RED_ROLE_INPUTS") == 32'h700, "header RED_ROLE inputs");
+    check(wn_regs_value("RED_COUNT_SEQ") == 32'h0000_00FF, "header RED_COUNT seq");
+    check(wn_regs_value("RED_COUNT_DONE") == 32'h0000_FF00, "header RED_COUNT done");
+    check(wn_regs_value("RED_COUNT_REFUSED") == 32'hFFFF_0000, "header RED_COUNT refused");
+    begin
+      static string red_names[8] = '{"RED_CTRL", "RED_ROOT", "RED_BASE_LO", "RED_BASE_HI",
+                                     "RED_MASK_LO", "RED_MASK_HI", "RED_ROLE", "RED_COUNT"};
+      for (int g = 0; g < 4; g++) begin
+        for (int w = 0; w < 8; w++) begin
+          check(wn_regs_mc(red_names[w], g, 0) == 32'('h080 + 'h20 * g + 4 * w), $sformatf(
+                "header offset of %s(%0d)", red_names[w], g));
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reference of the reduction tree (interface specification, section 14.4)
+  // --------------------------------------------------------------------------
+
+  // Written apart from the RTL: every tile gets its parent by the half and
+  // branch rules, the nodes are the tiles on the path from some member to the
+  // root, and a node's inputs are its own contribution and its node children.
+  typedef struct packed {
+    logic [2:0] inputs;
+    logic       pad1;
+    logic [2:0] parent;
+    logic       pad0;
+    logic       is_root;
+    logic       member;
+    logic       node;
+  } ref_role_t;
+
+  function automatic ref_role_t ref_role(input logic [WnMaxTiles-1:0] set, input int num_x,
+                                         input int ex, input int ey, input bit line_x,
+                                         input bit line_y, input int rx, input int ry,
+                                         input int tx, input int ty);
+    /*verilator no_inline_task*/
+    bit        half_b   [16];
+    int        side     [16];  // 0 trunk, 1 east, 2 west
+    int        par_x    [16] [16];
+    int        par_y    [16] [16];
+    int        par_port [16] [16];
+    bit        node     [16] [16];
+    ref_role_t role;
+    for (int i = 0; i < 16; i++) begin
+      half_b[i] = 0;
+      side[i]   = 2;
+    end
+    // Half B: the rows before the root in a line, the floor(ey/2) rows south
+    // of it in a ring. East: the columns after the root in a line, the
+    // floor(ex/2) columns east of it in a ring.
+    if (line_y) for (int r = 0; r < ry; r++) half_b[r] = 1;
+    else for (int k = 1; k <= ey / 2; k++) half_b[(ry-k+ey)%ey] = 1;
+    if (line_x) for (int c = 0; c < ex; c++) side[c] = (c > rx) ? 1 : 2;
+    else for (int k = 1; k <= ex / 2; k++) side[(rx+k)%ex] = 1;
+    side[rx] = 0;
+    for (int y = 0; y < ey; y++) begin
+      for (int x = 0; x < ex; x++) begin
+        node[x][y] = 0;
+        par_x[x][y] = x;
+        par_y[x][y] = y;
+        par_port[x][y] = 0;
+        if (x == rx && y == ry) continue;
+        if (x == rx) begin
+          if (!half_b[y]) begin
+            par_y[x][y] = (y - 1 + ey) % ey;
+            par_port[x][y] = 4;  // south
+          end else begin
+            par_y[x][y] = (y + 1) % ey;
+            par_port[x][y] = 3;  // north
+          end
+        end else if (side[x] == 1) begin
+          par_x[x][y] = (x - 1 + ex) % ex;
+          par_port[x][y] = 2;  // west
+        end else begin
+          par_x[x][y] = (x + 1) % ex;
+          par_port[x][y] = 1;  // east
+        end
+      end
+    end
+    node[rx][ry] = 1;
+    for (int y = 0; y < ey; y++) begin
+      for (int x = 0; x < ex; x++) begin
+        if (set[y*num_x+x]) begin
+          int cx = x;
+          int cy = y;
+          for (int step = 0; step < 40; step++) begin
+            int nx;
+            node[cx][cy] = 1;
+            if (cx == rx && cy == ry) break;
+            nx = par_x[cx][cy];
+            cy = par_y[cx][cy];
+            cx = nx;
+          end
+        end
+      end
+    end
+    role = '0;
+    role.member = set[ty*num_x+tx];
+    role.node = node[tx][ty];
+    role.is_root = (tx == rx && ty == ry);
+    if (role.node) begin
+      role.parent = 3'(par_port[tx][ty]);
+      role.inputs = 3'(role.member);
+      for (int y = 0; y < ey; y++) begin
+        for (int x = 0; x < ex; x++) begin
+          if (node[x][y] && !(x == rx && y == ry) && par_x[x][y] == tx && par_y[x][y] == ty)
+            role.inputs = role.inputs + 3'd1;
+        end
+      end
+    end
+    return role;
+  endfunction
+
+  // Logical set to physical, logical index l at physical (start + l) mod size
+  function automatic logic [WnMaxTiles-1:0] ref_phys(input logic [WnMaxTiles-1:0] set,
+                                                     input int num_x, input int num_y,
+                                                     input logic [15:0] dx, input logic [15:0] dy);
+    /*verilator no_inline_task*/
+    logic [WnMaxTiles-1:0] phys;
+    int sx = line_start(dx, num_x);
+    int sy = line_start(dy, num_y);
+    phys = '0;
+    for (int y = 0; y < enabled_count(dy, num_y); y++) begin
+      for (int x = 0; x < enabled_count(dx, num_x); x++) begin
+        if (set[y*num_x+x]) phys[((sy+y)%num_y)*num_x+(sx+x)%num_x] = 1'b1;
+      end
+    end
+    return phys;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Role unit against the reference, every tile of several groups
+  // --------------------------------------------------------------------------
+
+  function automatic wn_cfg_t role_cfg(input int index);
+    wn_cfg_t cfg;
+    cfg = WnCfgDefault;
+    if (index == 1) begin
+      cfg.num_x = 1;
+      cfg.num_y = 7;
+    end
+    if (index == 2) begin
+      cfg.num_x = 3;
+      cfg.num_y = 5;
+    end
+    return cfg;
+  endfunction
+
+  int role_finished = 0;
+
+  for (genvar r = 0; r < 3; r++) begin : g_role
+    localparam wn_cfg_t RCfg = role_cfg(r);
+    localparam int RNumX = RCfg.num_x;
+    localparam int RNumY = RCfg.num_y;
+
+    logic                             rst_n;
+    logic                             take;
+    logic                             load;
+    logic        [  WnMaxTiles-1:0]   set;
+    logic        [ WnCoordBits-1:0]   root_x;
+    logic        [ WnCoordBits-1:0]   root_y;
+    logic        [ WnCoordBits-1:0]   self_x;
+    logic        [ WnCoordBits-1:0]   self_y;
+    logic        [            15:0]   dx;
+    logic        [            15:0]   dy;
+    wn_harvest_t                      harvest;
+    logic                             on_tree;
+    logic                             member;
+    logic                             is_root;
+    wn_port_e                         parent;
+    logic        [WnRedInputBits-1:0] inputs;
+    logic        [ WnCoordBits-1:0]   taken_x;
+    logic        [ WnCoordBits-1:0]   taken_y;
+    logic        [  WnMaxTiles-1:0]   phys;
+    wn_red_group_t                    role;
+
+    assign harvest = harvest_map(RCfg, dx, dy);
+
+    wn_red_role #(
+        .Cfg(RCfg)
+    ) u_role (
+        .clk_i    (clk),
+        .rst_ni   (rst_n),
+        .take_i   (take),
+        .set_i    (set),
+        .root_x_i (root_x),
+        .root_y_i (root_y),
+        .load_i   (load),
+        .harvest_i(harvest),
+        .self_x_i (self_x),
+        .self_y_i (self_y),
+        .role_o   (role)
+    );
+
+    assign on_tree = role.on_tree;
+    assign member  = role.member;
+    assign is_root = role.is_root;
+    assign parent  = role.parent;
+    assign inputs  = role.inputs;
+    assign taken_x = role.root_x;
+    assign taken_y = role.root_y;
+    assign phys    = role.set;
+
+    function automatic logic [WnMaxTiles-1:0] tiles(input int xs[$], input int ys[$]);
+      logic [WnMaxTiles-1:0] t = '0;
+      foreach (xs[i]) t[ys[i]*RNumX+xs[i]] = 1'b1;
+      return t;
+    endfunction
+
+    // Every logical tile of the grid; the set is cut to the grid first.
+    // Counts of nodes, members and inputs are returned for spot checks.
+    task automatic run_group(input logic [WnMaxTiles-1:0] group_set, input int rx, input int ry,
+                             input string name, output int nodes, output int total_inputs);
+      int ex = enabled_count(dx, RNumX);
+      int ey = enabled_count(dy, RNumY);
+      logic [WnMaxTiles-1:0] cut = '0;
+      for (int y = 0; y < ey; y++) for (int x = 0; x < ex; x++) cut[y*RNumX+x] = group_set[y*RNumX+x];
+      nodes = 0;
+      total_inputs = 0;
+      @(negedge clk);
+      set    = cut;
+      root_x = 4'(rx);
+      root_y = 4'(ry);
+      take   = 1'b1;
+      @(negedge clk);
+      take = 1'b0;
+      set  = '1;
+      for (int y = 0; y < ey; y++) begin
+        for (int x = 0; x < ex; x++) begin
+          ref_role_t want;
+          ref_role_t seen;
+          want   = ref_role(cut, RNumX, ex, ey, dx != 0, dy != 0, rx, ry, x, y);
+          self_x = 4'(x);
+          self_y = 4'(y);
+          load   = 1'b1;
+          @(negedge clk);
+          load = 1'b0;
+          seen = '0;
+          seen.node = on_tree;
+          seen.member = member;
+          seen.is_root = is_root;
+          seen.parent = parent;
+          seen.inputs = inputs;
+          check(seen == want, $sformatf("role %0dx%0d %s tile (%0d, %0d): %h, expected %h",
+                                        RNumX, RNumY, name, x, y, seen, want));
+          if (want.node) nodes++;
+          total_inputs += int'(want.inputs);
+        end
+      end
+      check(phys == ref_phys(cut, RNumX, RNumY, dx, dy) && taken_x == 4'(rx) && taken_y == 4'(ry) &&
+            !role.enable && role.gen == '0 && role.op == WnRedOpInt && !role.qos_high,
+            $sformatf("role %0dx%0d %s physical set %h", RNumX, RNumY, name, phys));
+    endtask
+
+    // Role of one tile of the last group, against values worked by hand
+    task automatic spot(input int x, input int y, input bit node, input bit is_member,
+                        input bit root, input int port, input int count);
+      self_x = 4'(x);
+      self_y = 4'(y);
+      load   = 1'b1;
+      @(negedge clk);
+      load = 1'b0;
+      check(on_tree == node && member == is_member && is_root == root && parent == wn_port_e'(port)
+            && inputs == 3'(count), $sformatf(
+            "role %0dx%0d tile (%0d, %0d) by hand: %b%b%b %0d %0d", RNumX, RNumY, x, y, on_tree,
+            member, is_root, parent, inputs));
+    endtask
+
+    initial begin
+      int nodes;
+      int total;
+      automatic logic [WnMaxTiles-1:0] all = '1;
+      rst_n = 1'b0;
+      take  = 1'b0;
+      load  = 1'b0;
+      set   = '0;
+      root_x = '0;
+      root_y = '0;
+      self_x = '0;
+      self_y = '0;
+      dx    = '0;
+      dy    = '0;
+      repeat (2) @(negedge clk);
+      check(on_tree === 1'b0 && phys === '0, $sformatf("role %0d: reset values", r));
+      rst_n = 1'b1;
+      if (r == 0) begin
+        // Broadcast from (0, 0): every tile is a node, and the inputs add
+        // up to the tiles plus the links of the tree
+        run_group(all, 0, 0, "broadcast root (0,0)", nodes, total);
+        check(nodes == 64 && total == 64 + 63, $sformatf("broadcast counts %0d %0d", nodes, total));
+        spot(0, 0, 1, 1, 1, 0, 5);  // root: own, both trunk halves, both half-rows
+        spot(0, 1, 1, 1, 0, 4, 4);  // half A trunk: parent south
+        spot(0, 4, 1, 1, 0, 3, 3);  // last row of half B: parent north, no trunk beyond
+        spot(4, 0, 1, 1, 0, 2, 1);  // far end of the east half-row
+        spot(5, 0, 1, 1, 0, 1, 1);  // far end of the west half-row: parent east
+        spot(6, 0, 1, 1, 0, 1, 2);  // west half-row: own and (5, 0)
+        run_group(all, 3, 5, "broadcast root (3,5)", nodes, total);
+        check(nodes == 64 && total == 127, "broadcast (3,5) counts");
+        run_group(tiles('{6, 7, 0, 1, 6, 7, 0, 1, 6, 7, 0, 1}, '{2, 2, 2, 2, 3, 3, 3, 3, 4, 4, 4, 4}),
+                  7, 3, "wrapped rectangle", nodes, total);
+        // Sparse: pass-through tiles carry one input and hold no member
+        run_group(tiles('{1, 6, 3, 7, 4}, '{1, 2, 6, 7, 0}), 3, 6, "sparse bitmap", nodes, total);
+        check(nodes > 5, "sparse bitmap has pass-through tiles");
+        spot(3, 7, 1, 0, 0, 4, 2);  // pass-through trunk tile: (7,7) east, (3,0) beyond
+        spot(5, 2, 1, 0, 0, 2, 1);  // pass-through on the east half-row towards (6,2)
+        spot(0, 0, 0, 0, 0, 0, 0);  // off the tree
+        run_group(tiles('{2}, '{2}), 2, 2, "root alone", nodes, total);
+        check(nodes == 1 && total == 1, "a root alone has one input");
+        // Harvested die, column 2 and row 5 disabled: lines of 7
+        dx = 16'h0004;
+        dy = 16'h0020;
+        run_group(all, 0, 0, "harvested broadcast root (0,0)", nodes, total);
+        check(nodes == 49 && total == 49 + 48, "harvested broadcast counts");
+        spot(0, 0, 1, 1, 1, 0, 3);  // a line root at the start: own, half A, east
+        spot(6, 0, 1, 1, 0, 2, 1);  // end of the line row
+        spot(0, 6, 1, 1, 0, 4, 2);  // end of the trunk: own and its east half-row
+        run_group(all, 3, 3, "harvested broadcast root (3,3)", nodes, total);
+        run_group(tiles('{0, 6, 2, 5, 1}, '{0, 6, 5, 1, 3}), 2, 5, "harvested sparse", nodes, total);
+        run_group(tiles('{6, 0, 6, 0}, '{0, 0, 6, 6}), 6, 6, "harvested corners", nodes, total);
+      end else if (r == 1) begin
+        run_group(all, 0, 3, "ring broadcast root (0,3)", nodes, total);
+        check(nodes == 7 && total == 13, "1x7 broadcast counts");
+        run_group(tiles('{0, 0}, '{0, 5}), 0, 5, "ring sparse", nodes, total);
+        run_group(tiles('{0, 0}, '{1, 2}), 0, 6, "ring pass-through", nodes, total);
+        dy = 16'h0001;
+        run_group(all, 0, 2, "line broadcast root (0,2)", nodes, total);
+        check(nodes == 6 && total == 11, "1x7 line broadcast counts");
+      end else begin
+        run_group(all, 1, 2, "broadcast root (1,2)", nodes, total);
+        check(nodes == 15 && total == 29, "3x5 broadcast counts");
+        run_group(all, 0, 0, "broadcast root (0,0)", nodes, total);
+        run_group(tiles('{0, 2, 1}, '{0, 4, 1}), 2, 4, "sparse bitmap", nodes, total);
+        dx = 16'h0002;
+        dy = 16'h0010;
+        run_group(all, 1, 1, "harvested broadcast", nodes, total);
+        run_group(tiles('{0, 1}, '{3, 0}), 0, 3, "harvested sparse", nodes, total);
+      end
+      role_finished++;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -265,8 +631,30 @@ module tb_csr;
     logic          [           15:0] disabled_x;
     logic          [           15:0] disabled_y;
     wn_harvest_t                     harvest;
+    wn_red_group_t  [WnRedGroups-1:0] red_group_noc;
+    wn_red_window_t [WnRedGroups-1:0] red_window;
+    logic [WnRedGroups-1:0][WnRedGenBits:0] red_state;
+    logic [WnRedGroups-1:0][WnRedGenBits:0] red_state_q1;
+    logic [WnRedGroups-1:0][WnRedGenBits:0] red_state_q2;
+    logic [WnRedGroups-1:0][WnRedSeqBits-1:0] red_seq;
+    logic [WnRedGroups-1:0][WnRedSeqBits-1:0] red_done;
+    wn_red_event_t                   red_event;
+    wn_red_event_t                   red_port_event;
+    logic          [           15:0] red_drops;
+    bit                              state_force = 0;
+    logic [WnRedGroups-1:0][WnRedGenBits:0] state_forced;
 
     assign harvest = harvest_map(Cfg, disabled_x, disabled_y);
+
+    // The network half's view of the enable and generation, brought back to
+    // the tile clock through two flops, unless a test drives it
+    always @(posedge clk) begin
+      for (int g = 0; g < WnRedGroups; g++) begin
+        red_state_q1[g] <= {red_group_noc[g].enable, red_group_noc[g].gen};
+      end
+      red_state_q2 <= red_state_q1;
+    end
+    assign red_state = state_force ? state_forced : red_state_q2;
 
     wn_csr #(
         .Cfg       (Cfg),
@@ -287,6 +675,14 @@ module tb_csr;
         .qos_thresh_o (qos_thresh),
         .qos_req_noc_o(qos_req_noc),
         .qos_rsp_noc_o(qos_rsp_noc),
+        .red_group_noc_o(red_group_noc),
+        .red_window_o (red_window),
+        .red_state_i  (red_state),
+        .red_seq_i    (red_seq),
+        .red_done_i   (red_done),
+        .red_event_i  (red_event),
+        .red_drops_i  (red_drops),
+        .red_port_event_i(red_port_event),
         .irq_o        (irq)
     );
 
@@ -312,10 +708,17 @@ module tb_csr;
              (offset <= 'h14 || offset >= 'h20) && addr[1:0] == 2'b00;
     endfunction
 
+    // Reduction registers: the three at 0x050 and the groups at 0x080
+    function automatic bit is_red(input logic [11:0] addr);
+      /*verilator no_inline_task*/
+      return addr[1:0] == 2'b00 && (addr inside {12'h050, 12'h054, 12'h058} ||
+                                    (addr >= 12'h080 && addr < 12'h100));
+    endfunction
+
     function automatic bit is_mapped(input logic [11:0] addr);
       /*verilator no_inline_task*/
       foreach (GlobalRegs[i]) if (addr == GlobalRegs[i]) return 1;
-      return is_mc_word(addr);
+      return is_mc_word(addr) || is_red(addr);
     endfunction
 
     function automatic bit is_rw(input logic [11:0] addr);
@@ -355,7 +758,7 @@ module tb_csr;
       logic [ 63:0] addr_mask = (AddrBits == 64) ? '1 : ((64'd1 << AddrBits) - 1);
       logic [255:0] tile_mask = (NumTiles == 256) ? '1 : ((256'd1 << NumTiles) - 1);
       case (addr)
-        RegIrqEn: return 32'h0000_001F;
+        RegIrqEn: return 32'h0000_003F;
         RegQosCtrl: return 32'h0000_0F03;
         RegQosReq, RegQosRsp: return 32'h00FF_01FF;
         default: ;
@@ -378,6 +781,187 @@ module tb_csr;
       endcase
     endfunction
 
+    // ------------------------------------------------------------------------
+    // Reduction model
+    // ------------------------------------------------------------------------
+
+    // Group registers, generation, taken set and role: network reset alone
+    bit          m_red_en      [WnRedGroups];
+    logic [ 2:0] m_red_ctrl    [WnRedGroups];  // prio, op, enable
+    logic [ 3:0] m_red_mc      [WnRedGroups];
+    logic [ 1:0] m_red_gen     [WnRedGroups];
+    logic [31:0] m_red_root    [WnRedGroups];
+    logic [63:0] m_red_base    [WnRedGroups];
+    logic [63:0] m_red_mask    [WnRedGroups];
+    logic [ 3:0] m_taken_x     [WnRedGroups];
+    logic [ 3:0] m_taken_y     [WnRedGroups];
+    ref_role_t   m_role        [WnRedGroups];
+    bit          m_role_known  [WnRedGroups];
+    logic [WnMaxTiles-1:0] m_phys[WnRedGroups];
+    bit          m_match_q     [WnRedGroups];
+    bit          m_active      [WnRedGroups];
+    time         m_enable_time [WnRedGroups];
+    logic [ 1:0] m_red_sync;
+    int          m_takes = 0;
+    // Faults and refused counts: tile reset
+    logic [ 5:0] m_red_status;
+    logic [31:0] m_red_capture;
+    logic [15:0] m_refused     [WnRedGroups];
+
+    function automatic logic [63:0] addr_bits();
+      return (AddrBits == 64) ? '1 : ((64'd1 << AddrBits) - 1);
+    endfunction
+
+    function automatic int own_x();
+      return (int'(StrapX[c]) - line_start(disabled_x, Cfg.num_x) + Cfg.num_x) % Cfg.num_x;
+    endfunction
+
+    function automatic int own_y();
+      return (int'(StrapY[c]) - line_start(disabled_y, Cfg.num_y) + Cfg.num_y) % Cfg.num_y;
+    endfunction
+
+    // Logical position as the capture reports it, of a physical index
+    function automatic logic [3:0] pos_of(input logic [3:0] index, input logic [15:0] disabled,
+                                          input int size);
+      int p = int'(index) - line_start(disabled, size);
+      if (p < 0) p += size;
+      return 4'(p);
+    endfunction
+
+    function automatic bit role_unknown(input logic [11:0] addr);
+      int g = (int'(addr) - 'h80) / 'h20;
+      return addr >= 12'h080 && addr < 12'h100 && addr[4:2] == 3'd6 && m_red_en[g] &&
+          !m_role_known[g];
+    endfunction
+
+    task automatic red_group_reset();
+      for (int g = 0; g < WnRedGroups; g++) begin
+        m_red_en[g]   = 0;
+        m_red_ctrl[g] = '0;
+        m_red_mc[g]   = '0;
+        m_red_gen[g]  = '0;
+        m_red_root[g] = '0;
+        m_red_base[g] = '0;
+        m_red_mask[g] = '0;
+        m_taken_x[g]  = '0;
+        m_taken_y[g]  = '0;
+        m_role[g]     = '0;
+        m_role_known[g] = 1;
+        m_phys[g]     = '0;
+        m_match_q[g]  = 0;
+        m_active[g]   = 0;
+      end
+    endtask
+
+    function automatic logic [31:0] red_read(input logic [11:0] addr);
+      int g = (int'(addr) - 'h80) / 'h20;
+      if (addr == 12'h050) return 32'(m_red_status);
+      if (addr == 12'h054) return m_red_capture;
+      if (addr == 12'h058) return 32'(red_drops);
+      case (addr[4:2])
+        3'd0: return (32'(m_active[g]) << 16) | (32'(m_red_gen[g]) << 8) |
+                     (32'(m_red_mc[g]) << 4) | 32'(m_red_ctrl[g]);
+        3'd1: return m_red_root[g];
+        3'd2: return m_red_base[g][31:0];
+        3'd3: return m_red_base[g][63:32];
+        3'd4: return m_red_mask[g][31:0];
+        3'd5: return m_red_mask[g][63:32];
+        3'd6: return m_red_en[g] ? 32'(m_role[g]) : '0;
+        default: return {m_refused[g], red_done[g], red_seq[g]};
+      endcase
+    endfunction
+
+    // Group registers at the clock edge, held while the network reset,
+    // brought to the tile clock, is low
+    always @(posedge clk or negedge rst_noc_n) begin
+      if (!rst_noc_n) begin
+        m_red_sync = '0;
+        red_group_reset();
+      end else begin
+        bit live;
+        live       = m_red_sync[1];
+        m_red_sync = {m_red_sync[0], 1'b1};
+        if (live) begin
+          bit match[WnRedGroups];
+          bit en_next[WnRedGroups];
+          for (int g = 0; g < WnRedGroups; g++) begin
+            match[g]   = m_red_en[g] && red_state[g] == {1'b1, m_red_gen[g]};
+            en_next[g] = m_red_en[g];
+          end
+          if (req.psel && req.penable && resp.pready && req.pwrite && req.paddr >= 12'h080 &&
+              req.paddr < 12'h100 && req.paddr[1:0] == 2'b00) begin
+            automatic int g = (int'(req.paddr) - 'h80) / 'h20;
+            logic [31:0] bytes;
+            logic [31:0] old;
+            logic [31:0] word;
+            for (int b = 0; b < 4; b++) bytes[8*b+:8] = {8{req.pstrb[b]}};
+            old  = red_read(req.paddr);
+            word = (old & ~bytes) | (req.pwdata & bytes);
+            case (req.paddr[4:2])
+              3'd0: begin
+                if (word[0] && !m_red_en[g]) begin
+                  automatic int ex = grid_x();
+                  automatic int ey = grid_y();
+                  logic [WnMaxTiles-1:0] lset;
+                  lset           = model_entry(int'(word[7:4])).map;
+                  m_taken_x[g]   = m_red_root[g][3:0];
+                  m_taken_y[g]   = m_red_root[g][11:8];
+                  m_role[g]      = ref_role(lset, Cfg.num_x, ex, ey, ex != Cfg.num_x,
+                                            ey != Cfg.num_y, int'(m_taken_x[g]),
+                                            int'(m_taken_y[g]), own_x(), own_y());
+                  m_phys[g]      = ref_phys(lset, Cfg.num_x, Cfg.num_y, disabled_x, disabled_y);
+                  m_enable_time[g] = $time;
+                  // A root off the grid is not a group the rules define
+                  m_role_known[g] = int'(m_taken_x[g]) < ex && int'(m_taken_y[g]) < ey;
+                  m_takes++;
+                end
+                if (!word[0] && m_red_en[g]) m_red_gen[g] = m_red_gen[g] + 2'd1;
+                m_red_en[g]   = word[0];
+                en_next[g]    = word[0];
+                m_red_ctrl[g] = word[2:0];
+                m_red_mc[g]   = word[7:4];
+              end
+              3'd1: m_red_root[g] = word & 32'h0000_0F0F;
+              3'd2: m_red_base[g][31:0] = word & addr_bits()[31:0];
+              3'd3: m_red_base[g][63:32] = word & addr_bits()[63:32];
+              3'd4: m_red_mask[g][31:0] = word & addr_bits()[31:0];
+              3'd5: m_red_mask[g][63:32] = word & addr_bits()[63:32];
+              default: ;
+            endcase
+          end
+          for (int g = 0; g < WnRedGroups; g++) begin
+            m_active[g]  = match[g] && m_match_q[g] && en_next[g];
+            m_match_q[g] = match[g] && en_next[g];
+          end
+        end
+      end
+    end
+
+    // Faults of one edge, from the tile reset's model block
+    task automatic red_model_step();
+      logic [5:0] clear;
+      logic [5:0] kinds;
+      wn_red_event_t first;
+      clear = '0;
+      kinds = '0;
+      if (req.psel && req.penable && resp.pready && req.pwrite && req.paddr == 12'h050 &&
+          req.pstrb[0])
+        clear = req.pwdata[5:0];
+      if (red_event.valid) kinds |= red_event.kind;
+      if (red_port_event.valid) kinds |= red_port_event.kind;
+      first = (red_port_event.valid && red_port_event.kind != '0) ? red_port_event : red_event;
+      if ((m_red_status & ~clear) == '0 && kinds != '0) begin
+        int fault = 0;
+        while (!first.kind[fault]) fault++;
+        m_red_capture = {1'b1, 7'b0, pos_of(first.src_y, disabled_y, Cfg.num_y),
+                         pos_of(first.src_x, disabled_x, Cfg.num_x), first.seq, 3'b0,
+                         3'(fault), first.group};
+      end
+      m_red_status = (m_red_status & ~clear) | kinds;
+      if (red_port_event.valid && red_port_event.kind[4])
+        m_refused[red_port_event.group] = m_refused[red_port_event.group] + 16'd1;
+    endtask
+
     function automatic logic [31:0] model_read(input logic [11:0] addr);
       case (addr)
         RegId: return 32'h574E_0100;
@@ -397,11 +981,14 @@ module tb_csr;
         end
         RegHarvest: return harvest_value();
         RegLogical: return logical_value();
-        RegErrStatus: return {27'b0, !map_valid(), m_status};
+        RegErrStatus: return {26'b0, m_red_status != '0, !map_valid(), m_status};
         RegErrAddrLo: return m_err_addr[31:0];
         RegErrAddrHi: return m_err_addr[63:32];
         RegErrInfo: return (32'(m_err_resp) << 18) | (32'(m_err_write) << 16) | 32'(m_err_id);
-        default: return is_rw(addr) ? rw_regs[int'(addr)] : 32'h0;
+        default: begin
+          if (is_red(addr)) return red_read(addr);
+          return is_rw(addr) ? rw_regs[int'(addr)] : 32'h0;
+        end
       endcase
     endfunction
 
@@ -416,6 +1003,9 @@ module tb_csr;
       m_err_write = 1'b0;
       m_err_resp  = '0;
       m_irq       = 1'b0;
+      m_red_status  = '0;
+      m_red_capture = '0;
+      for (int g = 0; g < WnRedGroups; g++) m_refused[g] = '0;
     endtask
 
     // Cycle model: APB writes and error events at the clock edge
@@ -437,6 +1027,7 @@ module tb_csr;
           if (req.paddr == RegErrStatus && req.pstrb[0]) clear = req.pwdata[3:0];
         end
         for (int e = 0; e < 2; e++) if (err_event[e].valid) kinds |= err_event[e].kind;
+        red_model_step();
         if ((m_status & ~clear) == '0 && kinds != '0) begin
           int e;
           e           = err_event[0].valid ? 0 : 1;
@@ -446,7 +1037,7 @@ module tb_csr;
           m_err_resp  = err_event[e].resp;
         end
         m_status = (m_status & ~clear) | kinds;
-        m_irq    = |({!map_valid(), m_status} & rw_regs[int'(RegIrqEn)][4:0]);
+        m_irq    = |({m_red_status != '0, !map_valid(), m_status} & rw_regs[int'(RegIrqEn)][5:0]);
       end
     end
 
@@ -563,6 +1154,83 @@ module tb_csr;
       end
     end
 
+    // Group settings in the network domain, compared once the model has been
+    // still for a while, and the role checked on every rising enable
+    function automatic wn_red_group_t model_group(input int g);
+      wn_red_group_t want;
+      want          = '0;
+      want.enable   = m_red_en[g];
+      want.gen      = m_red_gen[g];
+      want.op       = wn_red_op_e'(m_red_ctrl[g][1]);
+      want.qos_high = m_red_ctrl[g][2];
+      want.root_x   = m_taken_x[g];
+      want.root_y   = m_taken_y[g];
+      want.on_tree  = m_role[g].node;
+      want.member   = m_role[g].member;
+      want.is_root  = m_role[g].is_root;
+      want.parent   = wn_port_e'(m_role[g].parent);
+      want.inputs   = m_role[g].inputs;
+      want.set      = m_phys[g];
+      return want;
+    endfunction
+
+    function automatic wn_red_group_t role_masked(input wn_red_group_t value, input int g);
+      wn_red_group_t result = value;
+      if (!m_role_known[g]) begin
+        result.on_tree = 0;
+        result.member  = 0;
+        result.is_root = 0;
+        result.parent  = WnPortLocal;
+        result.inputs  = '0;
+      end
+      return result;
+    endfunction
+
+    wn_red_group_t last_group [WnRedGroups];
+    int            group_still[WnRedGroups];
+    bit            noc_enable_seen[WnRedGroups];
+    int            group_checks = 0;
+    int            rise_checks = 0;
+
+    always @(negedge clk_noc) begin
+      if (checking) begin
+        for (int g = 0; g < WnRedGroups; g++) begin
+          wn_red_group_t want;
+          want = rst_noc_n ? model_group(g) : '0;
+          if (want != last_group[g]) group_still[g] = 0;
+          else if (rst_noc_n) group_still[g]++;
+          last_group[g] = want;
+          if (group_still[g] >= 7 || (!rst_noc_n && noc_reset_seen)) begin
+            check(role_masked(red_group_noc[g], g) === role_masked(want, g), $sformatf(
+                  "cfg %0d: network group %0d %h, expected %h", c, g, red_group_noc[g], want));
+            group_checks++;
+          end
+          if (red_group_noc[g].enable && !noc_enable_seen[g] && rst_noc_n) begin
+            check(role_masked(red_group_noc[g], g) === role_masked(model_group(g), g), $sformatf(
+                  "cfg %0d: group %0d enabled in the network domain with role %h, expected %h",
+                  c, g, red_group_noc[g], model_group(g)));
+            check($time - m_enable_time[g] >= 27, $sformatf(
+                  "cfg %0d: group %0d enable reached the network domain %0t after the write",
+                  c, g, $time - m_enable_time[g]));
+            rise_checks++;
+          end
+          noc_enable_seen[g] = red_group_noc[g].enable;
+        end
+      end
+    end
+
+    // The window that the initiator port sees follows the registers at once
+    always @(negedge clk) begin
+      if (checking && rst_noc_n) begin
+        for (int g = 0; g < WnRedGroups; g++) begin
+          check(red_window[g].enable === m_red_en[g] && red_window[g].active === m_active[g] &&
+                red_window[g].gen === m_red_gen[g] && red_window[g].base === m_red_base[g] &&
+                red_window[g].mask === m_red_mask[g], $sformatf(
+                "cfg %0d: window %0d %h", c, g, red_window[g]));
+        end
+      end
+    end
+
     // ------------------------------------------------------------------------
     // APB access, starting and ending at a falling edge
     // ------------------------------------------------------------------------
@@ -588,7 +1256,7 @@ module tb_csr;
       check(waits == 0, $sformatf("cfg %0d: %0d wait states at %h", c, waits, addr));
       check(resp.pslverr === !is_mapped(addr), $sformatf(
             "cfg %0d: pslverr %b at %h", c, resp.pslverr, addr));
-      if (!write && is_mapped(addr)) begin
+      if (!write && is_mapped(addr) && !role_unknown(addr)) begin
         check(resp.prdata === expected, $sformatf(
               "cfg %0d: read %h = %h, expected %h", c, addr, resp.prdata, expected));
       end
@@ -614,6 +1282,8 @@ module tb_csr;
       int pick = $urandom_range(99);
       if (pick < 10) return GlobalRegs[4'($urandom_range(NumGlobal-1))];
       if (pick < 15) return 12'($urandom());
+      if (pick < 22) return 12'h080 + 12'(4 * $urandom_range(31));
+      if (pick < 25) return 12'h050 + 12'(4 * $urandom_range(2));
       if (pick < 40)
         return 12'h400 + 12'(McStride * $urandom_range(15)) + 12'(4 * $urandom_range(5));
       return 12'h420 + 12'(McStride * $urandom_range(15)) + 12'(4 * $urandom_range(7));
@@ -660,6 +1330,35 @@ module tb_csr;
       err_event = '0;
     endtask
 
+    function automatic wn_red_event_t random_red_event(input logic [5:0] kind);
+      wn_red_event_t event_value;
+      event_value.valid = 1'b1;
+      event_value.kind  = kind;
+      event_value.group = 2'($urandom());
+      event_value.seq   = 8'($urandom());
+      event_value.src_x = 4'($urandom_range(Cfg.num_x - 1));
+      event_value.src_y = 4'($urandom_range(Cfg.num_y - 1));
+      return event_value;
+    endfunction
+
+    function automatic logic [5:0] random_red_kind();
+      logic [5:0] kind;
+      kind = 6'($urandom());
+      return (kind == '0) ? 6'b010000 : kind;
+    endfunction
+
+    // One reduction fault from the network domain, the initiator port or both
+    task automatic red_pulse(input bit use_net, input logic [5:0] net_kind, input bit use_port,
+                             input logic [5:0] port_kind);
+      red_event      = '0;
+      red_port_event = '0;
+      if (use_net) red_event = random_red_event(net_kind);
+      if (use_port) red_port_event = random_red_event(port_kind);
+      @(negedge clk);
+      red_event      = '0;
+      red_port_event = '0;
+    endtask
+
     bit random_events = 0;
 
     always @(negedge clk) begin
@@ -667,6 +1366,10 @@ module tb_csr;
         err_event = '0;
         if ($urandom_range(99) < 6) err_event[0] = random_event(random_kind());
         if ($urandom_range(99) < 6) err_event[1] = random_event(random_kind());
+        red_event      = '0;
+        red_port_event = '0;
+        if ($urandom_range(99) < 4) red_event = random_red_event(random_red_kind());
+        if ($urandom_range(99) < 4) red_port_event = random_red_event(random_red_kind());
       end
     end
 
@@ -798,6 +1501,197 @@ module tb_csr;
     endtask
 
     // ------------------------------------------------------------------------
+    // Reduction groups
+    // ------------------------------------------------------------------------
+
+    function automatic logic [11:0] red_reg(input int g, input int w);
+      return 12'h080 + 12'('h20 * g + 4 * w);
+    endfunction
+
+    task automatic read_group(input int g);
+      for (int w = 0; w < 8; w++) apb_read(red_reg(g, w));
+    endtask
+
+    task automatic wait_active(input int g, input bit want);
+      int cycles = 0;
+      while (m_active[g] != want && cycles < 40) begin
+        @(negedge clk);
+        cycles++;
+      end
+      check(m_active[g] == want && red_window[g].active === want, $sformatf(
+            "cfg %0d: group %0d ACTIVE %b after %0d cycles", c, g, m_active[g], cycles));
+      // Within 8 network cycles and 8 tile cycles of the write
+      if (want) check(cycles <= 14, $sformatf("cfg %0d: ACTIVE took %0d cycles", c, cycles));
+    endtask
+
+    task automatic red_sequence();
+      int ox = own_x();
+      int oy = own_y();
+      int last_x = grid_x() - 1;
+      int last_y = grid_y() - 1;
+      int takes;
+      logic [1:0] gen;
+      // Entry 2 broadcast, entry 3 a rectangle, entry 4 a sparse bitmap
+      // that leaves this tile out, entry 5 empty
+      for (int w = 0; w < 8; w++) apb_write(12'h4A0 + 12'(4 * w), 32'hFFFF_FFFF);
+      apb_write(12'h490, 32'h1);
+      apb_write(12'h4D4, {16'h0, 4'(last_y), 4'(last_x), 4'(oy), 4'(ox)});
+      apb_write(12'h4D0, 32'h3);
+      for (int w = 0; w < 8; w++) apb_write(12'h520 + 12'(4 * w), 32'h0);
+      apb_write(12'h520, 32'h0000_0001);
+      apb_write(12'h520 + 12'(4 * ((last_y * Cfg.num_x + last_x) / 32)),
+                32'h1 << ((last_y * Cfg.num_x + last_x) % 32));
+      apb_write(12'h510, 32'h1);
+      for (int w = 0; w < 8; w++) apb_write(12'h560 + 12'(4 * w), 32'h0);
+
+      // Group 0: this tile is the root of a broadcast
+      apb_write(red_reg(0, 1), {20'h0, 4'(oy), 4'h0, 4'(ox)});
+      apb_write(red_reg(0, 2), 32'h1234_5000);
+      apb_write(red_reg(0, 3), 32'hFFFF_FFFF);
+      apb_write(red_reg(0, 4), 32'hFFFF_F000);
+      apb_write(red_reg(0, 5), 32'hFFFF_FFFF);
+      takes = m_takes;
+      apb_write(red_reg(0, 0), 32'h0000_0027);
+      check(m_takes == takes + 1, $sformatf("cfg %0d: group 0 enable not taken", c));
+      // The role reads at once, never stale, and ACTIVE follows
+      apb_read(red_reg(0, 6));
+      check(m_role[0].node && m_role[0].is_root && m_role[0].member,
+            $sformatf("cfg %0d: the root's role %h", c, m_role[0]));
+      apb_read(red_reg(0, 0));
+      wait_active(0, 1);
+      read_group(0);
+
+      // Group 1: a rectangle rooted at the far corner, group 2 a sparse set
+      // through which this tile may pass, group 3 an empty set
+      apb_write(red_reg(1, 1), {20'h0, 4'(last_y), 4'h0, 4'(last_x)});
+      apb_write(red_reg(1, 0), 32'h0000_0031);
+      apb_write(red_reg(2, 1), 32'h0);
+      apb_write(red_reg(2, 0), 32'h0000_0041);
+      apb_write(red_reg(3, 1), 32'h0);
+      apb_write(red_reg(3, 0), 32'h0000_0051);
+      for (int g = 1; g < 4; g++) begin
+        apb_read(red_reg(g, 6));
+        wait_active(g, 1);
+      end
+
+      // Enabling again while enabled takes nothing, and a later change to
+      // the entry leaves the taken set alone
+      takes = m_takes;
+      apb_write(red_reg(0, 0), 32'h0000_0021);
+      apb_write(12'h4A0, 32'h0);
+      check(m_takes == takes, $sformatf("cfg %0d: enable taken twice", c));
+      repeat (12) @(negedge clk);
+      apb_read(red_reg(0, 6));
+      apb_write(12'h4A0, 32'hFFFF_FFFF);
+
+      // ACTIVE needs the network half's view for two cycles in a row
+      apb_write(red_reg(1, 0), 32'h0);
+      state_forced = red_state_q2;
+      state_force  = 1;
+      apb_write(red_reg(1, 0), 32'h0000_0031);
+      state_forced[1] = {1'b1, m_red_gen[1]};
+      @(negedge clk);
+      state_forced[1] = '0;
+      repeat (3) @(negedge clk);
+      check(!m_active[1] && red_window[1].active === 1'b0,
+            $sformatf("cfg %0d: ACTIVE after one cycle of the state", c));
+      state_forced[1] = {1'b1, m_red_gen[1] + 2'd1};
+      repeat (3) @(negedge clk);
+      check(!m_active[1], $sformatf("cfg %0d: ACTIVE on another generation", c));
+      state_forced[1] = {1'b1, m_red_gen[1]};
+      repeat (3) @(negedge clk);
+      check(m_active[1] && red_window[1].active === 1'b1,
+            $sformatf("cfg %0d: no ACTIVE after two cycles", c));
+      apb_read(red_reg(1, 0));
+      state_force = 0;
+
+      // Abort: GEN advances by one at each disable and wraps
+      gen = m_red_gen[0];
+      for (int i = 0; i < 5; i++) begin
+        apb_write(red_reg(0, 0), 32'h0000_0020, 4'h1);
+        apb_read(red_reg(0, 0));
+        apb_read(red_reg(0, 6));
+        check(red_window[0].enable === 1'b0 && red_window[0].active === 1'b0,
+              $sformatf("cfg %0d: window after the abort", c));
+        wait_active(0, 0);
+        apb_write(red_reg(0, 0), 32'h0000_0021, 4'h1);
+        apb_read(red_reg(0, 6));
+        wait_active(0, 1);
+      end
+      check(m_red_gen[0] == gen + 2'd1, $sformatf("cfg %0d: GEN %0d after 5 aborts from %0d", c,
+                                                   m_red_gen[0], gen));
+      apb_read(red_reg(0, 0));
+
+      // Faults: the first is captured, later ones set their bits
+      apb_write(RegIrqEn, 32'h20);
+      red_pulse(1, 6'b000100, 0, 0);
+      check(irq === 1'b1, $sformatf("cfg %0d: no reduction interrupt", c));
+      apb_read(12'h050);
+      apb_read(12'h054);
+      apb_read(RegErrStatus);
+      red_pulse(0, 0, 1, 6'b010000);
+      red_pulse(0, 0, 1, 6'b110000);
+      apb_read(12'h050);
+      apb_read(12'h054);
+      for (int g = 0; g < 4; g++) apb_read(red_reg(g, 7));
+      // ERR_STATUS does not clear the reduction bit
+      apb_write(RegErrStatus, 32'hFFFF_FFFF);
+      apb_read(RegErrStatus);
+      // A partial clear keeps the capture, a full one frees it
+      apb_write(12'h050, 32'h04);
+      apb_read(12'h054);
+      apb_write(12'h050, 32'h3F, 4'h0);
+      apb_read(12'h050);
+      apb_write(12'h050, 32'hFFFF_FFFF);
+      apb_read(12'h050);
+      apb_read(RegErrStatus);
+      // Both in one cycle: the initiator port's fault is captured, and the
+      // lowest kind bit gives the fault number
+      red_pulse(1, 6'b001010, 1, 6'b110000);
+      apb_read(12'h054);
+      apb_write(12'h050, 32'h3F);
+      red_pulse(1, 6'b001011, 0, 0);
+      apb_read(12'h054);
+      // A fault on the edge of the clear that empties RED_STATUS is captured
+      fork
+        apb_write(12'h050, 32'h3F);
+        begin
+          @(negedge clk);
+          red_pulse(0, 0, 1, 6'b100000);
+        end
+      join
+      apb_read(12'h050);
+      apb_read(12'h054);
+      for (int g = 0; g < 4; g++) apb_read(red_reg(g, 7));
+
+      // A tile reset alone keeps the groups and clears the faults
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      @(negedge clk);
+      for (int g = 0; g < 4; g++) read_group(g);
+      apb_read(12'h050);
+      apb_read(12'h054);
+      check(m_red_en[0] && m_active[0], $sformatf("cfg %0d: group lost in a tile reset", c));
+      red_pulse(1, 6'b000001, 0, 0);
+      apb_read(12'h054);
+
+      // A network reset alone clears the groups and keeps the faults
+      rst_noc_n = 1'b0;
+      repeat (3) @(negedge clk);
+      for (int g = 0; g < 4; g++) apb_read(red_reg(g, 0));
+      rst_noc_n = 1'b1;
+      repeat (3) @(negedge clk);
+      for (int g = 0; g < 4; g++) read_group(g);
+      apb_read(12'h050);
+      apb_read(12'h054);
+      check(!m_red_en[0] && m_red_status != '0, $sformatf("cfg %0d: network reset", c));
+      apb_write(12'h050, 32'h3F);
+      apb_write(RegIrqEn, 32'h0);
+      for (int n = 2; n < 6; n++) apb_write(12'h410 + 12'(McStride * n), 32'h0);
+    endtask
+
+    // ------------------------------------------------------------------------
     // Invalid harvest map
     // ------------------------------------------------------------------------
 
@@ -845,6 +1739,13 @@ module tb_csr;
     initial begin
       req        = '0;
       err_event  = '0;
+      red_event      = '0;
+      red_port_event = '0;
+      red_drops      = 16'($urandom());
+      for (int g = 0; g < WnRedGroups; g++) begin
+        red_seq[g]  = 8'($urandom());
+        red_done[g] = 8'($urandom());
+      end
       rst_n      = 1'b0;
       rst_noc_n  = 1'b0;
       disabled_x = DisabledX[c];
@@ -879,6 +1780,8 @@ module tb_csr;
       end
       random_events = 0;
       err_event     = '0;
+      red_event      = '0;
+      red_port_event = '0;
       @(negedge clk);
       read_all();
       apb_write(RegErrStatus, 32'hF);
@@ -886,6 +1789,9 @@ module tb_csr;
 
       error_sequence();
       set_sequence();
+      apb_write(12'h050, 32'h3F);
+      for (int g = 0; g < 4; g++) apb_write(red_reg(g, 0), 32'h0);
+      red_sequence();
 
       // Network reset alone, then tile reset alone in mid-access
       apb_write(RegQosCtrl, 32'h0000_0503);
@@ -922,6 +1828,8 @@ module tb_csr;
 
       invalid_sequence();
 
+      check(group_checks > 0 && rise_checks > 0, $sformatf(
+            "cfg %0d: %0d network group checks, %0d rising enables", c, group_checks, rise_checks));
       checking = 0;
       finished++;
     end
@@ -929,7 +1837,7 @@ module tb_csr;
 
   initial begin
     void'($urandom(Seed));
-    wait (finished == NumCfgs);
+    wait (finished == NumCfgs && role_finished == 3);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;

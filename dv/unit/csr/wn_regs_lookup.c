@@ -79,6 +79,35 @@ static const struct wn_named_value wn_values[] = {
     {"MC_RECT_Y0",           WN_FIELD_SET(0xFu, WN_MC_RECT_Y0)},
     {"MC_RECT_X1",           WN_FIELD_SET(0xFu, WN_MC_RECT_X1)},
     {"MC_RECT_Y1",           WN_FIELD_SET(0xFu, WN_MC_RECT_Y1)},
+    {"RED_STATUS",           WN_REG_RED_STATUS},
+    {"RED_CAPTURE",          WN_REG_RED_CAPTURE},
+    {"RED_DROPS",            WN_REG_RED_DROPS},
+    {"RED_GROUPS",           WN_RED_GROUPS},
+    {"ERR_RED",              WN_ERR_RED},
+    {"RED_ERR_ALL",          WN_RED_ERR_ALL},
+    {"RED_ERR_REFUSED",      WN_RED_ERR_REFUSED},
+    {"RED_CAPTURE_GROUP",    WN_FIELD_SET(0x3u, WN_RED_CAPTURE_GROUP)},
+    {"RED_CAPTURE_FAULT",    WN_FIELD_SET(0x7u, WN_RED_CAPTURE_FAULT)},
+    {"RED_CAPTURE_SEQ",      WN_FIELD_SET(0xFFu, WN_RED_CAPTURE_SEQ)},
+    {"RED_CAPTURE_X",        WN_FIELD_SET(0xFu, WN_RED_CAPTURE_X)},
+    {"RED_CAPTURE_Y",        WN_FIELD_SET(0xFu, WN_RED_CAPTURE_Y)},
+    {"RED_CAPTURE_VALID",    WN_FIELD_SET(0x1u, WN_RED_CAPTURE_VALID)},
+    {"RED_CTRL_ENABLE",      WN_FIELD_SET(0x1u, WN_RED_CTRL_ENABLE)},
+    {"RED_CTRL_OP",          WN_FIELD_SET(0x1u, WN_RED_CTRL_OP)},
+    {"RED_CTRL_PRIO",        WN_FIELD_SET(0x1u, WN_RED_CTRL_PRIO)},
+    {"RED_CTRL_MC_INDEX",    WN_FIELD_SET(0xFu, WN_RED_CTRL_MC_INDEX)},
+    {"RED_CTRL_GEN",         WN_FIELD_SET(0x3u, WN_RED_CTRL_GEN)},
+    {"RED_CTRL_ACTIVE",      WN_FIELD_SET(0x1u, WN_RED_CTRL_ACTIVE)},
+    {"RED_ROOT_X",           WN_FIELD_SET(0xFu, WN_RED_ROOT_X)},
+    {"RED_ROOT_Y",           WN_FIELD_SET(0xFu, WN_RED_ROOT_Y)},
+    {"RED_ROLE_NODE",        WN_FIELD_SET(0x1u, WN_RED_ROLE_NODE)},
+    {"RED_ROLE_MEMBER",      WN_FIELD_SET(0x1u, WN_RED_ROLE_MEMBER)},
+    {"RED_ROLE_ROOT",        WN_FIELD_SET(0x1u, WN_RED_ROLE_ROOT)},
+    {"RED_ROLE_PARENT",      WN_FIELD_SET(0x7u, WN_RED_ROLE_PARENT)},
+    {"RED_ROLE_INPUTS",      WN_FIELD_SET(0x7u, WN_RED_ROLE_INPUTS)},
+    {"RED_COUNT_SEQ",        WN_FIELD_SET(0xFFu, WN_RED_COUNT_SEQ)},
+    {"RED_COUNT_DONE",       WN_FIELD_SET(0xFFu, WN_RED_COUNT_DONE)},
+    {"RED_COUNT_REFUSED",    WN_FIELD_SET(0xFFFFu, WN_RED_COUNT_REFUSED)},
     {"MC_ENTRIES",           WN_MC_ENTRIES},
     {"MC_MAP_WORDS",         WN_MC_MAP_WORDS},
 };
@@ -91,7 +120,7 @@ unsigned wn_regs_value(const char *name) {
   return 0xFFFFFFFFu;
 }
 
-// Offset of a word of multicast entry n
+// Offset of a word of multicast entry n, or of a register of group n
 unsigned wn_regs_mc(const char *name, int entry, int word) {
   if (strcmp(name, "MC_BASE_LO") == 0) return WN_REG_MC_BASE_LO(entry);
   if (strcmp(name, "MC_BASE_HI") == 0) return WN_REG_MC_BASE_HI(entry);
@@ -100,6 +129,14 @@ unsigned wn_regs_mc(const char *name, int entry, int word) {
   if (strcmp(name, "MC_CTRL") == 0) return WN_REG_MC_CTRL(entry);
   if (strcmp(name, "MC_RECT") == 0) return WN_REG_MC_RECT(entry);
   if (strcmp(name, "MC_MAP") == 0) return WN_REG_MC_MAP(entry, word);
+  if (strcmp(name, "RED_CTRL") == 0) return WN_REG_RED_CTRL(entry);
+  if (strcmp(name, "RED_ROOT") == 0) return WN_REG_RED_ROOT(entry);
+  if (strcmp(name, "RED_BASE_LO") == 0) return WN_REG_RED_BASE_LO(entry);
+  if (strcmp(name, "RED_BASE_HI") == 0) return WN_REG_RED_BASE_HI(entry);
+  if (strcmp(name, "RED_MASK_LO") == 0) return WN_REG_RED_MASK_LO(entry);
+  if (strcmp(name, "RED_MASK_HI") == 0) return WN_REG_RED_MASK_HI(entry);
+  if (strcmp(name, "RED_ROLE") == 0) return WN_REG_RED_ROLE(entry);
+  if (strcmp(name, "RED_COUNT") == 0) return WN_REG_RED_COUNT(entry);
   return 0xFFFFFFFFu;
 }
 
