@@ -1529,7 +1529,7 @@ and branches of section 9.5 on a harvested die. With (rx, ry) the root:
   east when it comes after rx in the line.
 - A ring row r is in half A when ``(r - ry) mod ey`` is below
   ``ceil(ey / 2)``, and in half B otherwise. A line row is in half A when it
-  is rx's row or comes after it in the line.
+  is the root's row or comes after it in the line.
 
 A tile is a node of the tree when it is the root, or when a member lies at or
 beyond it in travel order along its own trunk half (for a trunk tile, in any

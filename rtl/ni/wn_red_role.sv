@@ -2,15 +2,8 @@
 // wn_red_role.sv : physical set and tree role of one reduction group
 // ============================================================================
 
-// The group's logical set and root are taken on take_i, and the role of this
-// tile and the physical set are computed from those registers and loaded on
-// load_i, at the earliest the edge after take_i. The outputs hold until the
-// next load. The tree follows section 14.4 of the interface specification on
-// the logical grid of ex by ey tiles, with the ring or line rule of each
-// dimension. Logical tile (lx, ly) is bit ly*num_x + lx of set_i and physical
-// tile (line_index(x, lx), line_index(y, ly)) of role_o.set. role_o gives the
-// taken root, the role and the set, with enable, gen, op and qos_high zero.
-// The role of a tile off the tree is zero.
+// The set and root are registered on take_i and the role is loaded on load_i,
+// at the earliest one edge later, so the role logic has a whole tile cycle.
 
 module wn_red_role
   import wn_pkg::*;
