@@ -47,6 +47,9 @@ module fv_router_check #(
   localparam int unsigned ResFlits = max_pkt(Cfg);
   localparam int unsigned SharedFlits = shared_flits(Cfg);
   localparam logic [2**WnVcBits-1:0] McMask = vc_mcast_mask(Cfg);
+  // With reduction the local output has VC 1 of one maximum-size packet for
+  // partials, beside VC 0 into the ejection buffer
+  localparam bit RedVc = Cfg.red_slots != 0;
 
   typedef logic [WnCntBits-1:0] count_t;
   typedef logic [WnCoordBits-1:0] coord_t;
@@ -136,7 +139,7 @@ module fv_router_check #(
   endfunction
 
   function automatic int unsigned out_vcs(input int unsigned port);
-    return port == WnPortLocal ? 1 : NumVcs;
+    return port == WnPortLocal ? (RedVc ? 2 : 1) : NumVcs;
   endfunction
 
   function automatic int unsigned out_depth(input int unsigned port);
@@ -144,7 +147,7 @@ module fv_router_check #(
   endfunction
 
   function automatic logic [2:0] fanout(input wn_hdr_t hdr);
-    return hdr.ptype == WnPktMcastWrite ? 3'($countones(hdr.route.cand)) : 3'd1;
+    return ptype_mcast(hdr.ptype) ? 3'($countones(hdr.route.cand)) : 3'd1;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -266,7 +269,7 @@ module fv_router_check #(
 
     assign flit           = in_flit_i[port];
     assign in_hdr[port]   = hdr_of(flit.data[WnHdrBits-1:0]);
-    assign in_mcast[port] = in_hdr[port].ptype == WnPktMcastWrite;
+    assign in_mcast[port] = ptype_mcast(in_hdr[port].ptype);
     assign in_fan[port]   = fanout(in_hdr[port]);
     assign vc_ok          = 32'(flit.vc) < NumVcs;
 
@@ -299,7 +302,8 @@ module fv_router_check #(
                       flit.tail == (in_hdr[port].len == 1);
     assign type_ok  = in_hdr[port].ptype inside {WnPktReadReq, WnPktWriteReq, WnPktReadResp,
                                                  WnPktWriteAck} ||
-                      (Cfg.vc_mcast != 0 && in_mcast[port]);
+                      (Cfg.vc_mcast != 0 && in_hdr[port].ptype == WnPktMcastWrite) ||
+                      (RedVc && in_hdr[port].ptype inside {WnPktRedPartial, WnPktRedResult});
     assign frame_ok = vc_ok && flit.head == !up_busy_q[port][flit.vc];
     assign body_ok  = flit.head ? dst_ok && route_ok && len_ok && room_ok && type_ok && class_ok
                                 : flit.tail == (up_left_q[port][flit.vc] == 1);
@@ -425,7 +429,7 @@ module fv_router_check #(
     assign credit        = out_credit_i[port];
     assign out_hdr[port] = hdr_of(flit.data[WnHdrBits-1:0]);
     assign vc_ok         = 32'(flit.vc) < PortVcs;
-    assign out_mcast[port] = flit.head ? out_hdr[port].ptype == WnPktMcastWrite
+    assign out_mcast[port] = flit.head ? ptype_mcast(out_hdr[port].ptype)
                                        : out_mc_q[port][flit.vc];
 
     assign credit_ok = !credit.valid ||
@@ -458,8 +462,17 @@ module fv_router_check #(
     end
 
     // Checks on this port
-    assign p_out_credits[port]  = !Used || count_t'(out_credits_o[port]) + count_t'(flit.valid)
-                                  + dn_total_q[port] == PortDepth;
+    // The local count observes VC 0 only. VC 1 must never hold more than
+    // its packet.
+    if (RedVc && port == WnPortLocal) begin : g_red_credits
+      assign p_out_credits[port] = count_t'(out_credits_o[port])
+                                   + count_t'(flit.valid && flit.vc == '0)
+                                   + dn_held_q[port][0] == PortDepth &&
+                                   32'(dn_held_q[port][1]) <= ResFlits;
+    end else begin : g_credits
+      assign p_out_credits[port] = !Used || count_t'(out_credits_o[port]) + count_t'(flit.valid)
+                                   + dn_total_q[port] == PortDepth;
+    end
     assign p_in_credits[port]   = up_credits_q[port] + up_unsent[port]
                                   + count_t'(in_occupancy_o[port])
                                   + count_t'(in_credit_o[port].valid) == count_t'(Depth);
@@ -473,7 +486,12 @@ module fv_router_check #(
                                                 flit.tail == (out_hdr[port].len == 1)
                                               : flit.tail == (out_left_q[port][flit.vc] == 1)));
     assign out_cand = candidates(my_x_i, my_y_i, out_hdr[port].dst_x, out_hdr[port].dst_y);
-    assign p_out_route[port] = !(flit.valid && flit.head) || out_mcast[port] || out_cand[port];
+    // A partial leaves the local output on VC 1 and every other packet on VC 0
+    assign p_out_route[port] = !(flit.valid && flit.head) ||
+                               ((out_mcast[port] || out_cand[port]) &&
+                                (!(RedVc && port == WnPortLocal) ||
+                                 (flit.vc == WnVcBits'(1)) ==
+                                 (out_hdr[port].ptype == WnPktRedPartial)));
   end
 
   // --------------------------------------------------------------------------
@@ -713,8 +731,8 @@ module fv_router_check #(
           port_q     <= fol_start_port[fol];
           vc_q       <= start_flit.vc;
           len_q      <= start_hdr.len;
-          mcast_q    <= start_hdr.ptype == WnPktMcastWrite;
-          set_q      <= start_hdr.ptype == WnPktMcastWrite ? start_hdr.route.cand :
+          mcast_q    <= ptype_mcast(start_hdr.ptype);
+          set_q      <= ptype_mcast(start_hdr.ptype) ? start_hdr.route.cand :
                         start_hdr.route.cand | ports_t'(1 << start_hdr.route.esc_port);
           entered_q  <= len_t'(1);
           stamp_q[0] <= now_q;

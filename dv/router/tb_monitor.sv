@@ -22,6 +22,8 @@ module tb_monitor
   localparam int unsigned FlitWidth = Cfg.flit_width;
   localparam bit Exists = port_exists(Cfg, Port);
   localparam int unsigned UnicastVcs = Cfg.vc_adaptive + 2 * Cfg.vc_escape;
+  // With reduction the local output has VC 1 for partials beside VC 0
+  localparam bit RedVc = Cfg.red_slots != 0;
 
   // --------------------------------------------------------------------------
   // Per-VC packet in progress
@@ -165,8 +167,13 @@ module tb_monitor
       if (!Exists) begin
         tb_error($sformatf("%s: flit on a port without a link", where()));
       end else begin
-        // The ejection side has one VC whatever the flit carries
-        vc = (Port == WnPortLocal) ? 0 : flit_i.vc;
+        // The ejection side has one VC whatever the flit carries, and with
+        // reduction a second one, VC 1, that only partials take
+        vc = (Port == WnPortLocal && !RedVc) ? 0 : flit_i.vc;
+        if (Port == WnPortLocal && RedVc && vc > 1) begin
+          tb_error($sformatf("%s: flit on local VC %0d", where(), vc));
+        end
+        if (Port == WnPortLocal && RedVc && vc <= 1 && open_q[1-vc]) red_interleaved++;
         if (vc >= NumVcs) begin
           tb_error($sformatf("%s: flit on VC %0d out of range", where(), vc));
         end else begin
@@ -182,6 +189,15 @@ module tb_monitor
                   ));
             end
             open_q[vc] = 1'b0;
+            if (Port == WnPortLocal && RedVc && db.exists(id)) begin
+              if ((vc == 1) != (db[id].ptype == WnPktRedPartial)) begin
+                tb_error($sformatf("%s: packet %0d of type %0d ejected on VC %0d", where(), id,
+                                   db[id].ptype, vc));
+              end
+              if (partial_pct != 0 && vc == 1) red_vc1_heads++;
+              if (partial_pct != 0 && vc == 0) red_vc0_heads++;
+            end
+            if (db.exists(id) && db[id].ptype == WnPktRedResult) result_heads++;
             if (verbose) begin
               $display("cycle %0d: %s header %0d VC %0d len %0d qos %0b", cycle, where(), id, vc,
                        hdr.len, hdr.qos_high);

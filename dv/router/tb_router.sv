@@ -52,6 +52,9 @@ module tb_router;
     cfg.vc_mcast    = `TB_VC_MCAST;
     cfg.buf_packets = `TB_BUF_PACKETS;
     cfg.link_stages = `TB_LINK_STAGES;
+    // Reduction needs the multicast VCs, so a build without them is the
+    // response network's, which has no reduction
+    cfg.red_slots   = (`TB_VC_MCAST == 0) ? 0 : WnCfgDefault.red_slots;
     return cfg;
   endfunction
 
@@ -67,6 +70,10 @@ module tb_router;
   localparam int unsigned UnicastVcs = Cfg.vc_adaptive + 2 * Cfg.vc_escape;
   localparam int unsigned CreditLoop = credit_loop(Cfg);
   localparam wn_harvest_t NoHarvest = harvest_map(Cfg, '0, '0);
+  // With reduction the local output has VC 1 of MaxPkt flits for partials
+  localparam bit RedVc = Cfg.red_slots != 0;
+  localparam int unsigned LocalVcs = RedVc ? 2 : 1;
+  localparam int unsigned RedFlits = RedVc ? MaxPkt : 0;
 
   // Router under test in single mode, away from the datelines
   localparam int unsigned DutX = 5;
@@ -108,6 +115,11 @@ module tb_router;
   logic       [WnNumPorts-1:0][WnCntBits-1:0] bfm_occupancy  [NumNodes];
   logic       [WnNumPorts-1:0][WnCntBits-1:0] link_flits     [NumNodes];
   logic       [WnNumPorts-1:0][WnCntBits-1:0] link_credits   [NumNodes];
+
+  // Local VC 1: the router's credit count, read from its port, and the
+  // engine model's occupancy
+  logic       [ WnCntBits-1:0]                red_credits    [NumNodes];
+  logic       [ WnCntBits-1:0]                red_occupancy  [NumNodes];
 
   // ==========================================================================
   // Single router with a model on every port
@@ -196,6 +208,15 @@ module tb_router;
         .in_occupancy_o(rt_in_occupancy[0])
     );
 
+    logic [WnNumPorts-1:0][WnCntBits-1:0] port_red_occupancy;
+
+    assign red_occupancy[0] = port_red_occupancy[PortL];
+    if (RedVc) begin : g_red
+      assign red_credits[0] = u_dut.g_red_port.u_red_port.credits_o;
+    end else begin : g_no_red
+      assign red_credits[0] = '0;
+    end
+
     for (genvar p = 0; p < WnNumPorts; p++) begin : g_port
 
       tb_inject #(
@@ -216,17 +237,19 @@ module tb_router;
           .Cfg        (Cfg),
           .flit_t     (flit_t),
           .Index      (p),
-          .NumVcs     ((p == 0) ? 1 : NumVcs),
+          .NumVcs     ((p == 0) ? LocalVcs : NumVcs),
           .Depth      ((p == 0) ? EjectDepth : BufDepth),
           .ResFlits   ((p == 0) ? EjectDepth : MaxPkt),
           .SharedFlits((p == 0) ? 0 : shared_flits(Cfg)),
-          .SharedVcs  ((p == 0) ? 1 : UnicastVcs)
+          .SharedVcs  ((p == 0) ? 1 : UnicastVcs),
+          .RedFlits   ((p == 0) ? RedFlits : 0)
       ) u_receive (
-          .clk_i      (clk),
-          .rst_ni     (rst_n),
-          .flit_i     (rt_out_flit[0][p]),
-          .credit_o   (rt_out_credit[0][p]),
-          .occupancy_o(bfm_occupancy[0][p])
+          .clk_i          (clk),
+          .rst_ni         (rst_n),
+          .flit_i         (rt_out_flit[0][p]),
+          .credit_o       (rt_out_credit[0][p]),
+          .occupancy_o    (bfm_occupancy[0][p]),
+          .red_occupancy_o(port_red_occupancy[p])
       );
 
       tb_monitor #(
@@ -291,18 +314,26 @@ module tb_router;
           .Cfg        (Cfg),
           .flit_t     (flit_t),
           .Index      (n),
-          .NumVcs     (1),
+          .NumVcs     (LocalVcs),
           .Depth      (EjectDepth),
           .ResFlits   (EjectDepth),
           .SharedFlits(0),
-          .SharedVcs  (1)
+          .SharedVcs  (1),
+          .RedFlits   (RedFlits)
       ) u_eject (
-          .clk_i      (clk),
-          .rst_ni     (rst_n),
-          .flit_i     (rt_out_flit[n][PortL]),
-          .credit_o   (rt_out_credit[n][PortL]),
-          .occupancy_o(bfm_occupancy[n][PortL])
+          .clk_i          (clk),
+          .rst_ni         (rst_n),
+          .flit_i         (rt_out_flit[n][PortL]),
+          .credit_o       (rt_out_credit[n][PortL]),
+          .occupancy_o    (bfm_occupancy[n][PortL]),
+          .red_occupancy_o(red_occupancy[n])
       );
+
+      if (RedVc) begin : g_red
+        assign red_credits[n] = u_router.g_red_port.u_red_port.credits_o;
+      end else begin : g_no_red
+        assign red_credits[n] = '0;
+      end
 
       assign link_flits[n][PortL]   = '0;
       assign link_credits[n][PortL] = '0;
@@ -402,12 +433,18 @@ module tb_router;
               invariant_fail($sformatf("node %0d input %0d", n, p), sum, BufDepth);
           end
 
-          // Out of output p of node n
+          // Out of output p of node n. Local VC 0 and VC 1 close apart.
           if (Single || p == PortL) begin
-            sum = rt_out_credits[n][p] + rt_out_flit[n][p].valid + bfm_occupancy[n][p];
+            sum = rt_out_credits[n][p] + bfm_occupancy[n][p] + (rt_out_flit[n][p].valid &&
+                  !(RedVc && p == PortL && rt_out_flit[n][p].vc != '0));
             if (sum != ((p == PortL) ? EjectDepth : BufDepth)) begin
               invariant_fail($sformatf("node %0d output %0d", n, p), sum,
                              (p == PortL) ? EjectDepth : BufDepth);
+            end
+            if (RedVc && p == PortL) begin
+              sum = red_credits[n] + red_occupancy[n] +
+                    (rt_out_flit[n][p].valid && rt_out_flit[n][p].vc != '0);
+              if (sum != MaxPkt) invariant_fail($sformatf("node %0d local VC 1", n), sum, MaxPkt);
             end
           end else begin
             m = next_node(n, p);
@@ -541,6 +578,9 @@ module tb_router;
         if (rt_out_credits[n][p] != ((p == PortL) ? EjectDepth : BufDepth)) begin
           tb_error($sformatf(
                    "idle: node %0d output %0d holds %0d credits", n, p, rt_out_credits[n][p]));
+        end
+        if (RedVc && p == PortL && red_credits[n] != MaxPkt) begin
+          tb_error($sformatf("idle: node %0d local VC 1 holds %0d credits", n, red_credits[n]));
         end
       end
     end
@@ -1483,7 +1523,7 @@ module tb_router;
       hdr.dst_y = copies[c].dst_y;
       id = new_packet(xs, ys, copies[c].dst_x, copies[c].dst_y, (len == 0) ? random_len() : len,
                       chance(20));
-      db[id].ptype = WnPktMcastWrite;
+      db[id].ptype = mc_ptype();
       db[id].mcast = 1'b1;
       db[id].mc = hdr.mc;
       db[id].mc_map = copies[c].map;
@@ -1603,6 +1643,109 @@ module tb_router;
     check_quiet();
   endtask
 
+  // --------------------------------------------------------------------------
+  // Reduction traffic
+  // --------------------------------------------------------------------------
+
+  // What the reduction tests must have seen: partials ejected on local VC 1
+  // beside other packets on VC 0, the two interleaved at the local output,
+  // VC 1 filled to its reservation and no further (the receiver checks the
+  // bound and the credit invariant the loop), and results replicated
+  task automatic check_red(input string name, input bit partials, input bit results);
+    $display("%s: local VC 1 headers %0d, VC 0 headers %0d, interleaved flits %0d, VC 1 peak %0d of %0d, result copies %0d",
+             name, red_vc1_heads, red_vc0_heads, red_interleaved, red_peak, RedFlits,
+             result_heads);
+    if (!RedVc) begin
+      tb_error($sformatf("%s: the configuration has no reduction", name));
+      return;
+    end
+    if (partials && (red_vc1_heads == 0 || red_vc0_heads == 0)) begin
+      tb_error($sformatf("%s: partials or other packets never ejected", name));
+    end
+    if (partials && Single && red_interleaved == 0) begin
+      tb_error($sformatf("%s: local VCs never interleaved", name));
+    end
+    if (results && result_heads == 0) tb_error($sformatf("%s: no result copy seen", name));
+  endtask
+
+  // Partials into the router under test from every side, mixed with other
+  // packets to the local port and with traffic that passes through, while
+  // the local port drains slowly
+  task automatic test_red_partial(input int unsigned packets);
+    int unsigned dx;
+    int unsigned dy;
+    partial_pct = 50;
+    for (int unsigned i = 0; i < TbMaxBfm; i++) max_active[i] = 1 + rnd_below(3);
+    drain_pct[PortL] = 35;
+    for (int unsigned p = 0; p < WnNumPorts; p++) begin
+      for (int unsigned k = 0; k < packets; k++) begin
+        if (p != PortL && chance(70)) begin
+          dx = DutX;
+          dy = DutY;
+        end else begin
+          do begin
+            dx = rnd_below(NumX);
+            dy = rnd_below(NumY);
+          end while (!consistent(
+              p, dx, dy
+          ) || (p == PortL && dx == DutX && dy == DutY));
+        end
+        void'(single_packet(p, dx, dy, random_len(), chance(20)));
+      end
+    end
+    run_until_done(4000, 1'b1);
+    check_red("reduction partials", 1'b1, 1'b0);
+    for (int unsigned i = 0; i < TbMaxBfm; i++) drain_pct[i] = 100;
+    check_quiet();
+    test_red_hold();
+  endtask
+
+  // The engine takes nothing off VC 1: exactly one maximum-size partial
+  // enters it, the router holds the others back with VC 1 out of credits,
+  // and packets on VC 0 still eject past them
+  task automatic test_red_hold();
+    int unsigned partials[$];
+    int unsigned others  [$];
+    int unsigned in_vc1;
+    int unsigned id;
+    bit          pending;
+    reset_knobs();
+    red_hold = 1'b1;
+    // Partials from the east and west inputs, the other packets from the
+    // north and south ones, so that none waits behind a partial in its input
+    partial_pct = 100;
+    partials.push_back(single_packet(PortE, DutX, DutY, MaxPkt, 1'b0));
+    partials.push_back(single_packet(PortW, DutX, DutY, MaxPkt, 1'b0));
+    partial_pct = 0;
+    for (int unsigned k = 0; k < 6; k++) begin
+      others.push_back(single_packet((k % 2 == 0) ? PortN : PortS, DutX, DutY, random_len(),
+                                     1'b0));
+    end
+    for (int unsigned t = 0; t < 20000; t++) begin
+      pending = 1'b0;
+      foreach (others[k]) if (!db[others[k]].delivered) pending = 1'b1;
+      if (!pending) break;
+      idle(1);
+    end
+    idle(4 * CreditLoop + 10);
+    in_vc1 = 0;
+    foreach (partials[k]) if (db[partials[k]].started) in_vc1++;
+    foreach (others[k]) begin
+      if (!db[others[k]].delivered) begin
+        tb_error($sformatf("reduction hold: packet %0d on VC 0 stuck behind VC 1", others[k]));
+      end
+    end
+    $display("reduction hold: %0d of %0d partials in VC 1, its occupancy %0d, router credits %0d",
+             in_vc1, partials.size(), red_occupancy[0], red_credits[0]);
+    if (in_vc1 != 1 || red_occupancy[0] != MaxPkt || red_credits[0] != 0) begin
+      tb_error("reduction hold: VC 1 does not hold exactly one maximum-size packet");
+    end
+    red_hold = 1'b0;
+    run_until_done(4000);
+    if (red_peak != MaxPkt) tb_error($sformatf("reduction: VC 1 peak %0d", red_peak));
+    check_quiet();
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1660,6 +1803,13 @@ module tb_router;
         "admit_hold":     test_admit_hold();
         "claim":          test_claim(12);
         "mc_order":       test_mc_order();
+        "red_partial":    test_red_partial(packets);
+        "red_mc": begin
+          partial_pct = 30;
+          result_pct  = 50;
+          test_mc_random(packets);
+          check_red("reduction multicast", 1'b0, 1'b1);
+        end
         default:          known_test = 1'b0;
       endcase
     end else begin
@@ -1672,6 +1822,17 @@ module tb_router;
         "mc_broadcast": test_mc_broadcast();
         "mc_stuck":     test_mc_stuck();
         "reset":        test_reset(packets);
+        "red_random": begin
+          partial_pct = 40;
+          test_random(packets);
+          check_red("reduction random", 1'b1, 1'b0);
+        end
+        "red_tree": begin
+          partial_pct = 30;
+          result_pct  = 50;
+          test_mc_tree(packets);
+          check_red("reduction trees", 1'b1, 1'b1);
+        end
         default:        known_test = 1'b0;
       endcase
     end

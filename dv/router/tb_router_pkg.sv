@@ -90,6 +90,19 @@ package tb_router_pkg;
   int unsigned adaptive_heads = 0;
   int unsigned escape_heads = 0;
 
+  // Reduction traffic: the share of unicast packets sent as partials and of
+  // multicast copies sent as results (zero keeps the random sequence of the
+  // other tests), and what the monitors and the ejection models saw of them
+  int unsigned partial_pct = 0;
+  int unsigned result_pct = 0;
+  int unsigned red_vc1_heads = 0;
+  int unsigned red_vc0_heads = 0;
+  int unsigned red_interleaved = 0;
+  int unsigned red_peak = 0;
+  int unsigned result_heads = 0;
+  // The reduction engine model takes no flit off local VC 1 while set
+  bit red_hold = 1'b0;
+
   // --------------------------------------------------------------------------
   // Reporting
   // --------------------------------------------------------------------------
@@ -309,6 +322,7 @@ package tb_router_pkg;
     pkt.len            = len;
     pkt.qos            = qos;
     pkt.ptype          = types[rnd_below(4)];
+    if (partial_pct != 0 && chance(partial_pct)) pkt.ptype = WnPktRedPartial;
     pkt.vc_hint        = -1;
     pkt.hold_at        = -1;
     pkt.hold           = 1'b0;
@@ -337,13 +351,18 @@ package tb_router_pkg;
     return id;
   endfunction
 
+  // Type of a multicast copy: a result travels as a multicast write
+  function automatic wn_pkt_type_e mc_ptype();
+    return (result_pct != 0 && chance(result_pct)) ? WnPktRedResult : WnPktMcastWrite;
+  endfunction
+
   // Multicast copy into one router with its branches given by route.cand
   function automatic int unsigned new_mc_packet(input int unsigned sx, input int unsigned sy,
                                                 input wn_route_t route, input int unsigned len,
                                                 input bit qos);
     int unsigned id;
     id              = new_packet(sx, sy, sx, sy, len, qos);
-    db[id].ptype    = WnPktMcastWrite;
+    db[id].ptype    = mc_ptype();
     db[id].mcast    = 1'b1;
     db[id].mc_route = route;
     return id;

@@ -27,6 +27,10 @@ module wn_inbuf #(
     output logic                 [            NumVcs-1:0]                         vc_stored_head_o,
     output wn_pkg::wn_hdr_info_t [            NumVcs-1:0]                         vc_stored_info_o,
     output wn_pkg::wn_hdr_info_t                                                  in_info_o,
+    // The front packet is a reduction partial, beside vc_stored_info_o and
+    // in_info_o. Zero on multicast VCs, and everywhere when red_slots is 0.
+    output logic                 [            NumVcs-1:0]                         vc_stored_part_o,
+    output logic                                                                  in_part_o,
     output logic                 [            NumVcs-1:0][wn_pkg::WnNumPorts-1:0] vc_branch_o,
     output logic                 [            NumVcs-1:0][wn_pkg::WnNumPorts-1:0] vc_pick_o,
     // Only multicast VCs read the held bits and the read branches
@@ -56,6 +60,7 @@ module wn_inbuf #(
   localparam int unsigned FreeDepth = Depth - McVcs * MaxPkt;
   localparam int unsigned PosBits = $clog2(MaxPkt + 1);
   localparam int unsigned FreeBits = (FreeDepth <= 2) ? 1 : $clog2(FreeDepth);
+  localparam bit RedVc = Cfg.red_slots != 0;
 
   typedef logic [SlotBits-1:0] slot_t;
   typedef logic [CountBits-1:0] count_t;
@@ -68,6 +73,7 @@ module wn_inbuf #(
     slot_t        slot;
     logic         head;
     logic         tail;
+    logic         part;
     wn_hdr_info_t info;
   } elem_t;
 
@@ -81,6 +87,7 @@ module wn_inbuf #(
   logic         [WnVcBits-1:0] in_vc_q;
   word_t                       in_word_q;
   wn_hdr_info_t                in_info;
+  logic                        in_part;
   logic         [  NumVcs-1:0] in_match;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -105,6 +112,10 @@ module wn_inbuf #(
 
   assign in_info = hdr_info(hdr_of(in_word_q[WnHdrBits-1:0]));
 
+  // A partial is told from its type in the same register, beside the
+  // summary, and kept with it per slot
+  assign in_part = RedVc && (hdr_of(in_word_q[WnHdrBits-1:0]).ptype == WnPktRedPartial);
+
   for (genvar vc = 0; vc < NumVcs; vc++) begin : g_in_match
     assign in_match[vc] = in_valid_q && (in_vc_q == WnVcBits'(vc));
   end
@@ -124,6 +135,7 @@ module wn_inbuf #(
   logic                         second_valid_q[ UcVcs];
   elem_t                        second_q      [ UcVcs];
   wn_hdr_info_t                 pkt_info_q    [NumVcs];
+  logic                         pkt_part_q    [ UcVcs];
 
   // Packed so that synthesis keeps it in flops. It refuses to infer a memory
   // of more than 4,096 bits, which the largest buffers would need.
@@ -181,6 +193,7 @@ module wn_inbuf #(
   logic         [UcVcs-1:0] view_head;
   logic         [UcVcs-1:0] view_tail;
   wn_hdr_info_t [UcVcs-1:0] view_info;
+  logic         [UcVcs-1:0] view_part;
 
   for (genvar vc = 0; vc < UcVcs; vc++) begin : g_view
     assign view[vc] = pend_q[vc] ? second_q[vc] : front_q[vc];
@@ -188,6 +201,8 @@ module wn_inbuf #(
     assign view_tail[vc] = view_valid_q[vc] ? view[vc].tail : in_tail_q;
     assign view_info[vc]  = (!view_valid_q[vc] && in_match[vc] && in_head_q) ? in_info :
         pkt_info_q[vc];
+    assign view_part[vc]  = (!view_valid_q[vc] && in_match[vc] && in_head_q) ? in_part :
+        pkt_part_q[vc];
 
     assign vc_ready_o[vc] = view_valid_q[vc] || in_match[vc];
     assign vc_head_o[vc] = view_head[vc];
@@ -196,12 +211,14 @@ module wn_inbuf #(
     assign vc_arrival_o[vc] = !view_valid_q[vc] && in_match[vc] && in_head_q;
     assign vc_stored_head_o[vc] = view_valid_q[vc] && view_head_q[vc];
     assign vc_stored_info_o[vc] = pkt_info_q[vc];
+    assign vc_stored_part_o[vc] = pkt_part_q[vc];
     assign vc_branch_o[vc] = '0;
     assign vc_pick_o[vc] = '0;
   end
 
   // Header summary of the input register for VC allocation
   assign in_info_o = in_info;
+  assign in_part_o = in_part;
 
   // --------------------------------------------------------------------------
   // Free list
@@ -265,7 +282,8 @@ module wn_inbuf #(
   logic                 link_we;
   logic  [FreeBits-1:0] link_addr;
 
-  assign arriving = '{slot: alloc_slot, head: in_head_q, tail: in_tail_q, info: in_info};
+  assign arriving = '{slot: alloc_slot, head: in_head_q, tail: in_tail_q, part: in_part,
+                      info: in_info};
 
   always_comb begin
     refill_from = '0;
@@ -303,6 +321,7 @@ module wn_inbuf #(
     logic         second_valid_d;
     elem_t        second_d;
     wn_hdr_info_t info_d;
+    logic         part_d;
 
     always_comb begin
       front_valid_d  = front_valid_q[vc];
@@ -332,6 +351,7 @@ module wn_inbuf #(
       end
 
       info_d = (rd_match[vc] && second_valid_d && second_d.head) ? second_d.info : view_info[vc];
+      part_d = (rd_match[vc] && second_valid_d && second_d.head) ? second_d.part : view_part[vc];
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -343,6 +363,7 @@ module wn_inbuf #(
         second_valid_q[vc] <= 1'b0;
         second_q[vc]       <= '0;
         pkt_info_q[vc]     <= '0;
+        pkt_part_q[vc]     <= 1'b0;
         view_valid_q[vc]   <= 1'b0;
         view_head_q[vc]    <= 1'b0;
       end else begin
@@ -355,6 +376,7 @@ module wn_inbuf #(
         second_valid_q[vc] <= second_valid_d;
         second_q[vc]       <= second_d;
         pkt_info_q[vc]     <= info_d;
+        pkt_part_q[vc]     <= part_d;
         view_valid_q[vc]   <= rd_match[vc] ? second_valid_d : front_valid_d;
         view_head_q[vc]    <= rd_match[vc] ? second_d.head : front_d.head;
       end
@@ -534,6 +556,7 @@ module wn_inbuf #(
     assign vc_arrival_o[vc]     = mc_head_in[vc];
     assign vc_stored_head_o[vc] = 1'b0;
     assign vc_stored_info_o[vc] = pkt_info_q[vc];
+    assign vc_stored_part_o[vc] = 1'b0;
   end
 
   // --------------------------------------------------------------------------

@@ -10,7 +10,12 @@ module wn_outport
     parameter int unsigned                   SharedFlits = 18,
     parameter logic        [2**WnVcBits-1:0] McMask      = '0,
     parameter int unsigned                   MaxLen      = ResFlits,
-    parameter int unsigned                   Inputs      = 1
+    parameter int unsigned                   Inputs      = 1,
+    // The port's VCs are VcBase to VcBase + NumVcs - 1 of the link. With
+    // OtherVcs set, requests, releases and credits may name VCs of the link
+    // that another instance keeps, and this one then leaves its state as it is.
+    parameter int unsigned                   VcBase      = 0,
+    parameter bit                            OtherVcs    = 1'b0
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
@@ -49,9 +54,10 @@ module wn_outport
       credit_valid_q <= 1'b0;
       credit_hit_q   <= '0;
     end else begin
-      credit_valid_q <= credit_i.valid;
+      credit_valid_q <= credit_i.valid && (!OtherVcs ||
+          (32'(credit_i.vc) - VcBase < NumVcs));
       for (int v = 0; v < NumVcs; v++) begin
-        credit_hit_q[v] <= credit_i.valid && (credit_i.vc == WnVcBits'(v));
+        credit_hit_q[v] <= credit_i.valid && (credit_i.vc == WnVcBits'(VcBase + v));
       end
     end
   end
@@ -213,6 +219,7 @@ module wn_outport
   logic [Inputs-1:0][WnCntBits-1:0] req_shared;
   logic [Inputs-1:0][   NumVcs-1:0] req_max;
   logic [Inputs-1:0][   NumVcs-1:0] req_one;
+  logic [Inputs-1:0]                req_other;
 
   always_comb begin
     for (int r = 0; r < Inputs; r++) begin
@@ -220,15 +227,17 @@ module wn_outport
 
       // An admitted packet has at least one flit, so no request picks k = 0
       for (int u = 0; u < NumVcs; u++) begin
-        req_hit[r][u] = (admit_vc_i[r] == WnVcBits'(u));
+        req_hit[r][u] = (admit_vc_i[r] == WnVcBits'(VcBase + u));
         pick[u][0]    = 1'b0;
         for (int k = 1; k < Steps; k++) begin
           pick[u][k] = req_hit[r][u] && (admit_len_i[r] == WnLenBits'(k));
         end
       end
 
+      // A request for another instance's VC leaves this state as it is
+      req_other[r]   = OtherVcs && req_hit[r] == '0;
       req_charged[r] = '0;
-      req_shared[r]  = '0;
+      req_shared[r]  = req_other[r] ? shared_base : '0;
       for (int u = 0; u < NumVcs; u++) begin
         for (int k = 0; k < Steps; k++) begin
           req_charged[r] = req_charged[r] | ({WnCntBits{pick[u][k]}} & charged_plus[u][k]);
@@ -236,8 +245,8 @@ module wn_outport
         end
       end
       for (int v = 0; v < NumVcs; v++) begin
-        req_max[r][v] = |(pick & max_ok[v]) || (req_hit[r][v] && max_self[v]);
-        req_one[r][v] = |(pick & one_ok[v]) || (req_hit[r][v] && one_self[v]);
+        req_max[r][v] = |(pick & max_ok[v]) || (req_hit[r][v] && max_self[v]) || req_other[r];
+        req_one[r][v] = |(pick & one_ok[v]) || (req_hit[r][v] && one_self[v]) || req_other[r];
       end
     end
   end
@@ -283,7 +292,9 @@ module wn_outport
   always_comb begin
     release_hit = '0;
     for (int r = 0; r < Inputs; r++) begin
-      for (int v = 0; v < NumVcs; v++) req_release[r][v] = (release_vc_i[r] == WnVcBits'(v));
+      for (int v = 0; v < NumVcs; v++) begin
+        req_release[r][v] = (release_vc_i[r] == WnVcBits'(VcBase + v));
+      end
       release_hit = release_hit | ({NumVcs{release_i[r]}} & req_release[r]);
     end
   end
@@ -416,16 +427,25 @@ module wn_outport
     end
   end
 
+  // With OtherVcs, an admission or release of another instance's VC is
+  // checked there
+  logic admit_here;
+  logic release_here;
+
+  assign admit_here   = admit_any && !(OtherVcs && admit_hit == '0);
+  assign release_here = (|release_i) && !(OtherVcs && release_hit == '0);
+
   a_admit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (!admit_any || (admit_vc < WnVcBits'(NumVcs) && admit_len != '0 &&
+                   (!admit_here || (32'(admit_vc) - VcBase < NumVcs &&
+                                   admit_len != '0 &&
                                    admit_len <= MaxFit && |(admit_hit & admit_fits) &&
                                    !(|(admit_hit & busy_q)))) && admit_single);
 
   // A released VC is busy or admitted now and free on the next cycle
   a_release :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (!(|release_i) || (release_vc < WnVcBits'(NumVcs) &&
+                   (!release_here || (32'(release_vc) - VcBase < NumVcs &&
                                       |(release_hit & (busy_q | admit_hit)))) &&
                    (!(|(admit_hit & release_hit)) || admit_len == WnCntBits'(1)) &&
                    !(|(release_hit_q & busy_q)) && release_single);

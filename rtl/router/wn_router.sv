@@ -34,6 +34,8 @@ module wn_router
   localparam int unsigned RankBits = clog2_min1(Ports);
   localparam logic [WnAgeBits-1:0] AgeMax = '1;
   localparam logic [2**WnVcBits-1:0] McMask = vc_mcast_mask(Cfg);
+  // With reduction the local output has VC 1 for partials beside VC 0
+  localparam bit RedVc = Cfg.red_slots != 0;
 
   typedef logic [WnVcBits-1:0] vc_t;
 
@@ -49,6 +51,8 @@ module wn_router
   logic         [Ports-1:0][NumVcs-1:0]            vc_stored_head;
   wn_hdr_info_t [Ports-1:0][NumVcs-1:0]            vc_stored_info;
   wn_hdr_info_t [Ports-1:0]                        in_info;
+  logic         [Ports-1:0][NumVcs-1:0]            vc_stored_part;
+  logic         [Ports-1:0]                        in_part;
   logic         [Ports-1:0][NumVcs-1:0][Ports-1:0] vc_branch;
   logic         [Ports-1:0][NumVcs-1:0][Ports-1:0] vc_pick;
   logic         [Ports-1:0][NumVcs-1:0]            offer;
@@ -80,6 +84,8 @@ module wn_router
         .vc_stored_head_o(vc_stored_head[i]),
         .vc_stored_info_o(vc_stored_info[i]),
         .in_info_o       (in_info[i]),
+        .vc_stored_part_o(vc_stored_part[i]),
+        .in_part_o       (in_part[i]),
         .vc_branch_o     (vc_branch[i]),
         .vc_pick_o       (vc_pick[i]),
         .vc_held_i       (held_q[i]),
@@ -116,12 +122,20 @@ module wn_router
   logic [    Ports-1:0][   NumVcs-1:0]                can_max;
   logic [    Ports-1:0][   NumVcs-1:0]                can_one;
   logic [    Ports-1:0][   NumVcs-1:0][WnCntBits-1:0] free;
+  vc_t  [    Ports-1:0]                               s2_vc_q;
 
-  // The local output feeds the ejection buffer, one VC with no reservation
-  // split, so only its VC 0 exists.
+  // The local output feeds the ejection buffer on VC 0, one VC with no
+  // reservation split. With reduction, VC 1 into the reduction engine holds
+  // one maximum-size packet and is kept by a port of its own. Each port
+  // leaves alone the requests, releases and credits of the other's VC, and
+  // out_credits_o[WnPortLocal] stays the count of VC 0.
   logic                                               eject_can_max;
   logic                                               eject_can_one;
   logic [WnCntBits-1:0]                               eject_free;
+  logic                                               red_can_max;
+  logic                                               red_can_one;
+  logic [WnCntBits-1:0]                               red_free;
+  logic                                               eject_send;
 
   wn_outport #(
       .NumVcs     (1),
@@ -129,14 +143,16 @@ module wn_router
       .SharedFlits(0),
       .McMask     ('0),
       .MaxLen     (MaxPkt),
-      .Inputs     (Ports)
+      .Inputs     (Ports),
+      .VcBase     (0),
+      .OtherVcs   (RedVc)
   ) u_eject_port (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .admit_i     (va_gnt[WnPortLocal]),
       .admit_vc_i  (req_vc[WnPortLocal]),
       .admit_len_i (req_len),
-      .send_i      (send[WnPortLocal]),
+      .send_i      (eject_send),
       .release_i   (tail_won[WnPortLocal]),
       .release_vc_i(offer_out_vc[WnPortLocal]),
       .credit_i    (out_credit_i[WnPortLocal]),
@@ -146,6 +162,46 @@ module wn_router
       .credits_o   (out_credits_o[WnPortLocal])
   );
 
+  if (RedVc) begin : g_red_port
+    // Flits sent on VC 1, from the stage-2 registers
+    logic red_send;
+
+    assign red_send   = send[WnPortLocal] && s2_vc_q[WnPortLocal] == vc_t'(1);
+    assign eject_send = send[WnPortLocal] && s2_vc_q[WnPortLocal] == '0;
+
+    wn_outport #(
+        .NumVcs     (1),
+        .ResFlits   (MaxPkt),
+        .SharedFlits(0),
+        .McMask     ('0),
+        .MaxLen     (MaxPkt),
+        .Inputs     (Ports),
+        .VcBase     (1),
+        .OtherVcs   (1'b1)
+    ) u_red_port (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .admit_i     (va_gnt[WnPortLocal]),
+        .admit_vc_i  (req_vc[WnPortLocal]),
+        .admit_len_i (req_len),
+        .send_i      (red_send),
+        .release_i   (tail_won[WnPortLocal]),
+        .release_vc_i(offer_out_vc[WnPortLocal]),
+        .credit_i    (out_credit_i[WnPortLocal]),
+        .can_max_o   (red_can_max),
+        .can_one_o   (red_can_one),
+        .free_o      (red_free),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .credits_o   ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+  end else begin : g_no_red_port
+    assign eject_send  = send[WnPortLocal];
+    assign red_can_max = 1'b0;
+    assign red_can_one = 1'b0;
+    assign red_free    = '0;
+  end
+
   always_comb begin
     can_max[WnPortLocal]    = '0;
     can_one[WnPortLocal]    = '0;
@@ -153,6 +209,11 @@ module wn_router
     can_max[WnPortLocal][0] = eject_can_max;
     can_one[WnPortLocal][0] = eject_can_one;
     free[WnPortLocal][0]    = eject_free;
+    if (RedVc) begin
+      can_max[WnPortLocal][1] = red_can_max;
+      can_one[WnPortLocal][1] = red_can_one;
+      free[WnPortLocal][1]    = red_free;
+    end
   end
 
   for (genvar o = 1; o < Ports; o++) begin : g_out
@@ -259,6 +320,8 @@ module wn_router
       .arrival_i    (vc_arrival),
       .stored_head_i(vc_stored_head),
       .in_info_i    (in_info),
+      .stored_part_i(vc_stored_part),
+      .in_part_i    (in_part),
       .held_i       (held_q),
       .age_i        (age_q),
       .can_max_i    (can_max),
@@ -370,9 +433,9 @@ module wn_router
   // Stage-2 control registers
   // --------------------------------------------------------------------------
 
+  // s2_vc_q is declared with the output ports, which read it
   logic [Ports-1:0]            s2_valid_q;
   logic [Ports-1:0][Ports-1:0] s2_sel_q;
-  vc_t  [Ports-1:0]            s2_vc_q;
   vc_t  [Ports-1:0]            s2_vc_next;
 
   // Each input's downstream VC is taken from its offer before the switch
@@ -569,14 +632,18 @@ module wn_router
   // the admission of a packet until its tail wins the switch
   logic [Ports-1:1][NumVcs-1:0] vc_owned;
   logic                         eject_owned;
+  logic                         red_owned;
   logic [Ports-1:0]             busy_owned;
+  logic                         red_busy_owned;
 
   always_comb begin
     vc_owned    = '0;
     eject_owned = 1'b0;
+    red_owned   = 1'b0;
     for (int i = 0; i < Ports; i++) begin
       for (int v = 0; v < NumVcs; v++) begin
-        if (held_q[i][v][WnPortLocal]) eject_owned = 1'b1;
+        if (held_q[i][v][WnPortLocal] && out_vc_q[i][v][WnPortLocal] == '0) eject_owned = 1'b1;
+        if (held_q[i][v][WnPortLocal] && out_vc_q[i][v][WnPortLocal] != '0) red_owned = 1'b1;
         for (int o = 1; o < Ports; o++) begin
           for (int w = 0; w < NumVcs; w++) begin
             if (held_q[i][v][o] && out_vc_q[i][v][o] == vc_t'(w)) vc_owned[o][w] = 1'b1;
@@ -587,6 +654,12 @@ module wn_router
   end
 
   assign busy_owned[WnPortLocal] = u_eject_port.busy_q[0] == eject_owned;
+
+  if (RedVc) begin : g_red_check
+    assign red_busy_owned = g_red_port.u_red_port.busy_q[0] == red_owned;
+  end else begin : g_no_red_check
+    assign red_busy_owned = !red_owned;
+  end
 
   for (genvar o = 1; o < Ports; o++) begin : g_busy_check
     assign busy_owned[o] = g_out[o].u_outport.busy_q == vc_owned[o];
@@ -604,7 +677,7 @@ module wn_router
                    &{read_holds_vc, spec_without_vc, admit_unicast_once, unicast_single,
                      branch_held, branch_granted, pick_held, admit_unheld, admit_live});
   a_busy_owned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) &busy_owned);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &{busy_owned, red_busy_owned});
 
   // Harvested die
   localparam int unsigned NumX = Cfg.num_x;
@@ -692,7 +765,7 @@ module wn_router
       row_on        = 1'b0;
       arrival_on[i] = 1'b1;
       if (harvested && in_flit_i[i].valid && in_flit_i[i].head) begin
-        if (hdr.ptype != WnPktMcastWrite) begin
+        if (!ptype_mcast(hdr.ptype)) begin
           arrival_on[i] = harvest_i.x.enabled[hdr.dst_x] && harvest_i.y.enabled[hdr.dst_y];
         end else begin
           for (int j = 0; j < int'(MapRows); j++) begin

@@ -18,6 +18,8 @@ module wn_vcalloc
     input  logic         [Ports-1:0][   NumVcs-1:0]                arrival_i,
     input  logic         [Ports-1:0][   NumVcs-1:0]                stored_head_i,
     input  wn_hdr_info_t [Ports-1:0]                               in_info_i,
+    input  logic         [Ports-1:0][   NumVcs-1:0]                stored_part_i,
+    input  logic         [Ports-1:0]                               in_part_i,
     input  logic         [Ports-1:0][   NumVcs-1:0][    Ports-1:0] held_i,
     input  logic         [Ports-1:0][   NumVcs-1:0][WnAgeBits-1:0] age_i,
     input  logic         [Ports-1:0][   NumVcs-1:0]                can_max_i,
@@ -40,6 +42,9 @@ module wn_vcalloc
   localparam int unsigned PrioBits = 1 + WnAgeBits;
   localparam int unsigned VcIdxBits = clog2_min1(NumVcs);
   localparam logic [WnAgeBits-1:0] AgeLimit = WnAgeBits'(Cfg.age_threshold);
+  // With reduction the local output has VC 1 for partials, and VC 0 for
+  // every other packet
+  localparam bit RedVc = Cfg.red_slots != 0;
 
   typedef logic [WnVcBits-1:0] vc_t;
   typedef logic [PrioBits-1:0] prio_t;
@@ -152,6 +157,7 @@ module wn_vcalloc
   logic         [Ports-1:0][Sources-1:0]                src_old;
   logic         [Ports-1:0][Sources-1:0][VcIdxBits-1:0] src_vc;
   logic         [Ports-1:0][Sources-1:0]                src_own;
+  logic         [Ports-1:0][Sources-1:0]                src_part;
 
   // A header in the input register has not waited, so it is never old and
   // owns no claim
@@ -163,12 +169,14 @@ module wn_vcalloc
         src_old[i][v]    = (age_i[i][v] >= AgeLimit);
         src_vc[i][v]     = VcIdxBits'(v);
         src_own[i][v]    = 1'b1;
+        src_part[i][v]   = RedVc && stored_part_i[i][v];
       end
       src_info[i][Arrival]   = in_info_i[i];
       src_branch[i][Arrival] = in_info_i[i].mcast ? in_info_i[i].route.cand : '0;
       src_old[i][Arrival]    = 1'b0;
       src_vc[i][Arrival]     = '0;
       src_own[i][Arrival]    = 1'b0;
+      src_part[i][Arrival]   = RedVc && in_part_i[i];
     end
   end
 
@@ -193,6 +201,7 @@ module wn_vcalloc
         logic                              own_claim;
         vc_t                               esc_vc;
         vc_t                               w;
+        vc_t                               local_vc;
         logic      [Ports-1:0][NumVcs-1:0] takes;
 
         route               = src_info[i][v].route;
@@ -212,6 +221,7 @@ module wn_vcalloc
         own_claim           = 1'b0;
         esc_vc              = '0;
         w                   = '0;
+        local_vc            = vc_t'(src_part[i][v]);
         for (int o = 0; o < Ports; o++) takes[o] = one_flit ? can_one_i[o] : can_max_i[o];
 
         if (src_info[i][v].mcast) begin
@@ -252,8 +262,11 @@ module wn_vcalloc
           for (int o = 0; o < Ports; o++) begin
             if (route.cand[o]) begin
               if (o == int'(WnPortLocal)) begin
-                adaptive_ok[o] = takes[o][0] &&
-                    !closed(claim_q[o], src_own[i][v], PortBits'(i), src_vc[i][v], '0);
+                // The partial bit is a register, so it selects between two
+                // flags and claim compares made beside the length decode
+                adaptive_ok[o] = pick_flag(takes[o], local_vc) &&
+                    !closed(claim_q[o], src_own[i][v], PortBits'(i), src_vc[i][v], local_vc);
+                adaptive_vc[o] = local_vc;
               end else begin
                 for (int a = int'(Cfg.vc_adaptive) - 1; a >= 0; a--) begin
                   if (takes[o][a] && !closed(
@@ -278,8 +291,9 @@ module wn_vcalloc
           for (int o = 0; o < Ports; o++) begin
             if (route.esc_port == wn_port_e'(o)) begin
               if (o == int'(WnPortLocal)) begin
-                esc_fit = takes[o][0] &&
-                    !closed(claim_q[o], src_own[i][v], PortBits'(i), src_vc[i][v], '0);
+                esc_fit = pick_flag(takes[o], local_vc) &&
+                    !closed(claim_q[o], src_own[i][v], PortBits'(i), src_vc[i][v], local_vc);
+                esc_vc = local_vc;
               end else begin
                 esc_vc = vc_t'(vc_escape_id(Cfg, 0, 0)) + vc_t'(route.esc_vc);
                 own_claim = src_own[i][v] && claim_q[o].valid && claim_q[o].in == PortBits'(i) &&
@@ -759,13 +773,18 @@ module wn_vcalloc
   // Summary of the front header of every VC, wherever it is held
   wn_hdr_info_t [Ports-1:0][NumVcs-1:0] info;
   logic         [Ports-1:0]             cand_mcast;
+  logic         [Ports-1:0]             cand_part;
+  logic         [Ports-1:0][NumVcs-1:0] part;
 
   always_comb begin
     for (int i = 0; i < Ports; i++) begin
       cand_mcast[i] = 1'b0;
+      cand_part[i]  = 1'b0;
       for (int v = 0; v < NumVcs; v++) begin
         info[i][v] = arrival_i[i][v] ? in_info_i[i] : stored_info_i[i][v];
+        part[i][v] = arrival_i[i][v] ? in_part_i[i] : stored_part_i[i][v];
         if (cand[i][v]) cand_mcast[i] = info[i][v].mcast;
+        if (cand[i][v]) cand_part[i] = part[i][v];
       end
     end
   end
@@ -800,7 +819,9 @@ module wn_vcalloc
       admit_not_claimed[o] = !(admit_o[o] && claim_q[o].valid && admit_vc_o[o] == claim_q[o].vc) ||
           claim_done[o];
     end
-    local_vc0 = !admit_o[WnPortLocal] || admit_vc_o[WnPortLocal] == '0;
+    // A partial takes local VC 1 and every other packet local VC 0
+    local_vc0 = !admit_o[WnPortLocal] ||
+        admit_vc_o[WnPortLocal] == vc_t'(RedVc && |(gnt_o[WnPortLocal] & cand_part));
 
     for (int i = 0; i < Ports; i++) begin
       cand_onehot[i] = $onehot0(cand[i]);

@@ -149,7 +149,7 @@ module wn_xbar
       logic    [FlitBits-1:0] bits;
       hdr  = picked_hdr[o];
       bits = picked_bits[o];
-      if (picked_hdr[o].ptype == WnPktMcastWrite) begin
+      if (ptype_mcast(picked_hdr[o].ptype)) begin
         hdr.route                = mc_route[o];
         hdr.mc                   = mc_next[o];
         hdr.dst_x                = dst_x_next[o];

@@ -112,7 +112,16 @@ ROUTER_RUNS := single:race:1:0 \
                link2:mc_tree:1:40 \
                big:mc_tree:1:40 \
                big:mc_broadcast:1:0 \
-               big:mc_stuck:1:0
+               big:mc_stuck:1:0 \
+               single:red_partial:1:150 \
+               single:red_partial:2:150:x \
+               single2:red_partial:1:100 \
+               single:red_mc:1:150 \
+               single2:red_mc:1:100 \
+               t3x3:red_random:1:150 \
+               t3x3:red_tree:1:40 \
+               t4x4:red_tree:1:30 \
+               big:red_tree:1:40
 
 ROUTER_CONFIGS := $(sort $(foreach run,$(ROUTER_RUNS),$(word 1,$(subst :, ,$(run)))))
 

@@ -78,7 +78,8 @@ module tb_xbar;
         hdr       = wn_hdr_t'(flit.data[WnHdrBits-1:0]);
         hdr.dst_x = 4'($urandom_range(SizeX[c] - 1));
         hdr.dst_y = 4'($urandom_range(SizeY[c] - 1));
-        if ($urandom_range(1)) hdr.ptype = WnPktMcastWrite;
+        // Results travel as multicast writes, and the other types as unicast
+        if ($urandom_range(1)) hdr.ptype = $urandom_range(1) ? WnPktMcastWrite : WnPktRedResult;
         flit.data[WnHdrBits-1:0] = hdr;
       end
       return flit;
@@ -111,7 +112,7 @@ module tb_xbar;
       if (flit.head && o != 0) begin
         hdr = wn_hdr_t'(flit.data[WnHdrBits-1:0]);
         neighbour(o, my_x, my_y, nx, ny);
-        if (hdr.ptype == WnPktMcastWrite) begin
+        if (ptype_mcast(hdr.ptype)) begin
           geom_t                               geom;
           mc_hdr_t                             h;
           logic    [FlitWidth+FlitWidth/8-1:0] bits;
