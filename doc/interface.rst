@@ -107,9 +107,9 @@ elaboration.
      - the tile clock is the network clock (every crossing is synchronous)
    * - ``red_slots``
      - 0, 4, 8, 16
-     - 8
+     - 8 (0 when ``vc_mcast`` is 0)
      - sequences each tile holds per reduction group (section 14), 0 for no
-       reduction engine
+       reduction engine, which a build without multicast VCs must have
 
 The largest packet (``max_pkt``) is one header flit and 2048 / ``flit_width``
 data flits, so 17, 9 or 5 flits.

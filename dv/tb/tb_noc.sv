@@ -51,7 +51,7 @@
 `define TB_TILE_SYNC 0
 `endif
 `ifndef TB_RED_SLOTS
-`define TB_RED_SLOTS 8
+`define TB_RED_SLOTS ((`TB_VC_MCAST == 0) ? 0 : 8)
 `endif
 
 module tb_noc (

@@ -25,6 +25,12 @@ module wn_ni_init
     input  wn_mc_entry_t  [WnMcEntries-1:0] mc_table_i,
     input  logic          [            3:0] qos_thresh_i,
     output wn_err_event_t [            1:0] err_event_o,
+    // Reduction windows, and the stamped and result counts of the network
+    // half, all in the tile clock
+    input  wn_red_window_t [WnRedGroups-1:0] red_window_i,
+    input  logic [WnRedGroups-1:0][WnRedSeqBits-1:0] red_seq_i,
+    input  logic [WnRedGroups-1:0][WnRedSeqBits-1:0] red_done_i,
+    output wn_red_event_t                   red_event_o,
     output logic                            req_hdr_valid_o,
     input  logic                            req_hdr_ready_i,
     output wn_pkt_hdr_t                     req_hdr_o,
@@ -85,6 +91,7 @@ module wn_ni_init
       .ar_prot_i    (axi_req_i.ar.prot),
       .ar_qos_i     (axi_req_i.ar.qos),
       .mc_table_i   (mc_table_i),
+      .red_window_i (red_window_i),
       .qos_thresh_i (qos_thresh_i),
       .pkt_valid_o  (rd_pkt_valid),
       .pkt_ready_i  (rd_pkt_ready),
@@ -141,6 +148,9 @@ module wn_ni_init
       .w_strb_i     (axi_req_i.w.strb),
       .w_last_i     (axi_req_i.w.last),
       .mc_table_i   (mc_table_i),
+      .red_window_i (red_window_i),
+      .red_seq_i    (red_seq_i),
+      .red_done_i   (red_done_i),
       .qos_thresh_i (qos_thresh_i),
       .pkt_valid_o  (wr_pkt_valid),
       .pkt_ready_i  (wr_pkt_ready),
@@ -158,6 +168,7 @@ module wn_ni_init
       .alloc_o      (wr_alloc),
       .hazard_i     (wr_hazard),
       .event_o      (wr_event),
+      .red_event_o  (red_event_o),
       .cut_o        (wr_cut)
   );
 
@@ -234,13 +245,14 @@ module wn_ni_init
     hdr.tag.slot     = pick_write ? wr_hdr.tag.slot : rd_alloc_slot;
   end
 
-  // A multicast copy brings the route of its trunk from the split
+  // A multicast copy brings the route of its trunk from the split, and a
+  // contribution, which never enters a router, has none
   always_comb begin
     req_hdr_o     = '0;
     req_hdr_o.hdr = hdr;
     if (hdr.ptype == WnPktMcastWrite) begin
       req_hdr_o.mc_map = wr_mc_map;
-    end else begin
+    end else if (hdr.ptype != WnPktRedContrib) begin
       req_hdr_o.hdr.route = route;
     end
   end
@@ -378,7 +390,7 @@ module wn_ni_init
   // A unicast header never names a disabled tile
   a_hdr_enabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !req_hdr_valid_o || hdr.ptype == WnPktMcastWrite ||
+                   !req_hdr_valid_o || hdr.ptype == WnPktMcastWrite || hdr.ptype == WnPktRedContrib ||
                    (harvest_i.valid && harvest_i.x.enabled[hdr.dst_x] &&
                     harvest_i.y.enabled[hdr.dst_y]));
 

@@ -12,6 +12,12 @@ module wn_ni_init_decode
     input  logic         [   AddrBits-1:0] addr_i,
     input  wn_harvest_t                    harvest_i,
     input  wn_mc_entry_t [WnMcEntries-1:0] mc_table_i,
+    // Only the enable and the window take part in the decode
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wn_red_window_t [WnRedGroups-1:0] red_window_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                           red_o,
+    output logic         [WnRedGroups-1:0] red_first_o,
     output logic                           mcast_o,
     output logic         [ WnMaxTiles-1:0] set_o,
     output logic                           empty_o,
@@ -64,6 +70,24 @@ module wn_ni_init_decode
   end
 
   // --------------------------------------------------------------------------
+  // Reduction windows
+  // --------------------------------------------------------------------------
+
+  // Compared in parallel with the multicast windows, and tried before them.
+  // The lowest group that matches is selected one-hot.
+  logic [WnRedGroups-1:0] red_hit;
+
+  always_comb begin
+    for (int g = 0; g < WnRedGroups; g++) begin
+      red_hit[g] = red_window_i[g].enable &&
+          ((addr_wide & red_window_i[g].mask) == (red_window_i[g].base & red_window_i[g].mask));
+    end
+  end
+
+  assign red_o       = |red_hit;
+  assign red_first_o = red_hit & ~(red_hit - WnRedGroups'(1));
+
+  // --------------------------------------------------------------------------
   // Network region
   // --------------------------------------------------------------------------
 
@@ -101,7 +125,7 @@ module wn_ni_init_decode
   assign y_o     = physical(logical_y, harvest_i.y.start, harvest_i.y.count, SpanBits'(Cfg.num_y));
 
   // An invalid map refuses every address, windows included
-  assign error_o = !harvest_i.valid || (!mcast_o && !(region_hit && on_grid));
+  assign error_o = !harvest_i.valid || (!mcast_o && !red_o && !(region_hit && on_grid));
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -109,7 +133,7 @@ module wn_ni_init_decode
 
 `ifndef SYNTHESIS
   always_comb begin
-    if (harvest_i.valid && !error_o && !mcast_o) begin
+    if (harvest_i.valid && !error_o && !mcast_o && !red_o) begin
       a_tile_enabled :
       assert final (harvest_i.x.enabled[x_o] && harvest_i.y.enabled[y_o] &&
                     32'(x_o) < Cfg.num_x && 32'(y_o) < Cfg.num_y);

@@ -26,6 +26,7 @@ module wn_ni_init_rd
     input  logic          [            2:0] ar_prot_i,
     input  logic          [            3:0] ar_qos_i,
     input  wn_mc_entry_t  [WnMcEntries-1:0] mc_table_i,
+    input  wn_red_window_t [WnRedGroups-1:0] red_window_i,
     input  logic          [            3:0] qos_thresh_i,
     output logic                            pkt_valid_o,
     input  logic                            pkt_ready_i,
@@ -100,6 +101,8 @@ module wn_ni_init_rd
   // --------------------------------------------------------------------------
 
   logic                   decode_mcast;
+  logic                   decode_red;
+  logic                   decode_window;
   logic                   decode_error;
   logic [WnCoordBits-1:0] decode_x;
   logic [WnCoordBits-1:0] decode_y;
@@ -111,9 +114,12 @@ module wn_ni_init_rd
       .addr_i    (ar_next.addr),
       .harvest_i (harvest_i),
       .mc_table_i(mc_table_i),
+      .red_window_i(red_window_i),
+      .red_o     (decode_red),
       .mcast_o   (decode_mcast),
-      // Reads of a window send nothing, so they need no set
+      // Reads of a window send nothing, so they need no set or group
       /* verilator lint_off PINCONNECTEMPTY */
+      .red_first_o(),
       .set_o     (),
       .empty_o   (),
       /* verilator lint_on PINCONNECTEMPTY */
@@ -122,6 +128,9 @@ module wn_ni_init_rd
       .y_o       (decode_y),
       .local_o   (decode_local)
   );
+
+  // A read of a reduction window is answered as a read of a multicast window
+  assign decode_window = decode_mcast || decode_red;
 
   // --------------------------------------------------------------------------
   // Burst in progress
@@ -219,7 +228,7 @@ module wn_ni_init_rd
       left_q   <= '0;
     end else if (ar_load) begin
       active_q <= 1'b1;
-      local_q  <= decode_mcast || decode_error || kill;
+      local_q  <= decode_window || decode_error || kill;
       left_q   <= {1'b0, ar_next.len} + 9'd1;
     end else begin
       if (advance) begin
@@ -293,7 +302,7 @@ module wn_ni_init_rd
     if (!rst_ni) begin
       event_o <= '0;
     end else begin
-      event_o.valid <= ar_load && (decode_mcast || decode_error);
+      event_o.valid <= ar_load && (decode_window || decode_error);
       event_o.kind  <= decode_error ? (WnErrBits'(1) << WnErrDecode) : (WnErrBits'(1) << WnErrMcastRead);
       event_o.addr <= 64'(ar_next.addr);
       event_o.id <= 16'(ar_next.id);

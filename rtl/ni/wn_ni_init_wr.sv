@@ -36,6 +36,9 @@ module wn_ni_init_wr
     input  logic          [   StrbBits-1:0] w_strb_i,
     input  logic                            w_last_i,
     input  wn_mc_entry_t  [WnMcEntries-1:0] mc_table_i,
+    input  wn_red_window_t [WnRedGroups-1:0] red_window_i,
+    input  logic [WnRedGroups-1:0][WnRedSeqBits-1:0] red_seq_i,
+    input  logic [WnRedGroups-1:0][WnRedSeqBits-1:0] red_done_i,
     input  logic          [            3:0] qos_thresh_i,
     output logic                            pkt_valid_o,
     input  logic                            pkt_ready_i,
@@ -53,6 +56,7 @@ module wn_ni_init_wr
     output rob_alloc_t                      alloc_o,
     input  logic                            hazard_i,
     output wn_err_event_t                   event_o,
+    output wn_red_event_t                   red_event_o,
     output logic                            cut_o
 );
 
@@ -137,6 +141,8 @@ module wn_ni_init_wr
   // --------------------------------------------------------------------------
 
   logic                   decode_mcast;
+  logic                   decode_red;
+  logic [WnRedGroups-1:0] decode_red_first;
   // Bits of tiles past the torus are zero, and only the others are kept
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ WnMaxTiles-1:0] decode_set;
@@ -153,6 +159,9 @@ module wn_ni_init_wr
       .addr_i    (aw_next.addr),
       .harvest_i (harvest_i),
       .mc_table_i(mc_table_i),
+      .red_window_i(red_window_i),
+      .red_o     (decode_red),
+      .red_first_o(decode_red_first),
       .mcast_o   (decode_mcast),
       .set_o     (decode_set),
       .empty_o   (decode_empty),
@@ -169,6 +178,10 @@ module wn_ni_init_wr
   logic                        active_q;
   logic                        local_q;
   logic                        mcast_q;
+  logic                        red_q;
+  logic [WnRedGroupBits-1:0]   red_group_q;
+  logic [WnRedGenBits-1:0]     red_gen_q;
+  logic [WnRedSeqBits-1:0]     red_seq_q;
   logic      [   NumTiles-1:0] set_q;
   wn_resp_e                    status_q;
   logic      [     IdBits-1:0] id_q;
@@ -345,6 +358,9 @@ module wn_ni_init_wr
     rob_alloc_t          alloc;
     logic [5:0]          words;
     logic                mcast;
+    logic                red;
+    logic [WnRedGroupBits-1:0] group;
+    logic [WnRedSeqBits-1:0]   seq;
     logic [NumTiles-1:0] set;
   } meta_t;
 
@@ -353,6 +369,7 @@ module wn_ni_init_wr
   meta_t                meta_q       [NumBufs];
   meta_t                meta_next;
   logic                 pkt_mcast;
+  logic                 pkt_red;
   logic  [ NumBufs-1:0] sent_q;
   logic  [ NumBufs-1:0] drained_q;
   logic  [ NumBufs-1:0] dead_q;
@@ -366,12 +383,19 @@ module wn_ni_init_wr
 
   // A multicast burst cut short by a network reset finishes as a local answer
   assign pkt_mcast = mcast_q && !local_q;
+  assign pkt_red   = red_q && !local_q;
 
   always_comb begin
     meta_next = '0;
     meta_next.hdr.ptype = pkt_mcast ? WnPktMcastWrite : WnPktWriteReq;
     meta_next.hdr.dst_x = x_q;
     meta_next.hdr.dst_y = y_q;
+    // A contribution names its group and generation in place of a tile
+    if (pkt_red) begin
+      meta_next.hdr.ptype = WnPktRedContrib;
+      meta_next.hdr.dst_x = WnCoordBits'(red_group_q);
+      meta_next.hdr.dst_y = WnCoordBits'(red_gen_q);
+    end
     meta_next.hdr.qos_high = qos_high_q;
     meta_next.hdr.len = pkt_flits + WnLenBits'(1);
     meta_next.hdr.resp_count = WnRespCntBits'(1);
@@ -400,6 +424,9 @@ module wn_ni_init_wr
     meta_next.alloc.expected = WnRespCntBits'(1);
     meta_next.words = local_q ? 6'd0 : pkt_words;
     meta_next.mcast = pkt_mcast;
+    meta_next.red = pkt_red;
+    meta_next.group = red_group_q;
+    meta_next.seq = red_seq_q;
     meta_next.set = physical_set;
   end
 
@@ -428,6 +455,28 @@ module wn_ni_init_wr
       for (int word = 0; word < SlotWords; word++) begin
         for (int lane = 0; lane < WordBytes; lane++) begin
           if (lane_we[word][lane]) buf_strb_q[fill_buf_q][word][lane] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A contribution lane is present when all four of its strobes are set and
+  // absent when none is. A buffer whose packet has a lane in between sends
+  // it marked SLVERR. A contribution's header is offered only once its
+  // buffer is full, so the check reads the strobes from flops.
+  localparam int unsigned WordLanes = StrbBits / 4;
+
+  logic [NumBufs-1:0] lane_bad;
+
+  always_comb begin
+    for (int index = 0; index < NumBufs; index++) begin
+      lane_bad[index] = 1'b0;
+      for (int word = 0; word < SlotWords; word++) begin
+        for (int lane = 0; lane < WordLanes; lane++) begin
+          if (buf_strb_q[index][word][lane*4+:4] != 4'h0 &&
+              buf_strb_q[index][word][lane*4+:4] != 4'hF) begin
+            lane_bad[index] = 1'b1;
+          end
         end
       end
     end
@@ -465,19 +514,115 @@ module wn_ni_init_wr
   assign aw_pop = aw_load && aw_head_valid;
   assign aw_bypass = aw_load && !aw_head_valid;
 
+  // --------------------------------------------------------------------------
+  // Reduction windows
+  // --------------------------------------------------------------------------
+
+  // A burst to a reduction window is admitted whole when its group is active,
+  // its type is INCR or WRAP and the window has room for all its packets.
+  // Each group counts the contribution packets it has admitted, modulo 256,
+  // and the room is V less those whose results have not yet arrived. The
+  // count follows the stamped count of the network half while the port is
+  // closed and while the group is not active. The rooms come from registers
+  // and the packet count from the AW, in parallel with the window compare.
+  localparam int unsigned RedV = red_window(Cfg);
+  localparam int unsigned RedCountBits = 5;
+
+  logic [WnRedGroups-1:0][WnRedSeqBits-1:0] red_issued_q;
+  logic [WnRedGroups-1:0][WnRedSeqBits-1:0] red_room;
+  logic [WnRedGroups-1:0]                   red_fits;
+  logic [RedCountBits-1:0]                  red_count;
+  // Only the block of the last byte counts
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [12:0]                              red_incr_end;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [12:0]                              red_window_bytes;
+  logic                                     red_shape_ok;
+  logic                                     red_admit;
+  logic                                     red_refuse;
+  logic [WnRedGroupBits-1:0]                red_group;
+  logic [WnRedGenBits-1:0]                  red_gen;
+  logic [WnRedSeqBits-1:0]                  red_seq_first;
+
+  // Packets of the burst, cut at 256-byte edges as wn_ni_init_geom cuts
+  // them: an INCR burst one per block it touches, a WRAP window of at most
+  // 256 bytes one, and a larger window one per block and one more when it
+  // starts inside a block
+  assign red_incr_end = {1'b0, aw_next.addr[11:0] & ~12'((13'd1 << aw_next.size) - 13'd1)} +
+      13'((14'(aw_next.len) + 14'd1) << aw_next.size) - 13'd1;
+  assign red_window_bytes = 13'((14'(aw_next.len) + 14'd1) << aw_next.size);
+
+  always_comb begin
+    if (aw_next.burst == WnBurstWrap) begin
+      if (red_window_bytes <= 13'd256) red_count = RedCountBits'(1);
+      else red_count = RedCountBits'(red_window_bytes >> 8) +
+          RedCountBits'(aw_next.addr[7:0] != '0);
+    end else begin
+      red_count = RedCountBits'(red_incr_end[12:8]) - RedCountBits'(aw_next.addr[11:8]) +
+          RedCountBits'(1);
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < WnRedGroups; g++) begin
+      red_room[g] = WnRedSeqBits'(RedV) - red_issued_q[g] + red_done_i[g];
+      red_fits[g] = red_window_i[g].active && ({3'd0, red_count} <= red_room[g]);
+    end
+  end
+
+  assign red_shape_ok = (aw_next.burst == WnBurstIncr) || (aw_next.burst == WnBurstWrap);
+
+  // An address refused by the decoder, or a burst queued across a network
+  // reset, is neither admitted nor refused by a window
+  assign red_admit  = aw_load && decode_red && !decode_error && !kill && red_shape_ok &&
+      ((decode_red_first & red_fits) != '0);
+  assign red_refuse = aw_load && decode_red && !decode_error && !kill && !red_admit;
+
+  always_comb begin
+    red_group     = '0;
+    red_gen       = '0;
+    red_seq_first = '0;
+    for (int g = 0; g < WnRedGroups; g++) begin
+      if (decode_red_first[g]) begin
+        red_group     = WnRedGroupBits'(g);
+        red_gen       = red_window_i[g].gen;
+        red_seq_first = red_issued_q[g];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      red_issued_q <= '0;
+    end else begin
+      for (int g = 0; g < WnRedGroups; g++) begin
+        if (!open || !red_window_i[g].active) begin
+          red_issued_q[g] <= red_seq_i[g];
+        end else if (red_admit && decode_red_first[g]) begin
+          red_issued_q[g] <= red_issued_q[g] + WnRedSeqBits'(red_count);
+        end
+      end
+    end
+  end
+
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q     <= 1'b0;
       local_q      <= 1'b0;
       mcast_q      <= 1'b0;
+      red_q        <= 1'b0;
       left_q       <= '0;
       beat_count_q <= '0;
       fill_buf_q   <= 1'b0;
     end else begin
       if (aw_load) begin
         active_q     <= 1'b1;
-        local_q      <= decode_error || decode_empty || kill;
-        mcast_q      <= decode_mcast;
+        // A reduction window comes before the multicast windows, and a
+        // refused burst is answered as a write to an empty set
+        local_q      <= decode_error || (decode_empty && !decode_red) || kill || red_refuse;
+        mcast_q      <= decode_mcast && !decode_red;
+        red_q        <= decode_red;
         left_q       <= {1'b0, aw_next.len} + 9'd1;
         beat_count_q <= '0;
       end else if (w_fire && beat_last) begin
@@ -500,8 +645,12 @@ module wn_ni_init_wr
       status_q      <= decode_error ? WnRespDecerr : WnRespSlverr;
       set_q         <= NumTiles'(decode_set);
       id_q          <= aw_next.id;
-      x_q           <= decode_x;
-      y_q           <= decode_y;
+      // A contribution is held against writes to this tile's own address
+      x_q           <= decode_red ? tile_x_i : decode_x;
+      y_q           <= decode_red ? tile_y_i : decode_y;
+      red_group_q   <= red_group;
+      red_gen_q     <= red_gen;
+      red_seq_q     <= red_seq_first;
       addr_q        <= decode_local;
       size_q        <= aw_next.size;
       burst_q       <= wn_burst_e'(aw_next.burst);
@@ -514,6 +663,7 @@ module wn_ni_init_wr
       addr_q[11:0]  <= next_addr;
       beat_offset_q <= next_addr[7:0];
       fixed_pos_q   <= '0;
+      red_seq_q     <= red_seq_q + 1'b1;
     end else if (w_fire) begin
       beat_offset_q <= next_offset;
       fixed_pos_q   <= fixed_pos_q + step + 8'd1;
@@ -575,6 +725,7 @@ module wn_ni_init_wr
   logic                 send_held;
   logic                 send_pending;
   logic                 send_mcast;
+  logic                 send_red;
   logic                 send_dead;
   logic                 send_fire;
   logic                 hdr_fire;
@@ -592,11 +743,13 @@ module wn_ni_init_wr
   // offered with its last W beat. It is not offered earlier, because a manager
   // that held back W would then stall the crossing and every read behind it.
   // A multicast packet starts its split only once the buffer is full.
-  assign send_early   = w_fire && beat_last && (send_buf_q == fill_buf_q) && !pkt_mcast;
+  assign send_early   = w_fire && beat_last && (send_buf_q == fill_buf_q) && !pkt_mcast &&
+      !pkt_red;
   assign send_held    = full_q[send_buf_q];
   assign send_pending = (send_held && !sent_q[send_buf_q]) || send_early;
   assign send_meta    = send_held ? meta_q[send_buf_q] : meta_next;
   assign send_mcast   = send_held && send_meta.mcast;
+  assign send_red     = send_held && send_meta.red;
   assign send_dead    = send_held && dead_q[send_buf_q];
   assign send_copies  = copies_q[send_buf_q];
   assign first_copy   = (send_copies == '0);
@@ -620,6 +773,7 @@ module wn_ni_init_wr
       alloc_o.expected = copy_total;
       if (!first_copy) hdr_o.tag.slot = copy_slot_q;
     end
+    if (send_red && lane_bad[send_buf_q]) hdr_o.resp = WnRespSlverr;
     if (send_dead) begin
       alloc_o.local_resp = 1'b1;
       alloc_o.status     = send_meta.alloc.local_resp ? send_meta.alloc.status : WnRespSlverr;
@@ -758,12 +912,39 @@ module wn_ni_init_wr
     if (!rst_ni) begin
       event_o <= '0;
     end else begin
-      event_o.valid <= aw_load && (decode_error || decode_empty);
+      event_o.valid <= aw_load && (decode_error || (decode_empty && !decode_red));
       event_o.kind  <= WnErrBits'(1) << (decode_error ? WnErrDecode : WnErrMcastRead);
       event_o.addr  <= 64'(aw_next.addr);
       event_o.id    <= 16'(aw_next.id);
       event_o.write <= 1'b1;
       event_o.resp  <= decode_error ? WnRespDecerr : WnRespSlverr;
+    end
+  end
+
+  // A refused burst is reported at its decode, and a partly enabled lane
+  // once its packet is whole in its buffer, with the packet's sequence. Both
+  // kinds are kept when they meet in one cycle, with the fields of the lane.
+  logic lane_check_q;
+  logic lane_buf_q;
+  logic lane_event;
+
+  assign lane_event = lane_check_q && lane_bad[lane_buf_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_check_q <= 1'b0;
+      lane_buf_q   <= 1'b0;
+      red_event_o  <= '0;
+    end else begin
+      lane_check_q      <= w_fire && beat_last && pkt_red;
+      lane_buf_q        <= fill_buf_q;
+      red_event_o.valid <= red_refuse || lane_event;
+      red_event_o.kind  <= (red_refuse ? (WnRedErrBits'(1) << WnRedErrRefused) : '0) |
+          (lane_event ? (WnRedErrBits'(1) << WnRedErrLane) : '0);
+      red_event_o.group <= lane_event ? meta_q[lane_buf_q].group : red_group;
+      red_event_o.seq   <= lane_event ? meta_q[lane_buf_q].seq : red_seq_first;
+      red_event_o.src_x <= tile_x_i;
+      red_event_o.src_y <= tile_y_i;
     end
   end
 
@@ -858,8 +1039,17 @@ module wn_ni_init_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (!aw_load || harvest_i.valid || decode_error) &&
                    (!pkt_valid_o || harvest_i.valid) &&
-                   (!pkt_valid_o || send_mcast || (harvest_i.x.enabled[hdr_o.dst_x] &&
-                                                   harvest_i.y.enabled[hdr_o.dst_y])));
+                   (!pkt_valid_o || send_mcast || send_red ||
+                    (harvest_i.x.enabled[hdr_o.dst_x] && harvest_i.y.enabled[hdr_o.dst_y])));
+
+  // A contribution is admitted only with room for all its packets, and its
+  // header leaves from a full buffer
+  a_red :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!red_admit || red_count != '0) &&
+                   (!(pkt_valid_o && send_red) || (full_q[send_buf_q] &&
+                    hdr_o.ptype == WnPktRedContrib && hdr_o.route == '0 && hdr_o.mc == '0)) &&
+                   (!(pkt_valid_o && send_red) || (!send_mcast && !send_early)));
 
   // The translated set keeps every tile and holds enabled tiles only
   int unsigned logical_count;

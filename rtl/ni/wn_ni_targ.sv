@@ -58,6 +58,7 @@ module wn_ni_targ
     logic [2:0]                size;
     wn_burst_e                 burst;
     logic [8:0]                bytes;
+    wn_resp_e                  resp;
   } context_t;
 
   typedef struct packed {
@@ -225,7 +226,8 @@ module wn_ni_targ
           beats: req_hdr.beats,
           size: req_hdr.size,
           burst: req_hdr.burst,
-          bytes: req_hdr.bytes
+          bytes: req_hdr.bytes,
+          resp: req_hdr.resp
       };
     end
   end
@@ -375,7 +377,10 @@ module wn_ni_targ
   logic                     prefer_write_q;
   logic                     pick_write;
   logic                     pick_read;
+  // The request status joins a write ack as it is picked
+  /* verilator lint_off UNUSEDSIGNAL */
   context_t                 rsp_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
   wn_route_t                rsp_route;
   wn_hdr_t                  rsp_hdr;
   logic                     hdr_fire;
@@ -386,12 +391,18 @@ module wn_ni_targ
   localparam int unsigned RunBits = $clog2(WnQosHighRun + 1);
 
   logic               wr_done_high;
+  wn_resp_e           wr_done_resp;
   logic               rd_done_high;
   logic               classes_differ;
   logic               low_due;
   logic [RunBits-1:0] high_run_q;
 
   assign wr_done_high = ctx_q[wr_done.id].qos_high;
+
+  // A write ack carries the worse of its request's status and its B, so a
+  // request that arrives with SLVERR completes with SLVERR
+  assign wr_done_resp = resp_worse(ctx_q[wr_done.id].resp, wr_done.resp) ?
+      ctx_q[wr_done.id].resp : wr_done.resp;
   assign rd_done_high = ctx_q[IdBits'(rd_done_id)].qos_high;
   assign classes_differ = wr_done_valid && rd_done_valid && !emit_busy &&
       (wr_done_high != rd_done_high);
@@ -430,7 +441,7 @@ module wn_ni_targ
           if (pick_write) begin
             state_q        <= EmitHdr;
             rsp_id_q       <= wr_done.id;
-            rsp_resp_q     <= wr_done.resp;
+            rsp_resp_q     <= wr_done_resp;
             rsp_data_q     <= 1'b0;
             prefer_write_q <= 1'b0;
           end else if (pick_read) begin

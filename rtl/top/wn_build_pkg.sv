@@ -38,7 +38,7 @@
 `define WN_TILE_SYNC 0
 `endif
 `ifndef WN_RED_SLOTS
-`define WN_RED_SLOTS 8
+`define WN_RED_SLOTS ((`WN_VC_MCAST == 0) ? 0 : 8)
 `endif
 
 package wn_build_pkg;

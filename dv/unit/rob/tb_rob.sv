@@ -25,6 +25,15 @@ module tb_rob;
   localparam logic [63:0] McastBase = 64'hC0_0000_0000;
   localparam logic [63:0] McastMask = 64'hFF_0000_0000;
   localparam int McastWindows = 3;
+  // Reduction windows: group 0 takes the lower half of the A0 prefix and
+  // group 1, tried after it, the whole prefix. Group 2 (A1) is enabled but
+  // never active, and group 3 is disabled over multicast window 0. A
+  // multicast entry below the others covers the A0 prefix too, and loses
+  // to the reduction windows.
+  localparam logic [63:0] RedBase = 64'hA0_0000_0000;
+  localparam logic [63:0] RedBase2 = 64'hA1_0000_0000;
+  localparam logic [63:0] RedHalf = 64'h00_8000_0000;
+  localparam int RedV = wn_pkg::red_window(Cfg);
   localparam int NumTiles = Cfg.num_x * Cfg.num_y;
   localparam logic [3:0] OwnX = 4'(Cfg.num_x / 2);
   localparam logic [3:0] OwnY = 4'(Cfg.num_y - 1);
@@ -132,7 +141,8 @@ module tb_rob;
     KindNet,
     KindDecode,
     KindOutside,
-    KindMcast
+    KindMcast,
+    KindRed
   } kind_e;
 
   // Window 0 holds a random set, window 1 every tile and window 2 none
@@ -144,6 +154,7 @@ module tb_rob;
     int          id;
     kind_e       kind;
     int          window;
+    int          group;
     int          tile;
     logic [63:0] addr;
     longint      local_addr;
@@ -170,6 +181,17 @@ module tb_rob;
     bit       relaxed;
   } b_exp_t;
 
+  // A contribution burst is admitted or refused at its decode, which the
+  // testbench follows with its own count of the group's window
+  typedef struct {
+    burst_t item;
+    int     packets;
+    bit     bad[$];
+  } red_burst_t;
+
+  red_burst_t red_bursts[int];
+  int         red_reads = 0;
+
   typedef struct {
     logic [DataBits-1:0] data;
     logic [StrbBits-1:0] strb;
@@ -187,6 +209,9 @@ module tb_rob;
     bit                    mcast;
     logic [WnMaxTiles-1:0] left;
     int                    total;
+    bit                    red;
+    int                    group;
+    bit                    bad;
   } pkt_exp_t;
 
   pkt_exp_t pkt_expect            [     2]  [$];
@@ -225,6 +250,7 @@ module tb_rob;
     item.seq    = next_seq++;
     item.write  = write;
     item.window = 0;
+    item.group  = 0;
     item.id     = urange(0, NumIds - 1);
     item.size   = urange(0, MaxSize);
     step        = 1 << item.size;
@@ -292,7 +318,64 @@ module tb_rob;
     end else if (choice < 9 && Cfg.num_x < 16) begin
       item.kind               = KindDecode;
       item.addr[LocalBits+:4] = 4'(urange(Cfg.num_x, 15));
+    end else if (choice >= 10 && choice < 20) begin
+      make_red(item);
     end
+  endfunction
+
+  // A contribution of a few blocks, mostly at full width, sometimes larger
+  // than the window, narrow, or FIXED
+  function automatic void make_red(ref burst_t item);
+    int step;
+    int total;
+    int start;
+    int choice;
+    item.kind  = KindRed;
+    choice     = urange(0, 99);
+    item.group = (choice < 45) ? 0 : (choice < 88) ? 1 : 2;
+    item.size  = chance(75) ? MaxSize : urange(0, MaxSize);
+    step       = 1 << item.size;
+    choice     = urange(0, 99);
+    item.burst = (choice < 60) ? WnBurstIncr : (choice < 92) ? WnBurstWrap : WnBurstFixed;
+    if (item.burst == WnBurstWrap) begin
+      item.len = (1 << urange(1, 4)) - 1;
+    end else if (chance(85)) begin
+      item.len = urange(0, ((RedV == 0 ? 1 : RedV) * 256) / step - 1);
+      if (item.len > 255) item.len = 255;
+    end else begin
+      item.len = urange(0, 255);
+    end
+    total = step * (item.len + 1);
+    if (item.burst == WnBurstIncr && total > PageBytes) begin
+      item.len = PageBytes / step - 1;
+      total    = PageBytes;
+    end
+    if (item.burst == WnBurstIncr) begin
+      start = urange(0, (PageBytes - total) / step) * step;
+      if (chance(15)) start += urange(0, step - 1);
+    end else begin
+      start = urange(0, PageBytes / step - 1) * step;
+    end
+    item.local_addr = (item.local_addr & ~longint'(PageBytes - 1)) + start;
+    item.tile       = tile_index(OwnX, OwnY);
+    item.addr       = 64'(item.local_addr) | (64'(urange(0, 15)) << LocalBits) |
+        (64'(urange(0, 7)) << (LocalBits + 4));
+    if (item.group == 0) item.addr = item.addr | RedBase;
+    else if (item.group == 1) item.addr = item.addr | RedBase | RedHalf;
+    else item.addr = item.addr | RedBase2;
+  endfunction
+
+  // Strobes of a contribution lane are mostly all set or all clear, and a
+  // few lanes are left partly set. The choice is made per lane, so narrow
+  // beats of one lane agree.
+  function automatic int lane_mode(input int seq, input longint lane);
+    logic [31:0] mix;
+    mix = (32'(seq) * 32'h9E37_79B1) ^ (32'(lane) * 32'h85EB_CA6B) ^ seed;
+    mix = mix ^ (mix >> 13);
+    mix = mix * 32'hC2B2_AE35;
+    mix = mix ^ (mix >> 16);
+    if ((32'(seq) * 32'h2545_F491 ^ seed) % 100 >= 25) return (mix % 100 < 85) ? 0 : 1;
+    return (mix % 100 < 85) ? 0 : (mix % 100 < 97) ? 1 : 2;
   endfunction
 
   // Packets of one burst, cut as the specification gives: INCR and large WRAP
@@ -301,6 +384,7 @@ module tb_rob;
   // A write to a window with tiles goes to the network like a unicast write
   function automatic bit is_network(input burst_t item);
     if (item.kind == KindNet) return 1'b1;
+    if (item.kind == KindRed) return item.write;
     return item.kind == KindMcast && item.write && window_set[item.window] != '0;
   endfunction
 
@@ -329,9 +413,13 @@ module tb_rob;
     pkt.mcast = (item.kind == KindMcast);
     pkt.left  = pkt.mcast ? window_set[item.window] : '0;
     pkt.total = $countones(pkt.left);
-    for (int k = 0; k <= item.len; k++) begin
+    pkt.red   = (item.kind == KindRed);
+    pkt.group = item.group;
+    pkt.bad   = 1'b0;
+    for (int k = 0, index = 0; k <= item.len; k++) begin
       if (starts_packet(item, k)) begin
         if (k != 0) pkt_expect[item.write].push_back(pkt);
+        if (pkt.red) pkt.bad = red_bursts[item.seq].bad[index++];
         pkt.addr = beat_addr(item.local_addr, item.size, item.len, item.burst, k);
         pkt.beats = 0;
         pkt.burst = (item.burst == WnBurstWrap && step * (item.len + 1) > 256) ?
@@ -353,10 +441,15 @@ module tb_rob;
     longint   addr;
     longint   top;
 
-    local_status = (item.kind == KindMcast) ? WnRespSlverr : WnRespDecerr;
+    local_status = (item.kind == KindMcast || item.kind == KindRed) ? WnRespSlverr : WnRespDecerr;
     status       = WnRespOkay;
     if (item.kind == KindDecode || item.kind == KindOutside) expect_decode++;
-    if (item.kind == KindMcast && !is_network(item)) expect_mcast_read++;
+    if ((item.kind == KindMcast || item.kind == KindRed) && !is_network(item)) expect_mcast_read++;
+    if (item.kind == KindRed && !item.write) red_reads++;
+    if (item.kind == KindRed && item.write) begin
+      expect_red(item);
+      return;
+    end
     if (is_network(item)) expect_packets(item);
 
     for (int k = 0; k <= item.len; k++) begin
@@ -418,6 +511,71 @@ module tb_rob;
     if (item.write) b_expect[item.id].push_back('{resp: status, seq: item.seq, relaxed: 1'b0});
   endfunction
 
+  // A contribution burst as if admitted: its packets, and each packet that
+  // has a partly set lane is SLVERR and writes nothing. The others are the
+  // result of a group of one member, written at the contribution's own
+  // local address in this tile. A refusal at the decode takes it back.
+  function automatic void expect_red(input burst_t item);
+    red_burst_t                red;
+    w_beat_t                   beat;
+    longint                    addr;
+    longint                    top;
+    int                        index;
+    int                        lanes     [int] [longint];
+    logic       [7:0]          bytes     [int] [longint];
+    wn_resp_e                  status;
+    int                        own;
+
+    own       = tile_index(OwnX, OwnY);
+    red.item  = item;
+    index     = -1;
+    for (int k = 0; k <= item.len; k++) begin
+      if (starts_packet(item, k)) index++;
+      addr      = beat_addr(item.local_addr, item.size, item.len, item.burst, k);
+      top       = addr | ((longint'(1) << item.size) - 1);
+      beat.data = '0;
+      beat.strb = '0;
+      beat.last = (k == item.len);
+      for (longint b = addr; b <= top; b++) begin
+        int lane;
+        int mode;
+        lane                 = int'(b % WordBytes);
+        beat.data[lane*8+:8] = 8'(rnd());
+        mode                 = lane_mode(item.seq, b >> 2);
+        beat.strb[lane]      = (mode == 0) || (mode == 2 && chance(50));
+        if (!lanes.exists(index) || !lanes[index].exists(b >> 2)) lanes[index][b>>2] = 0;
+        if (beat.strb[lane]) begin
+          lanes[index][b>>2]++;
+          bytes[index][b] = beat.data[lane*8+:8];
+        end
+      end
+      w_queue.push_back(beat);
+    end
+    red.packets = index + 1;
+    status      = WnRespOkay;
+    for (int n = 0; n < red.packets; n++) begin
+      bit     bad;
+      int     counts[longint];
+      bad    = 1'b0;
+      counts = lanes[n];
+      foreach (counts[lane]) if (counts[lane] != 0 && counts[lane] != 4) bad = 1'b1;
+      red.bad.push_back(bad);
+      if (bad) status = WnRespSlverr;
+      if (!bad && bytes.exists(n)) begin
+        logic [7:0] values[longint];
+        values = bytes[n];
+        foreach (values[b]) begin
+          model_mem[mem_key(own, b)]   = values[b];
+          last_writer[mem_key(own, b)] = item.seq;
+          written[item.seq].push_back(mem_key(own, b));
+        end
+      end
+    end
+    red_bursts[item.seq] = red;
+    expect_packets(item);
+    b_expect[item.id].push_back('{resp: status, seq: item.seq, relaxed: 1'b0});
+  endfunction
+
   // --------------------------------------------------------------------------
   // Device under test
   // --------------------------------------------------------------------------
@@ -430,6 +588,10 @@ module tb_rob;
   ini_resp_t                       axi_resp;
   wn_mc_entry_t  [WnMcEntries-1:0] mc_table;
   wn_err_event_t [            1:0] err_event;
+  wn_red_window_t [WnRedGroups-1:0] red_window;
+  logic [WnRedGroups-1:0][WnRedSeqBits-1:0] red_seq = '0;
+  logic [WnRedGroups-1:0][WnRedSeqBits-1:0] red_done = '0;
+  wn_red_event_t                   red_event;
 
   logic                            req_hdr_valid;
   logic                            req_hdr_ready;
@@ -463,6 +625,21 @@ module tb_rob;
       mc_table[3+w].mask   = McastMask;
       mc_table[3+w].map    = window_set[w];
     end
+    mc_table[2].enable = 1'b1;
+    mc_table[2].base   = RedBase;
+    mc_table[2].mask   = McastMask;
+    mc_table[2].map    = window_set[1];
+  end
+
+  always_comb begin
+    red_window         = '0;
+    red_window[0]      = '{enable: 1'b1, active: 1'b1, gen: 2'd1, base: RedBase,
+                           mask: McastMask | RedHalf};
+    red_window[1]      = '{enable: 1'b1, active: 1'b1, gen: 2'd2, base: RedBase, mask: McastMask};
+    red_window[2]      = '{enable: 1'b1, active: 1'b0, gen: 2'd3, base: RedBase2,
+                           mask: McastMask};
+    red_window[3]      = '{enable: 1'b0, active: 1'b1, gen: 2'd0, base: McastBase,
+                           mask: McastMask};
   end
 
   wn_ni_init #(
@@ -483,6 +660,10 @@ module tb_rob;
       .mc_table_i      (mc_table),
       .qos_thresh_i    (4'd8),
       .err_event_o     (err_event),
+      .red_window_i    (red_window),
+      .red_seq_i       (red_seq),
+      .red_done_i      (red_done),
+      .red_event_o     (red_event),
       .req_hdr_valid_o (req_hdr_valid),
       .req_hdr_ready_i (req_hdr_ready),
       .req_hdr_o       (req_hdr),
@@ -513,6 +694,8 @@ module tb_rob;
 
   int ar_seq = -1;
   int aw_seq = -1;
+  // Sequence of the AW on the port, changed with the port's signals
+  int aw_shown = -1;
 
   initial begin
     axi_req = '0;
@@ -559,6 +742,7 @@ module tb_rob;
         burst_t item;
         item   = aw_queue.pop_front();
         aw_seq = item.seq;
+        aw_shown <= item.seq;
         axi_req.aw_valid <= 1'b1;
         axi_req.aw.id    <= 6'(item.id);
         axi_req.aw.addr  <= 40'(item.addr);
@@ -586,6 +770,212 @@ module tb_rob;
 
       axi_req.r_ready <= chance(ready_percent);
       axi_req.b_ready <= chance(ready_percent);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reduction windows
+  // --------------------------------------------------------------------------
+
+  // Network half: stamped and result counts of groups 0 and 1. Results
+  // arrive with the acks, in any order, and the count advances in sequence
+  // order. Group 2 is never active and its counts wander.
+  int         stamp       [WnRedGroups];
+  int         done_count  [WnRedGroups];
+  bit         arrived     [WnRedGroups] [int];
+  int         phantom_due = -1;
+  int         phantom     [WnRedGroups] [$];
+
+  initial begin
+    for (int g = 0; g < WnRedGroups; g++) begin
+      stamp[g]      = 0;
+      done_count[g] = 0;
+    end
+  end
+
+  function automatic void red_arrive(input int group, input int seq);
+    arrived[group][seq] = 1'b1;
+    while (arrived[group].exists(done_count[group])) begin
+      arrived[group].delete(done_count[group]);
+      done_count[group] = (done_count[group] + 1) % 256;
+    end
+  endfunction
+
+  // The counts start again from a value of the testbench's choosing, with up
+  // to two older contributions whose results arrive later, as after a tile
+  // reset alone. The port must take the counts while it is closed.
+  function automatic void red_seed(input int group, input int count, input int owed);
+    stamp[group]      = count;
+    done_count[group] = (count - owed + 256) % 256;
+    arrived[group].delete();
+    phantom[group].delete();
+    for (int k = 0; k < owed; k++) phantom[group].push_back((done_count[group] + k) % 256);
+  endfunction
+
+  always @(posedge clk) begin
+    if (phantom_due >= 0 && tick >= phantom_due) begin
+      for (int g = 0; g < WnRedGroups; g++) begin
+        while (phantom[g].size() != 0) red_arrive(g, phantom[g].pop_front());
+      end
+      phantom_due = -1;
+    end
+    for (int g = 0; g < 2; g++) begin
+      red_seq[g]  <= WnRedSeqBits'(stamp[g]);
+      red_done[g] <= WnRedSeqBits'(done_count[g]);
+    end
+    red_seq[2]  <= WnRedSeqBits'($urandom);
+    red_done[2] <= WnRedSeqBits'($urandom);
+    red_seq[3]  <= '0;
+    red_done[3] <= '0;
+  end
+
+  // The port's view of each window: the admitted count, which follows the
+  // stamped count while the port is closed or the group inactive. Each AW is
+  // decoded in port order, and a burst to a window is admitted or refused
+  // there from the packets the testbench cut it into.
+  int         model_issued  [WnRedGroups];
+  int         decode_wait   [$];
+  bit         decode_stale  [int];
+  int         red_admitted = 0;
+  int         red_refused = 0;
+  int         red_refused_room = 0;
+  int         red_refused_idle = 0;
+  int         red_refused_fixed = 0;
+  int         red_packets = 0;
+  int         red_lane_packets = 0;
+  int         red_narrow = 0;
+
+  typedef struct {
+    int group;
+    int seq;
+    int burst;
+    bit optional;
+  } red_exp_t;
+
+  red_exp_t refuse_expect[$];
+  red_exp_t lane_expect  [$];
+
+  function automatic void red_refuse(input int seq);
+    red_burst_t red;
+    red = red_bursts[seq];
+    for (int dir = 0; dir < 2; dir++) begin
+      pkt_exp_t kept[$];
+      for (int i = 0; i < pkt_expect[dir].size(); i++) begin
+        if (pkt_expect[dir][i].seq != seq) kept.push_back(pkt_expect[dir][i]);
+      end
+      pkt_expect[dir] = kept;
+    end
+    for (int i = 0; i < b_expect[red.item.id].size(); i++) begin
+      if (b_expect[red.item.id][i].seq == seq) b_expect[red.item.id][i].resp = WnRespSlverr;
+    end
+    if (written.exists(seq)) begin
+      for (int k = 0; k < written[seq].size(); k++) begin
+        if (last_writer[written[seq][k]] == seq) unknown[written[seq][k]] = 1'b1;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int g = 0; g < WnRedGroups; g++) model_issued[g] = 0;
+      decode_wait.delete();
+      decode_stale.delete();
+    end else begin
+      int admit_group;
+      int admit_count;
+      admit_group = -1;
+      admit_count = 0;
+      if (axi_req.aw_valid && axi_resp.aw_ready) decode_wait.push_back(aw_shown);
+      if (!net_up) foreach (decode_wait[i]) decode_stale[decode_wait[i]] = 1'b1;
+      if (dut.u_wr.aw_load) begin
+        int seq;
+        check(decode_wait.size() != 0, "AW decoded that was never accepted");
+        seq = decode_wait.pop_front();
+        if (red_bursts.exists(seq) && !decode_stale.exists(seq)) begin
+          red_burst_t red;
+          int         group;
+          int         room;
+          bit         admit;
+          red   = red_bursts[seq];
+          group = red.item.group;
+          room  = (RedV - (model_issued[group] - int'(red_done[group])) + 512) % 256;
+          admit = red_window[group].active && red.item.burst != WnBurstFixed &&
+              red.packets <= room;
+          if (red.item.size < 2) red_narrow++;
+          if (admit) begin
+            red_admitted++;
+            red_packets += red.packets;
+            for (int n = 0; n < red.packets; n++) begin
+              if (red.bad[n]) begin
+                red_lane_packets++;
+                lane_expect.push_back('{group: group, seq: (model_issued[group] + n) % 256,
+                                        burst: seq, optional: 1'b0});
+              end
+            end
+            admit_group = group;
+            admit_count = red.packets;
+          end else begin
+            red_refused++;
+            if (!red_window[group].active) red_refused_idle++;
+            else if (red.item.burst == WnBurstFixed) red_refused_fixed++;
+            else red_refused_room++;
+            refuse_expect.push_back('{group: group, seq: model_issued[group], burst: seq,
+                                      optional: 1'b0});
+            red_refuse(seq);
+          end
+        end
+        decode_stale.delete(seq);
+      end
+      for (int g = 0; g < WnRedGroups; g++) begin
+        if (!(net_ready && net_up) || !red_window[g].active) model_issued[g] = int'(red_seq[g]);
+        else if (g == admit_group) model_issued[g] = (model_issued[g] + admit_count) % 256;
+      end
+    end
+  end
+
+  // Each event is one pulse, refusals in decode order and partly set lanes
+  // in packet order, with this tile as the source
+  int red_events = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && red_event.valid) begin
+      bit lane;
+      bit refused;
+      red_events++;
+      lane    = red_event.kind[WnRedErrLane];
+      refused = red_event.kind[WnRedErrRefused];
+      check(red_event.src_x == OwnX && red_event.src_y == OwnY && (lane || refused) &&
+            (red_event.kind & ~((WnRedErrBits'(1) << WnRedErrLane) |
+                                (WnRedErrBits'(1) << WnRedErrRefused))) == '0,
+            $sformatf("reduction event kind %b source %0d,%0d", red_event.kind, red_event.src_x,
+                      red_event.src_y));
+      if (refused) begin
+        if (refuse_expect.size() == 0) begin
+          check(1'b0, "refusal event with no refused burst");
+        end else begin
+          red_exp_t want;
+          want = refuse_expect.pop_front();
+          if (!lane) begin
+            check(int'(red_event.group) == want.group && int'(red_event.seq) == want.seq,
+                  $sformatf("refusal event group %0d seq %0d, expected group %0d seq %0d",
+                            red_event.group, red_event.seq, want.group, want.seq));
+          end
+        end
+      end
+      if (lane) begin
+        bit found;
+        found = 1'b0;
+        while (lane_expect.size() != 0 && !found) begin
+          red_exp_t want;
+          want = lane_expect.pop_front();
+          if (int'(red_event.group) == want.group && int'(red_event.seq) == want.seq) found = 1'b1;
+          else check(want.optional, $sformatf(
+                     "lane event group %0d seq %0d, expected group %0d seq %0d",
+                     red_event.group, red_event.seq, want.group, want.seq));
+        end
+        check(found, $sformatf("lane event group %0d seq %0d that no packet asked for",
+                               red_event.group, red_event.seq));
+      end
     end
   end
 
@@ -685,6 +1075,9 @@ module tb_rob;
     bit                                first;
     int                                total;
     logic [WnMaxTiles-1:0]             tiles;
+    bit                                red;
+    int                                red_group;
+    int                                red_stamp;
   } packet_t;
 
   packet_t write_hdrs            [$];
@@ -709,7 +1102,11 @@ module tb_rob;
   int      in_flight_mc          [string];
   int      mc_open               [int];
 
-  function automatic string hazard_key(input wn_hdr_t hdr, input int id);
+  // A contribution is held as a write to this tile
+  function automatic string hazard_key(input wn_hdr_t hdr, input int id, input bit red = 1'b0);
+    if (red) begin
+      return $sformatf("%0d/%0d/%0d/%0d/%0h", hdr.tag.is_write, id, OwnX, OwnY, hdr.addr >> 8);
+    end
     return
         $sformatf("%0d/%0d/%0d/%0d/%0h", hdr.tag.is_write, id, hdr.dst_x, hdr.dst_y, hdr.addr >> 8);
   endfunction
@@ -854,6 +1251,18 @@ module tb_rob;
     if (!want.mcast || pkt_expect[hdr.tag.is_write][0].left == '0) begin
       void'(pkt_expect[hdr.tag.is_write].pop_front());
     end
+    // A contribution names its group and generation in place of a tile, has
+    // no route, and carries SLVERR when a lane is partly set
+    check((hdr.ptype == WnPktRedContrib) == want.red, "contribution packet type");
+    if (want.red) begin
+      check(int'(hdr.dst_x) == want.group && hdr.dst_y == WnCoordBits'(red_window[want.group].gen) &&
+            hdr.route == '0 && hdr.mc == '0 && pkt.mc_map == '0 && hdr.resp_count == 1 &&
+            hdr.resp == (want.bad ? WnRespSlverr : WnRespOkay), $sformatf(
+            "contribution dst %0d,%0d route %h mc %h resp_count %0d resp %0d, expected group %0d bad %0d",
+            hdr.dst_x, hdr.dst_y, hdr.route, hdr.mc, hdr.resp_count, hdr.resp, want.group, want.bad));
+      hdr.dst_x = OwnX;
+      hdr.dst_y = OwnY;
+    end
     ok = (longint'(hdr.addr) == want.addr) && (tile_index(int'(hdr.dst_x), int'(hdr.dst_y)) ==
                                                want.tile) && (int'(hdr.beats) + 1 == want.beats) &&
         (int'(hdr.size) == want.size) && (int'(hdr.burst) == want.burst) && (hdr.last == want.last);
@@ -878,8 +1287,8 @@ module tb_rob;
   // Fields that a request does not use
   function automatic void check_unused(input wn_hdr_t hdr);
     bit ok;
-    ok = hdr.ptype inside {WnPktReadReq, WnPktWriteReq, WnPktMcastWrite};
-    ok &= hdr.resp == WnRespOkay && hdr.reserved == '0;
+    ok = hdr.ptype inside {WnPktReadReq, WnPktWriteReq, WnPktMcastWrite, WnPktRedContrib};
+    ok &= (hdr.resp == WnRespOkay || hdr.ptype == WnPktRedContrib) && hdr.reserved == '0;
     if (hdr.ptype != WnPktMcastWrite) ok &= hdr.resp_count == 1 && hdr.mc == '0;
     check(ok, $sformatf(
           "request ptype %0d resp %0d resp_count %0d mc %h reserved %h",
@@ -894,7 +1303,7 @@ module tb_rob;
   function automatic void accept_packet(input packet_t item);
     string key;
     string block;
-    key   = hazard_key(item.hdr, item.id);
+    key   = hazard_key(item.hdr, item.id, item.red);
     block = block_key(item.hdr, item.id);
     if (item.mcast) begin
       if (item.first) begin
@@ -906,7 +1315,7 @@ module tb_rob;
       end
     end else begin
       check(key_count(in_flight, key) == 0 && key_count(in_flight_mc, block) == 0, $sformatf(
-            "packet %s issued while an older one is outstanding", key));
+            "packet %s ptype %0d issued while an older one is outstanding", key, item.hdr.ptype));
       count_key(in_flight, key, 1);
       count_key(in_flight_block, block, 1);
     end
@@ -926,7 +1335,7 @@ module tb_rob;
         count_key(in_flight_mc, block, -1);
       end
     end else begin
-      count_key(in_flight, hazard_key(item.hdr, item.id), -1);
+      count_key(in_flight, hazard_key(item.hdr, item.id, item.red), -1);
       count_key(in_flight_block, block, -1);
     end
   endfunction
@@ -943,6 +1352,12 @@ module tb_rob;
 
     tile   = tile_index(int'(item.hdr.dst_x), int'(item.hdr.dst_y));
     status = poison(tile, longint'(item.hdr.addr));
+    // The result of a group of one member is the contribution itself, and
+    // its write completes with the status the contribution carried
+    if (item.red) begin
+      tile   = tile_index(OwnX, OwnY);
+      status = item.hdr.resp;
+    end
     payload_layout(item.hdr, map, flits, span_bytes);
     check(
         item.hdr.src_x == OwnX && item.hdr.src_y == OwnY &&
@@ -964,7 +1379,7 @@ module tb_rob;
     end
 
     if (item.hdr.tag.is_write) begin
-      check(item.hdr.ptype == WnPktWriteReq, "write packet type");
+      check(item.hdr.ptype == (item.red ? WnPktRedContrib : WnPktWriteReq), "write packet type");
       check(int'(item.hdr.len) == flits + 1, $sformatf(
             "write len %0d, expected %0d flits", item.hdr.len, flits + 1));
       check(item.words == words_of(flits), $sformatf(
@@ -1087,6 +1502,7 @@ module tb_rob;
       end
       pkt_expect[dir] = kept;
     end
+    foreach (lane_expect[i]) if (cut.exists(lane_expect[i].burst)) lane_expect[i].optional = 1'b1;
     foreach (cut[seq]) begin
       foreach (written[seq][k]) begin
         if (last_writer[written[seq][k]] == seq) unknown[written[seq][k]] = 1'b1;
@@ -1105,7 +1521,11 @@ module tb_rob;
     // A network reset loses every packet in the network
     if (rst_n && !net_up) begin
       check(!req_hdr_valid && !req_data_valid, "request offered while the network is in reset");
-      if (net_was_up) cut_outstanding();
+      if (net_was_up) begin
+        cut_outstanding();
+        for (int g = 0; g < 2; g++) red_seed(g, urange(0, 255), urange(0, 2));
+        phantom_due = tick + 200;
+      end
       pool.delete();
       responses.delete();
       data_queue.delete();
@@ -1132,6 +1552,12 @@ module tb_rob;
         item.hdr   = req_hdr.hdr;
         item.words = 0;
         item.id    = slot_id(req_hdr.hdr);
+        item.red   = (req_hdr.hdr.ptype == WnPktRedContrib);
+        if (item.red) begin
+          item.red_group         = int'(req_hdr.hdr.dst_x);
+          item.red_stamp         = stamp[item.red_group];
+          stamp[item.red_group] = (stamp[item.red_group] + 1) % 256;
+        end
         compare_packet(req_hdr, item);
         check_unused(req_hdr.hdr);
         if (item.mcast) begin
@@ -1180,6 +1606,7 @@ module tb_rob;
       // The next header may be offered while earlier words are still going.
       if (rsp_hdr_valid && rsp_hdr_ready) begin
         release_packet(sending);
+        if (sending.red) red_arrive(sending.red_group, sending.red_stamp);
         if (sending.hdr.resp != WnRespOkay) sent_errors++;
         rsp_hdr_valid <= 1'b0;
         if (sending.words != 0) data_queue.push_back(sending);
@@ -1348,6 +1775,10 @@ module tb_rob;
     decode_events     = 0;
     mcast_events      = 0;
     resp_events       = 0;
+    refuse_expect.delete();
+    lane_expect.delete();
+    for (int g = 0; g < WnRedGroups; g++) red_seed(g, 0, 0);
+    phantom_due = -1;
     repeat (3) @(posedge clk);
   endtask
 
@@ -1373,6 +1804,12 @@ module tb_rob;
       serve_percent = 100;
       delay_max     = 30;
     end
+
+    // The window counts are taken while the port is closed, group 0 close to
+    // the wrap of its count with two results still owed
+    red_seed(0, 253, 2);
+    red_seed(1, 90, 1);
+    phantom_due = 300;
 
     // The port stays closed until the network is out of reset
     repeat (3) @(posedge clk);
@@ -1403,6 +1840,7 @@ module tb_rob;
       axi_req.ar.burst = 2'(item.burst);
       item             = aw_queue.pop_front();
       aw_seq           = item.seq;
+      aw_shown         = item.seq;
       axi_req.aw_valid = 1'b1;
       axi_req.aw.id    = 6'(item.id);
       axi_req.aw.addr  = 40'(item.addr);
@@ -1465,6 +1903,16 @@ module tb_rob;
           "%0d decode events for %0d bursts", decode_events, expect_decode));
     check(mcast_events <= expect_mcast_read && (expect_mcast_read == 0 || mcast_events != 0),
           $sformatf("%0d multicast read events for %0d bursts", mcast_events, expect_mcast_read));
+    check(refuse_expect.size() == 0, $sformatf("%0d refusal events missing", refuse_expect.size()));
+    foreach (lane_expect[i]) begin
+      check(lane_expect[i].optional, $sformatf("lane event of group %0d seq %0d missing",
+                                               lane_expect[i].group, lane_expect[i].seq));
+    end
+    if (!perf) begin
+      check(red_admitted != 0 && red_refused_room != 0 && red_refused_idle != 0 &&
+            red_refused_fixed != 0 && red_lane_packets != 0 && red_narrow != 0 && red_reads != 0,
+            "every contribution case met");
+    end
 
     if (perf) begin
       real r_rate;
@@ -1491,6 +1939,12 @@ module tb_rob;
     $display("tb_rob: %0d network resets cut %0d bursts, %0d B and %0d R beats with SLVERR",
              net_resets_seen, cut_count, cut_bursts, cut_beats);
     $display("tb_rob: %0d multicast packets sent as %0d copies", mc_packets, mc_copies);
+    $display("tb_rob: %0d contribution bursts admitted as %0d packets, %0d with a partly set lane",
+             red_admitted, red_packets, red_lane_packets);
+    $display("tb_rob: %0d refused: %0d without room, %0d inactive, %0d FIXED; %0d narrow, %0d events",
+             red_refused, red_refused_room, red_refused_idle, red_refused_fixed, red_narrow,
+             red_events);
+    $display("tb_rob: %0d reads of a reduction window", red_reads);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rob failed");
     $finish;

@@ -37,8 +37,8 @@ ROB_SEED_1x1     := 6
 ROB_SEED_wide    := 7
 ROB_SEED_bands   := 9
 
-.PHONY: test-rob test-rob-acks
-test-rob: $(addprefix test-rob-,$(ROB_CONFIGS)) test-rob-acks
+.PHONY: test-rob test-rob-acks test-rob-targ-ack
+test-rob: $(addprefix test-rob-,$(ROB_CONFIGS)) test-rob-acks test-rob-targ-ack
 
 # Write slots expecting several acks per packet, on the ROB alone
 test-rob-acks:
@@ -48,6 +48,27 @@ test-rob-acks:
 	  > $(ROB_BUILD)/acks.build.txt 2>&1 || { cat $(ROB_BUILD)/acks.build.txt; exit 1; }
 	$(ROB_BUILD)/acks/Vtb_rob_acks +seed=8 +verilator+rand+reset+2 +verilator+seed+8 \
 	  $(call cov_data,rob_acks)
+
+# Status of a write ack at the target port: the worse of the request's status
+# and the SRAM's B, so a request that arrives with SLVERR completes with it
+ROB_TARG_RTL := $(ROOT)/rtl/common/wn_pkg.sv \
+                $(ROOT)/rtl/top/wn_build_pkg.sv \
+                $(ROOT)/rtl/common/wn_fifo.sv \
+                $(ROOT)/rtl/common/wn_ram_1r1w.sv \
+                $(ROOT)/rtl/router/wn_route.sv \
+                $(ROOT)/rtl/ni/wn_ni_targ_pkg.sv \
+                $(ROOT)/rtl/ni/wn_ni_targ_wdata.sv \
+                $(ROOT)/rtl/ni/wn_ni_targ_rdata.sv \
+                $(ROOT)/rtl/ni/wn_ni_targ.sv
+
+test-rob-targ-ack:
+	@mkdir -p $(ROB_BUILD)/targ_ack
+	$(call unit_verilate,rob_targ_ack) --binary $(VFLAGS) --top-module tb_targ_ack \
+	  --Mdir $(ROB_BUILD)/targ_ack -o Vtb_targ_ack -f $(ROOT)/rtl/sim_models.f $(ROB_TARG_RTL) \
+	  $(ROOT)/dv/unit/rob/tb_targ_ack.sv \
+	  > $(ROB_BUILD)/targ_ack.build.txt 2>&1 || { cat $(ROB_BUILD)/targ_ack.build.txt; exit 1; }
+	$(ROB_BUILD)/targ_ack/Vtb_targ_ack +verilator+rand+reset+2 +verilator+seed+12 \
+	  $(call cov_data,rob_targ_ack)
 
 test-rob-%:
 	@mkdir -p $(ROB_BUILD)/$*
