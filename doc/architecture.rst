@@ -395,6 +395,14 @@ admission charge and the per-flit credit count are kept apart: admission
 lowers the charge state by the packet length, while ``send_i`` lowers the
 credit count that the credit invariant observes.
 
+The request router's local output with ``red_slots`` set is served by two
+ports, one for VC 0 into the ejection buffer and one for VC 1 into the
+reduction engine. ``VcBase`` gives the first VC of the link that a port
+keeps, and with ``OtherVcs`` set a port leaves its state as it is for
+requests, releases and credits that name the other port's VC. Each
+requester's match is taken from its VC before the grant, so the split adds
+no level after VC allocation.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 8 68
@@ -2039,7 +2047,10 @@ of ``tag``, ``resp_count`` and ``beats``.
 ``len`` is the length of the packet, the same for every input of a sequence.
 The data flits of a partial or result are the lines of its slot in order, with
 byte enables set for the lanes present. The request router ejects a partial at
-its destination on local VC 1 and every other packet on VC 0.
+its destination on local VC 1 and every other packet on VC 0. The input buffer keeps
+a partial bit beside each slot's header summary, taken from the input
+register as the multicast bit is, and VC allocation reads it only for the
+local output, so a waiting header keeps its registered target.
 
 10.2 Group settings and role
 ----------------------------
@@ -2072,9 +2083,12 @@ loaded from the stamped count that ``wn_cdc`` reports, which brings it back
 into step with the network half across a reset alone. A burst is admitted when
 its packet count is at most the room, and the count then advances by the
 packet count at the decode. A refused burst takes the path of a write to an
-empty multicast set. A partly enabled lane is found per beat as a strobe
-nibble that is neither zero nor all ones, and sets the packet's ``resp`` to
-SLVERR.
+empty multicast set. A partly enabled lane is found over the whole packet
+buffer, as a strobe nibble that is neither zero nor all ones once every beat
+of the packet is in, and sets the packet's ``resp`` to SLVERR. A narrow burst
+that fills a lane over several beats therefore presents it. The contribution
+header leaves one cycle after the last W beat, from the full buffer, so the
+lane check reads registers only.
 
 10.4 Reduction half of wn_cdc
 -----------------------------
