@@ -636,7 +636,8 @@ module tb_noc (
       .clk_i   (clk_noc_i), \
       .rst_ni  (rst_noc_ni && tile_on[i]), \
       .term_a_i(u_dut.g_tile[i].u_tile.u_``NET``_router.out_credits_o[0]), \
-      .term_b_i(WnCntBits'(u_dut.g_tile[i].u_tile.u_``NET``_router.out_flit_o[0].valid)), \
+      .term_b_i(WnCntBits'(u_dut.g_tile[i].u_tile.u_``NET``_router.out_flit_o[0].valid && \
+                           u_dut.g_tile[i].u_tile.u_``NET``_router.out_flit_o[0].vc == '0)), \
       .term_c_i(u_dut.g_tile[i].u_tile.u_cdc.NET``_ej_occupancy_o), \
       .term_d_i('0) \
   );
