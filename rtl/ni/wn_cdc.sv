@@ -8,7 +8,9 @@ module wn_cdc
     parameter  wn_cfg_t     Cfg      = WnCfgDefault,
     parameter  type         flit_t   = logic,
     localparam int unsigned DataBits = Cfg.axi_data_width,
-    localparam int unsigned StrbBits = Cfg.axi_data_width / 8
+    localparam int unsigned StrbBits = Cfg.axi_data_width / 8,
+    localparam int unsigned RedBeBits = Cfg.flit_width / 8,
+    localparam int unsigned RedImageBits = Cfg.flit_width + Cfg.flit_width / 8
 ) (
     input  logic                          clk_tile_i,
     input  logic                          rst_tile_ni,
@@ -65,7 +67,29 @@ module wn_cdc
     output logic        [  WnCntBits-1:0] req_inj_credits_o,
     output logic        [  WnCntBits-1:0] rsp_inj_credits_o,
     output logic        [  WnCntBits-1:0] req_ej_occupancy_o,
-    output logic        [  WnCntBits-1:0] rsp_ej_occupancy_o
+    output logic        [  WnCntBits-1:0] rsp_ej_occupancy_o,
+    // Reduction (used when Cfg.red_slots != 0, tied off otherwise)
+    input  wn_red_group_t [WnRedGroups-1:0] red_group_i,
+    output logic                          red_loc_valid_o,
+    input  logic                          red_loc_ready_i,
+    output logic                          red_loc_head_o,
+    output logic                          red_loc_tail_o,
+    output logic        [  RedBeBits-1:0] red_loc_be_o,
+    output logic        [Cfg.flit_width-1:0] red_loc_data_o,
+    input  logic                          red_out_hdr_valid_i,
+    output logic                          red_out_hdr_ready_o,
+    input  logic        [RedImageBits-1:0] red_out_hdr_i,
+    input  logic                          red_out_data_valid_i,
+    output logic                          red_out_data_ready_o,
+    input  logic        [  RedBeBits-1:0] red_out_data_be_i,
+    input  logic        [Cfg.flit_width-1:0] red_out_data_i,
+    input  logic                          red_part_credit_i,
+    input  wn_red_event_t                 red_event_i,
+    output logic [WnRedGroups-1:0][WnRedGenBits:0] red_state_o,
+    output logic [WnRedGroups-1:0][WnRedSeqBits-1:0] red_seq_o,
+    output logic [WnRedGroups-1:0][WnRedSeqBits-1:0] red_done_o,
+    output logic        [         15:0] red_drops_o,
+    output wn_red_event_t                 red_event_o
 );
 
   localparam wn_cfg_t RspCfg = rsp_cfg(Cfg);
@@ -77,6 +101,7 @@ module wn_cdc
   // Eight slots where they fit in flops, four for the widest entries
   localparam int unsigned AsyncDepth = (8 * EntryBits <= 4096) ? 8 : 4;
   localparam bit Sync = Cfg.tile_sync;
+  localparam bit HasRed = (Cfg.red_slots != 0);
 
   typedef struct packed {
     logic                    head;
@@ -330,26 +355,56 @@ module wn_cdc
       .rsp_data_o (rsp_ej_guard.data)
   );
 
+  // Contributions are steered to the reduction half per packet, at the header
+  logic req_to_red;
+  logic req_inj_ready;
+  logic red_in_ready;
+
+  if (HasRed) begin : g_red_steer
+    logic steer_red_q;
+    logic is_red;
+
+    assign is_red     = req_inj_net.head &&
+        (hdr_of(req_inj_net.data[WnHdrBits-1:0]).ptype == WnPktRedContrib);
+    assign req_to_red = req_inj_net.head ? is_red : steer_red_q;
+
+    always_ff @(posedge clk_noc_i or negedge rst_noc_ni) begin
+      if (!rst_noc_ni) steer_red_q <= 1'b0;
+      else if (req_inj_net_valid && req_inj_net_ready && req_inj_net.head) steer_red_q <= is_red;
+    end
+  end else begin : g_no_red_steer
+    assign req_to_red = 1'b0;
+  end
+
+  assign req_inj_net_ready = req_to_red ? red_in_ready : req_inj_ready;
+
   wn_cdc_inj #(
       .Cfg       (Cfg),
       .flit_t    (flit_t),
       .CutThrough(Sync && (WordBytes >= FlitBytes))
   ) u_req_inj (
-      .clk_i     (clk_noc_i),
-      .rst_ni    (rst_noc_ni),
-      .in_valid_i(req_inj_net_valid),
-      .in_ready_o(req_inj_net_ready),
-      .in_head_i (req_inj_net.head),
-      .in_last_i (req_inj_net.last),
-      .in_be_i   (req_inj_net.be),
-      .in_data_i (req_inj_net.data),
-      .flush_i   (1'b0),
-      .flit_o    (req_inj_flit_o),
-      .credit_i  (req_inj_credit_i),
-      .qos_cfg_i (qos_req_i),
-      .credits_o (req_inj_credits_o),
-      .mc_enter_o(mc_enter),
-      .mc_leave_o(mc_leave)
+      .clk_i           (clk_noc_i),
+      .rst_ni          (rst_noc_ni),
+      .in_valid_i      (req_inj_net_valid && !req_to_red),
+      .in_ready_o      (req_inj_ready),
+      .in_head_i       (req_inj_net.head),
+      .in_last_i       (req_inj_net.last),
+      .in_be_i         (req_inj_net.be),
+      .in_data_i       (req_inj_net.data),
+      .flush_i         (1'b0),
+      .flit_o          (req_inj_flit_o),
+      .credit_i        (req_inj_credit_i),
+      .qos_cfg_i       (qos_req_i),
+      .credits_o       (req_inj_credits_o),
+      .mc_enter_o      (mc_enter),
+      .mc_leave_o      (mc_leave),
+      .red_hdr_valid_i (HasRed && red_out_hdr_valid_i),
+      .red_hdr_ready_o (red_out_hdr_ready_o),
+      .red_hdr_i       (red_out_hdr_i),
+      .red_data_valid_i(HasRed && red_out_data_valid_i),
+      .red_data_ready_o(red_out_data_ready_o),
+      .red_data_be_i   (red_out_data_be_i),
+      .red_data_i      (red_out_data_i)
   );
 
   // --------------------------------------------------------------------------
@@ -459,7 +514,10 @@ module wn_cdc
   /* verilator lint_on UNUSEDSIGNAL */
 
   entry_t req_ej_net;
+  entry_t req_ej_red;
   entry_t req_ej_guard;
+  logic   req_ej_red_valid;
+  logic   req_ej_red_ready;
   logic   req_ej_net_valid;
   logic   req_ej_net_ready;
   logic   req_ej_guard_valid;
@@ -514,12 +572,12 @@ module wn_cdc
       .tile_x_i   (tile_x_i),
       .tile_y_i   (tile_y_i),
       .harvest_i  (harvest_i),
-      .req_valid_i(req_ej_net_valid),
-      .req_ready_o(req_ej_net_ready),
-      .req_head_i (req_ej_net.head),
-      .req_last_i (req_ej_net.last),
-      .req_be_i   (req_ej_net.be),
-      .req_data_i (req_ej_net.data),
+      .req_valid_i(req_ej_red_valid),
+      .req_ready_o(req_ej_red_ready),
+      .req_head_i (req_ej_red.head),
+      .req_last_i (req_ej_red.last),
+      .req_be_i   (req_ej_red.be),
+      .req_data_i (req_ej_red.data),
       .req_valid_o(req_ej_guard_valid),
       .req_ready_i(req_ej_guard_ready),
       .req_head_o (req_ej_guard.head),
@@ -541,34 +599,48 @@ module wn_cdc
       .rsp_flush_o(rsp_inj_flush)
   );
 
+  // The response network has no engine
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rsp_red_hdr_ready;
+  logic rsp_red_data_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   wn_cdc_inj #(
       .Cfg   (RspCfg),
       .flit_t(flit_t)
   ) u_rsp_inj (
-      .clk_i     (clk_noc_i),
-      .rst_ni    (rst_noc_ni),
-      .in_valid_i(rsp_inj_net_valid),
-      .in_ready_o(rsp_inj_net_ready),
-      .in_head_i (rsp_inj_net.head),
-      .in_last_i (rsp_inj_net.last),
-      .in_be_i   (rsp_inj_net.be),
-      .in_data_i (rsp_inj_net.data),
-      .flush_i   (rsp_inj_flush),
-      .flit_o    (rsp_inj_flit_o),
-      .credit_i  (rsp_inj_credit_i),
-      .qos_cfg_i (qos_rsp_i),
-      .credits_o (rsp_inj_credits_o),
-      .mc_enter_o(rsp_mc_enter),
-      .mc_leave_o(rsp_mc_leave)
+      .clk_i           (clk_noc_i),
+      .rst_ni          (rst_noc_ni),
+      .in_valid_i      (rsp_inj_net_valid),
+      .in_ready_o      (rsp_inj_net_ready),
+      .in_head_i       (rsp_inj_net.head),
+      .in_last_i       (rsp_inj_net.last),
+      .in_be_i         (rsp_inj_net.be),
+      .in_data_i       (rsp_inj_net.data),
+      .flush_i         (rsp_inj_flush),
+      .flit_o          (rsp_inj_flit_o),
+      .credit_i        (rsp_inj_credit_i),
+      .qos_cfg_i       (qos_rsp_i),
+      .credits_o       (rsp_inj_credits_o),
+      .mc_enter_o      (rsp_mc_enter),
+      .mc_leave_o      (rsp_mc_leave),
+      .red_hdr_valid_i (1'b0),
+      .red_hdr_ready_o (rsp_red_hdr_ready),
+      .red_hdr_i       ('0),
+      .red_data_valid_i(1'b0),
+      .red_data_ready_o(rsp_red_data_ready),
+      .red_data_be_i   ('0),
+      .red_data_i      ('0)
   );
 
   // --------------------------------------------------------------------------
   // Request ejection
   // --------------------------------------------------------------------------
 
-  entry_t req_ej_tile;
-  logic   req_ej_tile_valid;
-  logic   req_ej_tile_ready;
+  entry_t     req_ej_tile;
+  logic       req_ej_tile_valid;
+  logic       req_ej_tile_ready;
+  wn_credit_t req_ej_credit_vc0;
 
   wn_cdc_ej #(
       .Cfg   (Cfg),
@@ -577,7 +649,7 @@ module wn_cdc
       .clk_i      (clk_noc_i),
       .rst_ni     (rst_noc_ni),
       .flit_i     (req_ej_flit_i),
-      .credit_o   (req_ej_credit_o),
+      .credit_o   (req_ej_credit_vc0),
       .occupancy_o(req_ej_occupancy_o),
       .open_i     (1'b1),
       .out_valid_o(req_ej_net_valid),
@@ -689,6 +761,134 @@ module wn_cdc
       .be_o        (ini_rsp_be_o),
       .last_o      (ini_rsp_last_o)
   );
+
+  // --------------------------------------------------------------------------
+  // Reduction half
+  // --------------------------------------------------------------------------
+
+  if (HasRed) begin : g_red
+
+    localparam int unsigned PendBits = $clog2(max_pkt(Cfg) + 2);
+
+    logic [WnRedGroups-1:0][WnRedGenBits:0]   state_noc;
+    logic [WnRedGroups-1:0][WnRedSeqBits-1:0] seq_noc;
+    logic [WnRedGroups-1:0][WnRedSeqBits-1:0] done_noc;
+    logic [15:0]                              drops_noc;
+    wn_red_event_t                            event_noc;
+
+    wn_cdc_red #(
+        .Cfg(Cfg)
+    ) u_red (
+        .clk_i         (clk_noc_i),
+        .rst_ni        (rst_noc_ni),
+        .tile_x_i      (tile_x_i),
+        .tile_y_i      (tile_y_i),
+        .tile_up_i     (tile_up),
+        .group_i       (red_group_i),
+        .in_valid_i    (req_inj_net_valid && req_to_red),
+        .in_ready_o    (red_in_ready),
+        .in_head_i     (req_inj_net.head),
+        .in_last_i     (req_inj_net.last),
+        .in_be_i       (req_inj_net.be),
+        .in_data_i     (req_inj_net.data),
+        .loc_valid_o   (red_loc_valid_o),
+        .loc_ready_i   (red_loc_ready_i),
+        .loc_head_o    (red_loc_head_o),
+        .loc_tail_o    (red_loc_tail_o),
+        .loc_be_o      (red_loc_be_o),
+        .loc_data_o    (red_loc_data_o),
+        .ej_valid_i    (req_ej_net_valid),
+        .ej_ready_o    (req_ej_net_ready),
+        .ej_head_i     (req_ej_net.head),
+        .ej_last_i     (req_ej_net.last),
+        .ej_be_i       (req_ej_net.be),
+        .ej_data_i     (req_ej_net.data),
+        .ej_valid_o    (req_ej_red_valid),
+        .ej_ready_i    (req_ej_red_ready),
+        .ej_head_o     (req_ej_red.head),
+        .ej_last_o     (req_ej_red.last),
+        .ej_be_o       (req_ej_red.be),
+        .ej_data_o     (req_ej_red.data),
+        .engine_event_i(red_event_i),
+        .state_o       (state_noc),
+        .seq_o         (seq_noc),
+        .done_o        (done_noc),
+        .drops_o       (drops_noc),
+        .event_o       (event_noc)
+    );
+
+    wn_cdc_red_cross #(
+        .Sync(Sync)
+    ) u_red_cross (
+        .clk_noc_i   (clk_noc_i),
+        .rst_noc_ni  (rst_noc_ni),
+        .link_noc_ni (link_noc_n),
+        .clk_tile_i  (clk_tile_i),
+        .link_tile_ni(link_tile_n),
+        .state_i     (state_noc),
+        .seq_i       (seq_noc),
+        .done_i      (done_noc),
+        .drops_i     (drops_noc),
+        .event_a_i   (red_event_i),
+        .event_b_i   (event_noc),
+        .state_o     (red_state_o),
+        .seq_o       (red_seq_o),
+        .done_o      (red_done_o),
+        .drops_o     (red_drops_o),
+        .event_o     (red_event_o)
+    );
+
+    // The local output's VC 1 credits come from the engine and follow the
+    // VC 0 credit of the same cycle
+    logic [PendBits-1:0] pend_q;
+    logic                vc1_send;
+
+    assign vc1_send = !req_ej_credit_vc0.valid && (pend_q != '0 || red_part_credit_i);
+
+    always_ff @(posedge clk_noc_i or negedge rst_noc_ni) begin
+      if (!rst_noc_ni) pend_q <= '0;
+      else pend_q <= pend_q + PendBits'(red_part_credit_i) - PendBits'(vc1_send);
+    end
+
+    always_comb begin
+      req_ej_credit_o = req_ej_credit_vc0;
+      if (vc1_send) begin
+        req_ej_credit_o.valid = 1'b1;
+        req_ej_credit_o.vc    = WnVcBits'(1);
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_red_credit :
+    assert property (@(posedge clk_noc_i) disable iff (!rst_noc_ni)
+                     32'(pend_q) <= max_pkt(Cfg) && (!req_ej_credit_vc0.valid ||
+                     req_ej_credit_vc0.vc == '0));
+`endif
+
+  end else begin : g_no_red
+
+    assign red_in_ready       = 1'b1;
+    assign red_loc_valid_o    = 1'b0;
+    assign red_loc_head_o     = 1'b0;
+    assign red_loc_tail_o     = 1'b0;
+    assign red_loc_be_o       = '0;
+    assign red_loc_data_o     = '0;
+    assign req_ej_red_valid   = req_ej_net_valid;
+    assign req_ej_net_ready   = req_ej_red_ready;
+    assign req_ej_red         = req_ej_net;
+    assign red_state_o        = '0;
+    assign red_seq_o          = '0;
+    assign red_done_o         = '0;
+    assign red_drops_o        = '0;
+    assign red_event_o        = '0;
+    assign req_ej_credit_o    = req_ej_credit_vc0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_red;
+    assign unused_red = (|red_group_i) ^ red_loc_ready_i ^ red_part_credit_i ^ (|red_event_i);
+    /* verilator lint_on UNUSEDSIGNAL */
+
+  end
 
   // --------------------------------------------------------------------------
   // Assertions

@@ -67,6 +67,7 @@ module wn_cdc_ini_guard
   wn_hdr_t                req_hdr;
   wn_hdr_t                req_hdr_out;
   logic                   req_write;
+  logic    [WnRespCntBits-1:0] req_resps;
   logic                   req_hold;
   logic                   req_fire;
   logic                   req_open_q;
@@ -75,7 +76,11 @@ module wn_cdc_ini_guard
   logic                   pad;
 
   assign req_hdr     = hdr_of(req_data_i[WnHdrBits-1:0]);
-  assign req_write   = (req_hdr.ptype == WnPktWriteReq) || (req_hdr.ptype == WnPktMcastWrite);
+  // A contribution is a write with one response: its B returns once its
+  // result, or its answer, has been written into this tile
+  assign req_write   = (req_hdr.ptype == WnPktWriteReq) || (req_hdr.ptype == WnPktMcastWrite) ||
+                       (req_hdr.ptype == WnPktRedContrib);
+  assign req_resps   = (req_hdr.ptype == WnPktRedContrib) ? WnRespCntBits'(1) : req_hdr.resp_count;
   assign req_entries = LeftBits'((req_hdr.len - 1'b1 + LeftBits'(Pieces - 1)) >> PieceShift);
 
   // Writes of a new epoch wait until no older request is unanswered
@@ -195,7 +200,7 @@ module wn_cdc_ini_guard
   always_comb begin
     count_d = count_q;
     if (req_fire && req_head_o) begin
-      count_d[epoch_q] = count_d[epoch_q] + CountBits'(req_hdr.resp_count);
+      count_d[epoch_q] = count_d[epoch_q] + CountBits'(req_resps);
     end
     if (rsp_fire && rsp_head_i) begin
       count_d[rsp_hdr.tag.epoch] = count_d[rsp_hdr.tag.epoch] - 1'b1;
@@ -241,7 +246,7 @@ module wn_cdc_ini_guard
       no_underflow[e] = !(rsp_fire && rsp_head_i && rsp_hdr.tag.epoch == WnEpochBits'(e)) ||
           count_q[e] != '0;
       no_overflow[e] = !(req_fire && req_head_o && epoch_q == WnEpochBits'(e)) ||
-          {1'b0, count_q[e]} + (CountBits + 1)'(req_hdr.resp_count) <
+          {1'b0, count_q[e]} + (CountBits + 1)'(req_resps) <
           (CountBits + 1)'(2 ** CountBits);
     end
   end

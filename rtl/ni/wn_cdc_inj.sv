@@ -10,7 +10,8 @@ module wn_cdc_inj
     parameter  bit          CutThrough = 1'b0,
     localparam int unsigned WordBytes  = Cfg.axi_data_width / 8,
     localparam int unsigned FlitBytes  = Cfg.flit_width / 8,
-    localparam int unsigned EntryBytes = (WordBytes > FlitBytes) ? WordBytes : FlitBytes
+    localparam int unsigned EntryBytes = (WordBytes > FlitBytes) ? WordBytes : FlitBytes,
+    localparam int unsigned ImageBits  = Cfg.flit_width + FlitBytes
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -26,13 +27,23 @@ module wn_cdc_inj
     input  wn_qos_cfg_t                    qos_cfg_i,
     output logic        [   WnCntBits-1:0] credits_o,
     output logic                           mc_enter_o,
-    output logic                           mc_leave_o
+    output logic                           mc_leave_o,
+    // Engine packets (reduction builds only): header image {be, data} with
+    // the multicast row map above the header, then flit-wide data
+    input  logic                           red_hdr_valid_i,
+    output logic                           red_hdr_ready_o,
+    input  logic        [   ImageBits-1:0] red_hdr_i,
+    input  logic                           red_data_valid_i,
+    output logic                           red_data_ready_o,
+    input  logic        [   FlitBytes-1:0] red_data_be_i,
+    input  logic        [Cfg.flit_width-1:0] red_data_i
 );
 
   localparam int unsigned NumVcs = num_vcs(Cfg);
   localparam bit HasMcast = (Cfg.vc_mcast != 0);
   localparam int unsigned NumQueues = HasMcast ? 2 : 1;
-  localparam int unsigned ImageBits = Cfg.flit_width + FlitBytes;
+  // The engine's queue is a third one, outside the regulator
+  localparam bit HasRed = HasMcast && (Cfg.red_slots != 0);
   localparam int unsigned Pieces = EntryBytes / FlitBytes;
   localparam int unsigned PieceBits = (Pieces <= 2) ? 1 : $clog2(Pieces);
   localparam int unsigned QueueUni = 0;
@@ -192,16 +203,57 @@ module wn_cdc_inj
     end
   end
 
+  // Engine queue: a partial takes the unicast VCs, a result the multicast
+  // ones, each as the queue of its class would
+  logic                red_fits;
+  logic [WnVcBits-1:0] red_vc;
+  logic                red_pick;
+  logic                prefer_red_q;
+  logic                stage_red_q;
+
+  always_comb begin
+    logic [NumVcs-1:0] room;
+    room     = (hdr_of(red_hdr_i[WnHdrBits-1:0]).len == WnLenBits'(1)) ? can_one : can_max;
+    red_fits = 1'b0;
+    red_vc   = '0;
+    if (ptype_mcast(hdr_of(red_hdr_i[WnHdrBits-1:0]).ptype)) begin
+      for (int v = McastVcs - 1; v >= 0; v--) begin
+        if (can_max[VcIndexBits'(McastVc+v)]) begin
+          red_fits = 1'b1;
+          red_vc   = WnVcBits'(McastVc + v);
+        end
+      end
+    end else begin
+      if (room[EscapeVc]) begin
+        red_fits = 1'b1;
+        red_vc   = WnVcBits'(EscapeVc);
+      end
+      for (int v = Cfg.vc_adaptive - 1; v >= 0; v--) begin
+        if (room[v]) begin
+          red_fits = 1'b1;
+          red_vc   = WnVcBits'(v);
+        end
+      end
+    end
+    red_fits = HasRed && red_fits && red_hdr_valid_i;
+  end
+
+  // The engine alternates with the existing queues, which keep their own
+  // alternation between themselves
+  assign red_pick = red_fits && (prefer_red_q || !(|q_fits));
+
   always_comb begin
     q_pick = '0;
     if (NumQueues == 1) q_pick[0] = q_fits[0];
     else if (q_fits[NumQueues-1] && (prefer_mc_q || !q_fits[QueueUni])) q_pick[NumQueues-1] = 1'b1;
     else q_pick[QueueUni] = q_fits[QueueUni];
+    if (red_pick) q_pick = '0;
   end
 
-  assign stage_free  = !stage_valid_q || stage_send;
-  assign admit       = stage_free && (|q_pick);
-  assign q_hdr_ready = stage_free ? q_pick : '0;
+  assign stage_free      = !stage_valid_q || stage_send;
+  assign admit           = stage_free && ((|q_pick) || red_pick);
+  assign q_hdr_ready     = stage_free ? q_pick : '0;
+  assign red_hdr_ready_o = stage_free && red_pick;
 
   always_comb begin
     admit_vc  = '0;
@@ -212,6 +264,10 @@ module wn_cdc_inj
         admit_len = hdr_of(q_hdr[q][WnHdrBits-1:0]).len;
       end
     end
+    if (red_pick) begin
+      admit_vc  = red_vc;
+      admit_len = hdr_of(red_hdr_i[WnHdrBits-1:0]).len;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -221,13 +277,17 @@ module wn_cdc_inj
       stage_len_q   <= '0;
       stage_mc_q    <= 1'b0;
       prefer_mc_q   <= 1'b0;
+      stage_red_q   <= 1'b0;
+      prefer_red_q  <= 1'b0;
     end else begin
       if (stage_free) stage_valid_q <= admit;
       if (admit) begin
-        stage_vc_q  <= admit_vc;
-        stage_len_q <= admit_len;
-        stage_mc_q  <= (NumQueues > 1) && q_pick[NumQueues-1];
-        prefer_mc_q <= !((NumQueues > 1) && q_pick[NumQueues-1]);
+        stage_vc_q   <= admit_vc;
+        stage_len_q  <= admit_len;
+        stage_mc_q   <= (NumQueues > 1) && q_pick[NumQueues-1];
+        stage_red_q  <= red_pick;
+        prefer_red_q <= !red_pick;
+        if (!red_pick) prefer_mc_q <= !((NumQueues > 1) && q_pick[NumQueues-1]);
       end
     end
   end
@@ -236,6 +296,7 @@ module wn_cdc_inj
     for (int q = 0; q < NumQueues; q++) begin
       if (admit && q_pick[q]) stage_image_q <= q_hdr[q];
     end
+    if (admit && red_pick) stage_image_q <= red_hdr_i;
   end
 
   // --------------------------------------------------------------------------
@@ -247,6 +308,7 @@ module wn_cdc_inj
   logic  [    WnVcBits-1:0] body_vc_q;
   logic  [   WnLenBits-1:0] body_left_q;
   logic                     body_mc_q;
+  logic                     body_red_q;
   logic  [   PieceBits-1:0] piece_q;
   logic                     body_valid;
   logic                     body_send;
@@ -256,16 +318,20 @@ module wn_cdc_inj
   logic  [EntryBytes*8-1:0] body_entry;
   flit_t                    flit_d;
 
-  assign body_valid    = body_mc_q ? q_data_valid[NumQueues-1] : q_data_valid[QueueUni];
+  assign body_valid    = body_red_q ? red_data_valid_i :
+                         body_mc_q ? q_data_valid[NumQueues-1] : q_data_valid[QueueUni];
   assign body_entry_be = body_mc_q ? q_data_be[NumQueues-1] : q_data_be[QueueUni];
   assign body_entry    = body_mc_q ? q_data[NumQueues-1] : q_data[QueueUni];
   assign body_send     = body_q && body_valid;
   assign body_tail     = (body_left_q == WnLenBits'(1));
-  assign stage_send    = !body_q && stage_valid_q && qos_allow;
+  // Engine packets are not held by the regulator
+  assign stage_send    = !body_q && stage_valid_q && (qos_allow || stage_red_q);
 
   // A wide entry carries several flits. Pieces after a packet's tail are
-  // dropped with their entry.
-  assign entry_done    = body_send && (body_tail || (piece_q == PieceBits'(Pieces - 1)));
+  // dropped with their entry. An engine flit is one entry of its own.
+  assign entry_done    = body_send && (body_red_q || body_tail ||
+                                       (piece_q == PieceBits'(Pieces - 1)));
+  assign red_data_ready_o = body_send && body_red_q;
 
   // Piece of the entry for the next body flit
   logic [     FlitBytes-1:0] piece_be;
@@ -281,7 +347,7 @@ module wn_cdc_inj
 
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
-      q_data_ready[q] = entry_done && ((q == QueueMc) == body_mc_q);
+      q_data_ready[q] = entry_done && !body_red_q && ((q == QueueMc) == body_mc_q);
     end
   end
 
@@ -298,8 +364,8 @@ module wn_cdc_inj
       flit_d.valid = 1'b1;
       flit_d.tail  = body_tail;
       flit_d.vc    = body_vc_q;
-      flit_d.be    = piece_be;
-      flit_d.data  = piece_data;
+      flit_d.be    = body_red_q ? red_data_be_i : piece_be;
+      flit_d.data  = body_red_q ? red_data_i : piece_data;
     end
   end
 
@@ -318,6 +384,7 @@ module wn_cdc_inj
       body_vc_q   <= '0;
       body_left_q <= '0;
       body_mc_q   <= 1'b0;
+      body_red_q  <= 1'b0;
       piece_q     <= '0;
     end else begin
       if (stage_send && stage_len_q != WnLenBits'(1)) begin
@@ -325,6 +392,7 @@ module wn_cdc_inj
         body_vc_q   <= stage_vc_q;
         body_left_q <= stage_len_q - 1'b1;
         body_mc_q   <= stage_mc_q;
+        body_red_q  <= stage_red_q;
         piece_q     <= '0;
       end else if (body_send) begin
         body_q      <= !body_tail;
@@ -344,25 +412,52 @@ module wn_cdc_inj
   // Rate regulator
   // --------------------------------------------------------------------------
 
+  // Only the existing queues are charged
+  logic qos_flit;
+  logic qos_head;
+
+  assign qos_flit = (stage_send && !stage_red_q) || (body_send && !body_red_q);
+  assign qos_head = stage_send && !stage_red_q;
+
   wn_qos #(
       .Cfg(Cfg)
   ) u_qos (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .cfg_i  (qos_cfg_i),
-      .flit_i (send),
-      .head_i (stage_send),
+      .flit_i (qos_flit),
+      .head_i (qos_head),
       .allow_o(qos_allow)
   );
+
+  // Without the engine its ports are tied off by the parent
+  if (!HasRed) begin : g_no_red
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_red;
+    assign unused_red = red_hdr_valid_i ^ red_data_valid_i ^ (|red_hdr_i) ^ (|red_data_be_i) ^
+        (|red_data_i);
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // The engine offers a packet's data once its header is taken, so its body
+  // never waits
+  a_red :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!red_pick || HasRed) && !(red_pick && (|q_pick)) &&
+                   (!(stage_red_q && stage_valid_q) || !stage_mc_q));
+
+  a_red_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   red_hdr_valid_i && !red_hdr_ready_o |=> red_hdr_valid_i || !HasRed);
+
   a_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (!(body_q && !CutThrough) || body_valid) && !(stage_send && body_send) &&
+                   (!(body_q && !CutThrough && !body_red_q) || body_valid) && !(stage_send && body_send) &&
                    credits_o <= WnCntBits'(buf_depth(
       Cfg
   )) && (!admit || (admit_len != '0 && admit_len <= WnLenBits'(max_pkt(

@@ -42,6 +42,9 @@ module wn_tile
   localparam wn_cfg_t RspCfg = rsp_cfg(Cfg);
   localparam int unsigned DataBits = Cfg.axi_data_width;
   localparam int unsigned StrbBits = Cfg.axi_data_width / 8;
+  localparam bit HasRed = (Cfg.red_slots != 0);
+  localparam int unsigned FlitBytes = Cfg.flit_width / 8;
+  localparam int unsigned ImageBits = Cfg.flit_width + FlitBytes;
 
   // --------------------------------------------------------------------------
   // Reset synchronizers
@@ -106,6 +109,16 @@ module wn_tile
   wn_qos_cfg_t                     qos_rsp;
   wn_err_event_t [            1:0] err_event;
 
+  // Reduction groups, counts and faults
+  wn_red_group_t  [WnRedGroups-1:0]                   red_group;
+  wn_red_window_t [WnRedGroups-1:0]                   red_win;
+  logic           [WnRedGroups-1:0][  WnRedGenBits:0] red_state;
+  logic           [WnRedGroups-1:0][WnRedSeqBits-1:0] red_seq;
+  logic           [WnRedGroups-1:0][WnRedSeqBits-1:0] red_done;
+  logic           [           15:0]                   red_drops;
+  wn_red_event_t                                      red_net_event;
+  wn_red_event_t                                      red_port_event;
+
   wn_csr #(
       .Cfg       (Cfg),
       .apb_req_t (apb_req_t),
@@ -125,6 +138,14 @@ module wn_tile
       .qos_thresh_o (qos_thresh),
       .qos_req_noc_o(qos_req),
       .qos_rsp_noc_o(qos_rsp),
+      .red_group_noc_o (red_group),
+      .red_window_o    (red_win),
+      .red_state_i     (red_state),
+      .red_seq_i       (red_seq),
+      .red_done_i      (red_done),
+      .red_event_i     (red_net_event),
+      .red_drops_i     (red_drops),
+      .red_port_event_i(red_port_event),
       .irq_o        (irq_o)
   );
 
@@ -172,6 +193,10 @@ module wn_tile
       .mc_table_i      (mc_table),
       .qos_thresh_i    (qos_thresh),
       .err_event_o     (err_event),
+      .red_window_i    (red_win),
+      .red_seq_i       (red_seq),
+      .red_done_i      (red_done),
+      .red_event_o     (red_port_event),
       .req_hdr_valid_o (ini_req_hdr_valid),
       .req_hdr_ready_i (ini_req_hdr_ready),
       .req_hdr_o       (ini_req_hdr),
@@ -268,6 +293,24 @@ module wn_tile
   flit_t                                      rsp_ej_flit;
   wn_credit_t                                 rsp_ej_credit;
 
+  // Engine side of the crossing
+  logic                                       red_loc_valid;
+  logic                                       red_loc_ready;
+  logic                                       red_loc_head;
+  logic                                       red_loc_tail;
+  logic       [       FlitBytes-1:0]          red_loc_be;
+  logic       [  Cfg.flit_width-1:0]          red_loc_data;
+  logic                                       red_out_hdr_valid;
+  logic                                       red_out_hdr_ready;
+  logic       [       ImageBits-1:0]          red_out_hdr;
+  logic                                       red_out_data_valid;
+  logic                                       red_out_data_ready;
+  logic       [       FlitBytes-1:0]          red_out_data_be;
+  logic       [  Cfg.flit_width-1:0]          red_out_data;
+  logic                                       red_part_credit;
+  wn_red_event_t                              red_engine_event;
+  flit_t                                      red_part_flit;
+
   wn_cdc #(
       .Cfg   (Cfg),
       .flit_t(flit_t)
@@ -327,8 +370,82 @@ module wn_tile
       .req_inj_credits_o    (req_inj_credits),
       .rsp_inj_credits_o    (rsp_inj_credits),
       .req_ej_occupancy_o   (req_ej_occupancy),
-      .rsp_ej_occupancy_o   (rsp_ej_occupancy)
+      .rsp_ej_occupancy_o   (rsp_ej_occupancy),
+      .red_group_i          (red_group),
+      .red_loc_valid_o      (red_loc_valid),
+      .red_loc_ready_i      (red_loc_ready),
+      .red_loc_head_o       (red_loc_head),
+      .red_loc_tail_o       (red_loc_tail),
+      .red_loc_be_o         (red_loc_be),
+      .red_loc_data_o       (red_loc_data),
+      .red_out_hdr_valid_i  (red_out_hdr_valid),
+      .red_out_hdr_ready_o  (red_out_hdr_ready),
+      .red_out_hdr_i        (red_out_hdr),
+      .red_out_data_valid_i (red_out_data_valid),
+      .red_out_data_ready_o (red_out_data_ready),
+      .red_out_data_be_i    (red_out_data_be),
+      .red_out_data_i       (red_out_data),
+      .red_part_credit_i    (red_part_credit),
+      .red_event_i          (red_engine_event),
+      .red_state_o          (red_state),
+      .red_seq_o            (red_seq),
+      .red_done_o           (red_done),
+      .red_drops_o          (red_drops),
+      .red_event_o          (red_net_event)
   );
+
+  // --------------------------------------------------------------------------
+  // Reduction engine
+  // --------------------------------------------------------------------------
+
+  if (HasRed) begin : g_reduce
+
+    wn_reduce #(
+        .Cfg   (Cfg),
+        .flit_t(flit_t)
+    ) u_reduce (
+        .clk_i           (clk_noc_i),
+        .rst_ni          (noc_rst_n),
+        .tile_x_i        (tile_x_i),
+        .tile_y_i        (tile_y_i),
+        .harvest_i       (harvest),
+        .group_i         (red_group),
+        .part_flit_i     (red_part_flit),
+        .part_credit_o   (red_part_credit),
+        .loc_valid_i     (red_loc_valid),
+        .loc_ready_o     (red_loc_ready),
+        .loc_head_i      (red_loc_head),
+        .loc_tail_i      (red_loc_tail),
+        .loc_be_i        (red_loc_be),
+        .loc_data_i      (red_loc_data),
+        .out_hdr_valid_o (red_out_hdr_valid),
+        .out_hdr_ready_i (red_out_hdr_ready),
+        .out_hdr_o       (red_out_hdr),
+        .out_data_valid_o(red_out_data_valid),
+        .out_data_ready_i(red_out_data_ready),
+        .out_data_be_o   (red_out_data_be),
+        .out_data_o      (red_out_data),
+        .event_o         (red_engine_event)
+    );
+
+  end else begin : g_no_reduce
+
+    assign red_loc_ready      = 1'b0;
+    assign red_out_hdr_valid  = 1'b0;
+    assign red_out_hdr        = '0;
+    assign red_out_data_valid = 1'b0;
+    assign red_out_data_be    = '0;
+    assign red_out_data       = '0;
+    assign red_part_credit    = 1'b0;
+    assign red_engine_event   = '0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_red;
+    assign unused_red = red_loc_valid ^ red_loc_head ^ red_loc_tail ^ (|red_loc_be) ^
+        (|red_loc_data) ^ red_out_hdr_ready ^ red_out_data_ready ^ (|red_part_flit);
+    /* verilator lint_on UNUSEDSIGNAL */
+
+  end
 
   // --------------------------------------------------------------------------
   // Request network
@@ -341,7 +458,19 @@ module wn_tile
 
   assign req_router_in_flit[WnPortLocal]    = req_inj_flit;
   assign req_inj_credit                     = req_router_in_credit[WnPortLocal];
-  assign req_ej_flit                        = req_router_out_flit[WnPortLocal];
+  // The local output's VC 1 carries partials to the engine, VC 0 the rest
+  always_comb begin
+    req_ej_flit   = req_router_out_flit[WnPortLocal];
+    red_part_flit = req_router_out_flit[WnPortLocal];
+    if (HasRed) begin
+      req_ej_flit.valid   = req_router_out_flit[WnPortLocal].valid &&
+                            (req_router_out_flit[WnPortLocal].vc != WnVcBits'(1));
+      red_part_flit.valid = req_router_out_flit[WnPortLocal].valid &&
+                            (req_router_out_flit[WnPortLocal].vc == WnVcBits'(1));
+    end else begin
+      red_part_flit.valid = 1'b0;
+    end
+  end
   assign req_router_out_credit[WnPortLocal] = req_ej_credit;
 
   wn_router #(

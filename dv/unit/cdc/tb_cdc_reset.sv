@@ -185,7 +185,28 @@ module tb_cdc_reset;
         .req_inj_credits_o    (req_inj_credits),
         .rsp_inj_credits_o    (rsp_inj_credits),
         .req_ej_occupancy_o   (req_ej_occupancy),
-        .rsp_ej_occupancy_o   (rsp_ej_occupancy)
+        .rsp_ej_occupancy_o   (rsp_ej_occupancy),
+        .red_group_i          ('0),
+        .red_loc_valid_o      (),
+        .red_loc_ready_i      (1'b0),
+        .red_loc_head_o       (),
+        .red_loc_tail_o       (),
+        .red_loc_be_o         (),
+        .red_loc_data_o       (),
+        .red_out_hdr_valid_i  (1'b0),
+        .red_out_hdr_ready_o  (),
+        .red_out_hdr_i        ('0),
+        .red_out_data_valid_i (1'b0),
+        .red_out_data_ready_o (),
+        .red_out_data_be_i    ('0),
+        .red_out_data_i       ('0),
+        .red_part_credit_i    (1'b0),
+        .red_event_i          ('0),
+        .red_state_o          (),
+        .red_seq_o            (),
+        .red_done_o           (),
+        .red_drops_o          (),
+        .red_event_o          ()
     );
 
     // ------------------------------------------------------------------------

@@ -20,6 +20,8 @@ CDC_SOURCES := $(ROOT)/rtl/common/wn_pkg.sv \
                $(ROOT)/rtl/router/wn_route.sv \
                $(ROOT)/rtl/ni/wn_cdc_ini_guard.sv \
                $(ROOT)/rtl/ni/wn_cdc_targ_guard.sv \
+               $(ROOT)/rtl/ni/wn_cdc_red.sv \
+               $(ROOT)/rtl/ni/wn_cdc_red_cross.sv \
                $(ROOT)/rtl/ni/wn_cdc.sv \
                $(ROOT)/dv/unit/cdc/tb_cdc.sv
 
