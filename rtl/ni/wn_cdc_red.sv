@@ -239,7 +239,10 @@ module wn_cdc_red
 
   always_comb begin
     logic [ImageBits-1:0] image;
-    image = cb_mem_q[MemBits'(cb_rd_q)];
+    logic [MemBits-1:0]   index;
+    // The index is clamped, so the read never passes the end of the buffer
+    index = (cb_rd_q < PtrBits'(MaxPkt)) ? MemBits'(cb_rd_q) : '0;
+    image = cb_mem_q[index];
     if (cb_rd_q == '0) begin
       image                = '0;
       image[WnHdrBits-1:0] = loc_hdr_q;
