@@ -45,6 +45,8 @@ rtl/ni/wn_cdc_inj.sv
 rtl/ni/wn_cdc_ej.sv
 rtl/ni/wn_cdc_ini_guard.sv
 rtl/ni/wn_cdc_targ_guard.sv
+rtl/red/wn_red_fadd.sv
+rtl/red/wn_red_alu.sv
 rtl/ni/wn_cdc_red.sv
 rtl/ni/wn_cdc_red_cross.sv
 rtl/ni/wn_cdc.sv

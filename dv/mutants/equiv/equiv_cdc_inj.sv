@@ -46,19 +46,26 @@ module equiv_cdc_inj
       .Cfg   (Cfg),
       .flit_t(flit_t)
   ) u_dut (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .in_valid_i(in_valid_i),
-      .in_ready_o(in_ready_o),
-      .in_head_i (in_head_i),
-      .in_last_i (in_last_i),
-      .in_be_i   (in_be_i),
-      .in_data_i (in_data_i),
-      .flush_i   (flush_i),
-      .flit_o    (flit),
-      .credit_i  (credit_i),
-      .qos_cfg_i (qos_cfg_i),
-      .credits_o (credits_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .in_valid_i      (in_valid_i),
+      .in_ready_o      (in_ready_o),
+      .in_head_i       (in_head_i),
+      .in_last_i       (in_last_i),
+      .in_be_i         (in_be_i),
+      .in_data_i       (in_data_i),
+      .flush_i         (flush_i),
+      .flit_o          (flit),
+      .credit_i        (credit_i),
+      .qos_cfg_i       (qos_cfg_i),
+      .credits_o       (credits_o),
+      .red_hdr_valid_i (1'b0),
+      .red_hdr_ready_o (),
+      .red_hdr_i       ('0),
+      .red_data_valid_i(1'b0),
+      .red_data_ready_o(),
+      .red_data_be_i   ('0),
+      .red_data_i      ('0)
   );
 
 endmodule
