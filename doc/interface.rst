@@ -1582,6 +1582,8 @@ contribution is answered at once with an SLVERR B.
        sequences, or its slot holds another sequence, or the sequence has
        all its inputs already
      - ``SLOT``
+   * - a contribution in a tile that is not a member of the group
+     - ``SLOT``
 
 A result that arrives at a member is dropped, with no SRAM write and no B, and
 sets ``GEN`` when its group is disabled or of another generation, and

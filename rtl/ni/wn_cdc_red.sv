@@ -26,49 +26,49 @@ module wn_cdc_red
     localparam int unsigned FlitBytes  = Cfg.flit_width / 8,
     localparam int unsigned EntryBytes = (WordBytes > FlitBytes) ? WordBytes : FlitBytes
 ) (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
-    input  logic          [     WnCoordBits-1:0]                tile_x_i,
-    input  logic          [     WnCoordBits-1:0]                tile_y_i,
-    input  logic                                                tile_up_i,
-    input  wn_red_group_t [     WnRedGroups-1:0]                group_i,
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic          [   WnCoordBits-1:0]                   tile_x_i,
+    input  logic          [   WnCoordBits-1:0]                   tile_y_i,
+    input  logic                                                 tile_up_i,
+    input  wn_red_group_t [   WnRedGroups-1:0]                   group_i,
     // Contribution packets from the initiator guard
-    input  logic                                                in_valid_i,
-    output logic                                                in_ready_o,
-    input  logic                                                in_head_i,
-    input  logic                                                in_last_i,
-    input  logic          [      EntryBytes-1:0]                in_be_i,
-    input  logic          [    EntryBytes*8-1:0]                in_data_i,
+    input  logic                                                 in_valid_i,
+    output logic                                                 in_ready_o,
+    input  logic                                                 in_head_i,
+    input  logic                                                 in_last_i,
+    input  logic          [    EntryBytes-1:0]                   in_be_i,
+    input  logic          [  EntryBytes*8-1:0]                   in_data_i,
     // Contribution flits to the engine
-    output logic                                                loc_valid_o,
-    input  logic                                                loc_ready_i,
-    output logic                                                loc_head_o,
-    output logic                                                loc_tail_o,
-    output logic          [       FlitBytes-1:0]                loc_be_o,
-    output logic          [  Cfg.flit_width-1:0]                loc_data_o,
+    output logic                                                 loc_valid_o,
+    input  logic                                                 loc_ready_i,
+    output logic                                                 loc_head_o,
+    output logic                                                 loc_tail_o,
+    output logic          [     FlitBytes-1:0]                   loc_be_o,
+    output logic          [Cfg.flit_width-1:0]                   loc_data_o,
     // Request ejection stream, from wn_cdc_ej to the target guard
-    input  logic                                                ej_valid_i,
-    output logic                                                ej_ready_o,
-    input  logic                                                ej_head_i,
-    input  logic                                                ej_last_i,
-    input  logic          [      EntryBytes-1:0]                ej_be_i,
-    input  logic          [    EntryBytes*8-1:0]                ej_data_i,
-    output logic                                                ej_valid_o,
-    input  logic                                                ej_ready_i,
-    output logic                                                ej_head_o,
-    output logic                                                ej_last_o,
-    output logic          [      EntryBytes-1:0]                ej_be_o,
-    output logic          [    EntryBytes*8-1:0]                ej_data_o,
+    input  logic                                                 ej_valid_i,
+    output logic                                                 ej_ready_o,
+    input  logic                                                 ej_head_i,
+    input  logic                                                 ej_last_i,
+    input  logic          [    EntryBytes-1:0]                   ej_be_i,
+    input  logic          [  EntryBytes*8-1:0]                   ej_data_i,
+    output logic                                                 ej_valid_o,
+    input  logic                                                 ej_ready_i,
+    output logic                                                 ej_head_o,
+    output logic                                                 ej_last_o,
+    output logic          [    EntryBytes-1:0]                   ej_be_o,
+    output logic          [  EntryBytes*8-1:0]                   ej_data_o,
     // Counts and faults (network clock), crossed by wn_cdc_red_cross
     // Only the kinds of the engine's faults are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wn_red_event_t                                       engine_event_i,
+    input  wn_red_event_t                                        engine_event_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic          [     WnRedGroups-1:0][WnRedGenBits:0] state_o,
-    output logic          [     WnRedGroups-1:0][WnRedSeqBits-1:0] seq_o,
-    output logic          [     WnRedGroups-1:0][WnRedSeqBits-1:0] done_o,
-    output logic          [                15:0]                drops_o,
-    output wn_red_event_t                                       event_o
+    output logic          [   WnRedGroups-1:0][  WnRedGenBits:0] state_o,
+    output logic          [   WnRedGroups-1:0][WnRedSeqBits-1:0] seq_o,
+    output logic          [   WnRedGroups-1:0][WnRedSeqBits-1:0] done_o,
+    output logic          [              15:0]                   drops_o,
+    output wn_red_event_t                                        event_o
 );
 
   localparam int unsigned V = red_window(Cfg);
@@ -157,14 +157,14 @@ module wn_cdc_red
   // Group state and abort
   // --------------------------------------------------------------------------
 
-  logic  [G-1:0]                        en_q;
-  logic  [G-1:0][WnRedGenBits-1:0]      gen_q;
-  logic  [G-1:0]                        abort;
-  slot_e [G-1:0][V-1:0]                 slot_q;
-  rec_t  [G-1:0][V-1:0]                 rec_q;
-  logic  [G-1:0][WnRedSeqBits-1:0]      stamped_q;
-  logic  [G-1:0][WnRedSeqBits-1:0]      done_q;
-  logic  [G-1:0]                        ans_busy;
+  logic  [G-1:0]                   en_q;
+  logic  [G-1:0][WnRedGenBits-1:0] gen_q;
+  logic  [G-1:0]                   abort;
+  slot_e [G-1:0][           V-1:0] slot_q;
+  rec_t  [G-1:0][           V-1:0] rec_q;
+  logic  [G-1:0][WnRedSeqBits-1:0] stamped_q;
+  logic  [G-1:0][WnRedSeqBits-1:0] done_q;
+  logic  [G-1:0]                   ans_busy;
 
   always_comb begin
     for (int g = 0; g < G; g++) begin
@@ -192,15 +192,15 @@ module wn_cdc_red
   // Contribution buffer
   // --------------------------------------------------------------------------
 
-  cb_e                    cb_q;
-  logic [ImageBits-1:0]   cb_mem_q [MaxPkt];
-  wn_hdr_t                cb_hdr_q;
-  logic [PtrBits-1:0]     cb_wr_q;
-  logic [PtrBits-1:0]     cb_rd_q;
-  logic                   cb_cut_q;
-  logic                   cb_open_q;
-  logic                   in_fire;
-  wn_hdr_t                in_hdr;
+  cb_e                     cb_q;
+  logic    [ImageBits-1:0] cb_mem_q  [MaxPkt];
+  wn_hdr_t                 cb_hdr_q;
+  logic    [  PtrBits-1:0] cb_wr_q;
+  logic    [  PtrBits-1:0] cb_rd_q;
+  logic                    cb_cut_q;
+  logic                    cb_open_q;
+  logic                    in_fire;
+  wn_hdr_t                 in_hdr;
 
   assign in_hdr     = hdr_of(in_data_i[WnHdrBits-1:0]);
   assign in_ready_o = (cb_q == CbFill);
@@ -208,25 +208,26 @@ module wn_cdc_red
 
   // Decision on a whole packet
   logic [WnRedGroupBits-1:0] cb_group;
-  logic [WnRedGenBits-1:0]   cb_gen;
-  logic [IdxBits-1:0]        cb_slot;
+  logic [  WnRedGenBits-1:0] cb_gen;
+  logic [       IdxBits-1:0] cb_slot;
   logic                      cb_gen_ok;
   logic                      cb_slot_ok;
   logic                      cb_stamp;
   logic                      cb_drop;
   logic                      cb_err_slot;
 
-  assign cb_group    = cb_hdr_q.dst_x[WnRedGroupBits-1:0];
-  assign cb_gen      = cb_hdr_q.dst_y[WnRedGenBits-1:0];
-  assign cb_slot     = stamped_q[cb_group][IdxBits-1:0];
-  assign cb_gen_ok   = group_i[cb_group].enable && (group_i[cb_group].gen == cb_gen);
-  assign cb_slot_ok  = (slot_q[cb_group][cb_slot] == SlotFree);
+  assign cb_group = cb_hdr_q.dst_x[WnRedGroupBits-1:0];
+  assign cb_gen = cb_hdr_q.dst_y[WnRedGenBits-1:0];
+  assign cb_slot = stamped_q[cb_group][IdxBits-1:0];
+  assign cb_gen_ok = group_i[cb_group].enable && (group_i[cb_group].gen == cb_gen);
+  // A tile that is no member of the group has no input of its own in the tree
+  assign cb_slot_ok = (slot_q[cb_group][cb_slot] == SlotFree) && group_i[cb_group].member;
   // A group that aborts, or still answers an abort, stamps nothing
   assign cb_stamp    = (cb_q == CbHeld) && cb_gen_ok && !abort[cb_group] &&
                        !ans_busy[cb_group] && cb_slot_ok;
   assign cb_err_slot = (cb_q == CbHeld) && cb_gen_ok && !abort[cb_group] &&
                        !ans_busy[cb_group] && !cb_slot_ok;
-  assign cb_drop     = ((cb_q == CbHeld) && !cb_gen_ok) || cb_err_slot;
+  assign cb_drop = ((cb_q == CbHeld) && !cb_gen_ok) || cb_err_slot;
 
   // Engine view of the stamped packet
   wn_red_hdr_t loc_hdr_q;
@@ -239,7 +240,7 @@ module wn_cdc_red
 
   always_comb begin
     logic [ImageBits-1:0] image;
-    logic [MemBits-1:0]   index;
+    logic [  MemBits-1:0] index;
     // The index is clamped, so the read never passes the end of the buffer
     index = (cb_rd_q < PtrBits'(MaxPkt)) ? MemBits'(cb_rd_q) : '0;
     image = cb_mem_q[index];
@@ -283,24 +284,24 @@ module wn_cdc_red
         CbHeld: begin
           if (cb_stamp) begin
             wn_red_hdr_t red;
-            red             = '0;
-            red.ptype       = WnPktRedContrib;
-            red.src_x       = tile_x_i;
-            red.src_y       = tile_y_i;
-            red.seq         = stamped_q[cb_group];
-            red.qos_high    = cb_hdr_q.qos_high;
-            red.len         = cb_hdr_q.len;
-            red.group       = cb_group;
-            red.gen         = cb_gen;
-            red.last        = cb_hdr_q.last;
-            red.addr        = cb_hdr_q.addr;
-            red.root_x      = group_i[cb_group].root_x;
-            red.root_y      = group_i[cb_group].root_y;
-            red.bytes       = cb_hdr_q.bytes;
-            red.resp        = cb_cut_q ? WnRespSlverr : cb_hdr_q.resp;
-            loc_hdr_q      <= red;
-            cb_rd_q        <= '0;
-            cb_q           <= CbEngine;
+            red          = '0;
+            red.ptype    = WnPktRedContrib;
+            red.src_x    = tile_x_i;
+            red.src_y    = tile_y_i;
+            red.seq      = stamped_q[cb_group];
+            red.qos_high = cb_hdr_q.qos_high;
+            red.len      = cb_hdr_q.len;
+            red.group    = cb_group;
+            red.gen      = cb_gen;
+            red.last     = cb_hdr_q.last;
+            red.addr     = cb_hdr_q.addr;
+            red.root_x   = group_i[cb_group].root_x;
+            red.root_y   = group_i[cb_group].root_y;
+            red.bytes    = cb_hdr_q.bytes;
+            red.resp     = cb_cut_q ? WnRespSlverr : cb_hdr_q.resp;
+            loc_hdr_q <= red;
+            cb_rd_q   <= '0;
+            cb_q      <= CbEngine;
           end else if (cb_drop) begin
             cb_q <= CbAnswer;
           end
@@ -327,8 +328,9 @@ module wn_cdc_red
           logic [PtrBits-1:0] index;
           index = cb_wr_q + PtrBits'(p);
           if (index < PtrBits'(MaxPkt)) begin
-            cb_mem_q[MemBits'(index)] <= {in_be_i[p*FlitBytes+:FlitBytes],
-                                          in_data_i[p*Cfg.flit_width+:Cfg.flit_width]};
+            cb_mem_q[MemBits'(index)] <= {
+              in_be_i[p*FlitBytes+:FlitBytes], in_data_i[p*Cfg.flit_width+:Cfg.flit_width]
+            };
           end
         end
       end
@@ -344,7 +346,7 @@ module wn_cdc_red
   logic                      ans_avail;
   logic                      ans_from_table;
   logic [WnRedGroupBits-1:0] ans_g;
-  logic [IdxBits-1:0]        ans_i;
+  logic [       IdxBits-1:0] ans_i;
   rec_t                      ans_rec;
 
   always_comb begin
@@ -368,48 +370,47 @@ module wn_cdc_red
   // Request ejection rewrite
   // --------------------------------------------------------------------------
 
-  logic                ej_open_q;
-  logic                ej_drop_q;
-  logic                ej_zero_q;
-  logic                ans_active_q;
-  wn_hdr_t             ans_hdr_q;
-  logic [WnLenBits-1:0] ans_left_q;
-  logic                ans_start;
-  logic                ans_sent_hdr_q;
-  logic [WnLenBits-1:0] ans_entries;
+  logic                           ej_open_q;
+  logic                           ej_drop_q;
+  logic                           ej_zero_q;
+  logic                           ans_active_q;
+  wn_hdr_t                        ans_hdr_q;
+  logic        [   WnLenBits-1:0] ans_left_q;
+  logic                           ans_start;
+  logic                           ans_sent_hdr_q;
+  logic        [   WnLenBits-1:0] ans_entries;
 
   // Only the type and the reduction fields of an ejected header are read
   /* verilator lint_off UNUSEDSIGNAL */
-  wn_hdr_t             ej_hdr;
-  wn_red_hdr_t         ej_red;
+  wn_hdr_t                        ej_hdr;
+  wn_red_hdr_t                    ej_red;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                ej_is_res;
-  logic [IdxBits-1:0]  ej_slot;
-  logic [WnRedSeqBits-1:0] ej_dist;
-  logic                ej_gen_ok;
-  logic                ej_res_ok;
-  logic                ej_drop_now;
-  logic                ej_res_take;
-  logic                ej_res_drop;
-  logic                ej_fire;
-  wn_hdr_t             ej_write;
+  logic                           ej_is_res;
+  logic        [     IdxBits-1:0] ej_slot;
+  logic        [WnRedSeqBits-1:0] ej_dist;
+  logic                           ej_gen_ok;
+  logic                           ej_res_ok;
+  logic                           ej_drop_now;
+  logic                           ej_res_take;
+  logic                           ej_res_drop;
+  logic                           ej_fire;
+  wn_hdr_t                        ej_write;
 
-  assign ej_hdr    = hdr_of(ej_data_i[WnHdrBits-1:0]);
-  assign ej_red    = wn_red_hdr_t'(ej_data_i[WnHdrBits-1:0]);
+  assign ej_hdr = hdr_of(ej_data_i[WnHdrBits-1:0]);
+  assign ej_red = wn_red_hdr_t'(ej_data_i[WnHdrBits-1:0]);
   assign ej_is_res = ej_head_i && (ej_hdr.ptype == WnPktRedResult);
-  assign ej_slot   = ej_red.seq[IdxBits-1:0];
-  assign ej_dist   = ej_red.seq - done_q[ej_red.group];
+  assign ej_slot = ej_red.seq[IdxBits-1:0];
+  assign ej_dist = ej_red.seq - done_q[ej_red.group];
   assign ej_gen_ok = group_i[ej_red.group].enable && (group_i[ej_red.group].gen == ej_red.gen) &&
                      !abort[ej_red.group];
-  assign ej_res_ok = ej_gen_ok && (slot_q[ej_red.group][ej_slot] == SlotOut) &&
-                     (32'(ej_dist) < V);
+  assign ej_res_ok = ej_gen_ok && (slot_q[ej_red.group][ej_slot] == SlotOut) && (32'(ej_dist) < V);
 
-  assign ans_start   = !ej_open_q && !ans_active_q && ans_avail;
+  assign ans_start = !ej_open_q && !ans_active_q && ans_avail;
   assign ej_drop_now = ej_head_i ? (ej_is_res && !ej_res_ok) : ej_drop_q;
   assign ans_entries = WnLenBits'((ans_rec.len - 1'b1 + WnLenBits'(Pieces - 1)) >> PieceShift);
 
   always_comb begin
-    ej_write = write_of(rec_q[ej_red.group][ej_slot], ej_red.resp, tile_x_i, tile_y_i);
+    ej_write     = write_of(rec_q[ej_red.group][ej_slot], ej_red.resp, tile_x_i, tile_y_i);
     ej_write.len = ej_red.len;
   end
 
@@ -433,9 +434,9 @@ module wn_cdc_red
       ej_be_o    = ej_be_i;
       ej_data_o  = ej_data_i;
       if (ej_is_res) begin
-        ej_be_o                   = '0;
-        ej_data_o                 = '0;
-        ej_data_o[WnHdrBits-1:0]  = ej_write;
+        ej_be_o                  = '0;
+        ej_data_o                = '0;
+        ej_data_o[WnHdrBits-1:0] = ej_write;
       end else if (!ej_head_i && ej_zero_q) begin
         ej_be_o = '0;
       end
@@ -526,30 +527,30 @@ module wn_cdc_red
   // Faults and drops
   // --------------------------------------------------------------------------
 
-  wn_red_event_t res_event;
-  wn_red_event_t cb_event;
-  logic [15:0]   drops_q;
-  logic          engine_drop;
+  wn_red_event_t        res_event;
+  wn_red_event_t        cb_event;
+  logic          [15:0] drops_q;
+  logic                 engine_drop;
 
   always_comb begin
-    res_event       = '0;
-    res_event.valid = ej_res_drop;
-    res_event.kind[ej_gen_ok ? WnRedErrSlot : WnRedErrGen] = ej_res_drop;
-    res_event.group = ej_red.group;
-    res_event.seq   = ej_red.seq;
-    res_event.src_x = ej_red.src_x;
-    res_event.src_y = ej_red.src_y;
+    res_event                                             = '0;
+    res_event.valid                                       = ej_res_drop;
+    res_event.kind[ej_gen_ok?WnRedErrSlot : WnRedErrGen]  = ej_res_drop;
+    res_event.group                                       = ej_red.group;
+    res_event.seq                                         = ej_red.seq;
+    res_event.src_x                                       = ej_red.src_x;
+    res_event.src_y                                       = ej_red.src_y;
 
-    cb_event        = '0;
-    cb_event.valid  = cb_drop;
-    cb_event.kind[cb_err_slot ? WnRedErrSlot : WnRedErrGen] = cb_drop;
-    cb_event.group  = cb_group;
-    cb_event.seq    = stamped_q[cb_group];
-    cb_event.src_x  = tile_x_i;
-    cb_event.src_y  = tile_y_i;
+    cb_event                                              = '0;
+    cb_event.valid                                        = cb_drop;
+    cb_event.kind[cb_err_slot?WnRedErrSlot : WnRedErrGen] = cb_drop;
+    cb_event.group                                        = cb_group;
+    cb_event.seq                                          = stamped_q[cb_group];
+    cb_event.src_x                                        = tile_x_i;
+    cb_event.src_y                                        = tile_y_i;
 
     // Two faults of one cycle: the result's fields, both kinds
-    event_o = res_event.valid ? res_event : cb_event;
+    event_o                                               = res_event.valid ? res_event : cb_event;
     if (res_event.valid && cb_event.valid) event_o.kind = res_event.kind | cb_event.kind;
   end
 
@@ -606,14 +607,18 @@ module wn_cdc_red
   // Handshake stability towards the engine and the target guard
   a_loc_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   loc_valid_o && !loc_ready_i |=> loc_valid_o && $stable(loc_data_o) &&
-                   $stable(loc_head_o));
+                   loc_valid_o && !loc_ready_i |=> loc_valid_o && $stable(
+      loc_data_o
+  ) && $stable(
+      loc_head_o
+  ));
   a_loc_packet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   loc_fire && !loc_tail_o |=> loc_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) loc_fire && !loc_tail_o |=> loc_valid_o);
   a_ans_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ans_active_q && ej_valid_o && !ej_ready_i |=> ej_valid_o && $stable(ej_data_o));
+                   ans_active_q && ej_valid_o && !ej_ready_i |=> ej_valid_o && $stable(
+      ej_data_o
+  ));
 `endif
 
 endmodule
