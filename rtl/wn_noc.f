@@ -17,6 +17,7 @@ rtl/router/wn_swalloc.sv
 rtl/router/wn_router.sv
 rtl/ni/wn_qos.sv
 rtl/ni/wn_red_role.sv
+rtl/ni/wn_csr_red.sv
 rtl/ni/wn_csr.sv
 rtl/ni/wn_rob_pkg.sv
 rtl/ni/wn_rob_list.sv

@@ -21,29 +21,29 @@ module wn_csr
       logic        pslverr;
     }
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            clk_noc_i,
-    input  logic                            rst_noc_ni,
-    input  logic          [WnCoordBits-1:0] tile_x_i,
-    input  logic          [WnCoordBits-1:0] tile_y_i,
-    input  wn_harvest_t                     harvest_i,
-    input  apb_req_t                        apb_req_i,
-    output apb_resp_t                       apb_resp_o,
-    input  wn_err_event_t [            1:0] err_event_i,
-    output wn_mc_entry_t  [WnMcEntries-1:0] mc_table_o,
-    output logic          [            3:0] qos_thresh_o,
-    output wn_qos_cfg_t                     qos_req_noc_o,
-    output wn_qos_cfg_t                     qos_rsp_noc_o,
-    output wn_red_group_t  [WnRedGroups-1:0] red_group_noc_o,
-    output wn_red_window_t [WnRedGroups-1:0] red_window_o,
-    input  logic [WnRedGroups-1:0][WnRedGenBits:0] red_state_i,
-    input  logic [WnRedGroups-1:0][WnRedSeqBits-1:0] red_seq_i,
-    input  logic [WnRedGroups-1:0][WnRedSeqBits-1:0] red_done_i,
-    input  wn_red_event_t                   red_event_i,
-    input  logic          [           15:0] red_drops_i,
-    input  wn_red_event_t                   red_port_event_i,
-    output logic                            irq_o
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               clk_noc_i,
+    input  logic                                               rst_noc_ni,
+    input  logic           [WnCoordBits-1:0]                   tile_x_i,
+    input  logic           [WnCoordBits-1:0]                   tile_y_i,
+    input  wn_harvest_t                                        harvest_i,
+    input  apb_req_t                                           apb_req_i,
+    output apb_resp_t                                          apb_resp_o,
+    input  wn_err_event_t  [            1:0]                   err_event_i,
+    output wn_mc_entry_t   [WnMcEntries-1:0]                   mc_table_o,
+    output logic           [            3:0]                   qos_thresh_o,
+    output wn_qos_cfg_t                                        qos_req_noc_o,
+    output wn_qos_cfg_t                                        qos_rsp_noc_o,
+    output wn_red_group_t  [WnRedGroups-1:0]                   red_group_noc_o,
+    output wn_red_window_t [WnRedGroups-1:0]                   red_window_o,
+    input  logic           [WnRedGroups-1:0][  WnRedGenBits:0] red_state_i,
+    input  logic           [WnRedGroups-1:0][WnRedSeqBits-1:0] red_seq_i,
+    input  logic           [WnRedGroups-1:0][WnRedSeqBits-1:0] red_done_i,
+    input  wn_red_event_t                                      red_event_i,
+    input  logic           [           15:0]                   red_drops_i,
+    input  wn_red_event_t                                      red_port_event_i,
+    output logic                                               irq_o
 );
 
   // --------------------------------------------------------------------------
@@ -71,17 +71,6 @@ module wn_csr
   localparam apb_addr_t AddrRedStatus = 12'h050;
   localparam apb_addr_t AddrRedCapture = 12'h054;
   localparam apb_addr_t AddrRedDrops = 12'h058;
-
-  // Reduction group g at 0x080 + 0x20 g, word index within the group
-  localparam int unsigned RedWordBits = 3;
-  localparam logic [RedWordBits-1:0] RedCtrl = 3'd0;
-  localparam logic [RedWordBits-1:0] RedRoot = 3'd1;
-  localparam logic [RedWordBits-1:0] RedBaseLo = 3'd2;
-  localparam logic [RedWordBits-1:0] RedBaseHi = 3'd3;
-  localparam logic [RedWordBits-1:0] RedMaskLo = 3'd4;
-  localparam logic [RedWordBits-1:0] RedMaskHi = 3'd5;
-  localparam logic [RedWordBits-1:0] RedRole = 3'd6;
-  localparam logic [RedWordBits-1:0] RedCount = 3'd7;
 
   // Multicast entry n at 0x400 + 0x40 n, word index within the entry
   localparam logic [1:0] McRegion = 2'b01;
@@ -472,7 +461,7 @@ module wn_csr
     end
   end
 
-  logic [WnMaxTiles-1:0] entry_sets[WnMcEntries];
+  logic [WnMcEntries-1:0][WnMaxTiles-1:0] entry_sets;
 
   always_comb begin
     for (int n = 0; n < WnMcEntries; n++) begin
@@ -499,293 +488,55 @@ module wn_csr
   // Reduction groups
   // --------------------------------------------------------------------------
 
-  // The group registers, the generation, the taken set and the role are reset
-  // by the network reset alone, brought into the tile clock, so that a tile
-  // reset leaves the tree running
-  logic rst_red_n;
-
-  wn_sync #(
-      .Width     (1),
-      .Stages    (2),
-      .ResetValue(1'b0)
-  ) u_sync_red_rst (
-      .clk_i (clk_i),
-      .rst_ni(rst_noc_ni),
-      .d_i   (1'b1),
-      .q_o   (rst_red_n)
-  );
-
-  localparam int unsigned GroupBits = WnRedGroupBits;
-  localparam int unsigned GenBits = WnRedGenBits;
-
-  logic                                  red_access;
-  logic [GroupBits-1:0]                  red_index;
-  logic [RedWordBits-1:0]                red_word;
-  logic                                  setup_write;
-
-  assign red_access  = (paddr[WnApbAddrBits-1:7] == 5'b00001);
-  assign red_index   = paddr[5+:GroupBits];
-  assign red_word    = paddr[2+:RedWordBits];
-  assign setup_write = apb_req_i.psel && !apb_req_i.penable && apb_req_i.pwrite && ready_q && hit;
-
-  logic [WnRedGroups-1:0]                red_enable_q;
-  logic [WnRedGroups-1:0]                red_op_q;
-  logic [WnRedGroups-1:0]                red_prio_q;
-  logic [WnRedGroups-1:0][McIndexBits-1:0] red_mc_q;
-  logic [WnRedGroups-1:0][GenBits-1:0]   red_gen_q;
-  logic [WnRedGroups-1:0][2*WnCoordBits-1:0] red_root_q;
-  logic [AddrBits-1:0]                   red_base_q[WnRedGroups];
-  logic [AddrBits-1:0]                   red_mask_q[WnRedGroups];
-  logic [WnRedGroups-1:0]                red_ctrl_write;
-  logic [WnRedGroups-1:0]                red_take;
-  logic [WnRedGroups-1:0]                red_rise;
-  logic [WnRedGroups-1:0]                red_fall;
-  logic [WnRedGroups-1:0]                red_enable_d;
-
-  // ENABLE written from 0 to 1. The group's set is taken in the setup phase
-  // of that write, when the table already holds what the write will see, so
-  // the role is loaded with ENABLE itself and never reads stale.
-  always_comb begin
-    for (int g = 0; g < WnRedGroups; g++) begin
-      red_ctrl_write[g] = red_access && red_index == GroupBits'(g) && red_word == RedCtrl;
-      red_take[g] = setup_write && red_ctrl_write[g] && write_word[0] && !red_enable_q[g];
-      red_rise[g] = write_en && red_ctrl_write[g] && write_word[0] && !red_enable_q[g];
-      red_fall[g] = write_en && red_ctrl_write[g] && !write_word[0] && red_enable_q[g];
-      red_enable_d[g] = (red_enable_q[g] || red_rise[g]) && !red_fall[g];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_red_n) begin
-    if (!rst_red_n) begin
-      red_enable_q <= '0;
-      red_op_q     <= '0;
-      red_prio_q   <= '0;
-      red_mc_q     <= '0;
-      red_gen_q    <= '0;
-      red_root_q   <= '0;
-      for (int g = 0; g < WnRedGroups; g++) begin
-        red_base_q[g] <= '0;
-        red_mask_q[g] <= '0;
-      end
-    end else begin
-      red_enable_q <= red_enable_d;
-      for (int g = 0; g < WnRedGroups; g++) begin
-        // Writing ENABLE from 1 to 0 aborts the group and advances GEN
-        if (red_fall[g]) red_gen_q[g] <= red_gen_q[g] + GenBits'(1);
-        if (write_en && red_access && red_index == GroupBits'(g)) begin
-          case (red_word)
-            RedCtrl: begin
-              red_op_q[g]   <= write_word[1];
-              red_prio_q[g] <= write_word[2];
-              red_mc_q[g]   <= write_word[4+:McIndexBits];
-            end
-            RedRoot: red_root_q[g] <= {write_word[8+:WnCoordBits], write_word[0+:WnCoordBits]};
-            RedBaseLo, RedBaseHi: begin
-              red_base_q[g] <= AddrBits'(write_dword(64'(red_base_q[g]), red_word[0], write_word));
-            end
-            RedMaskLo, RedMaskHi: begin
-              red_mask_q[g] <= AddrBits'(write_dword(64'(red_mask_q[g]), red_word[0], write_word));
-            end
-            default: ;
-          endcase
-        end
-      end
-    end
-  end
-
-  // Role and physical set of each group, loaded with the enable. The enable
-  // reaches the network domain two cycles after them, and each field then
-  // crosses through a synchronizer of its own, as the QoS settings do.
-  localparam int unsigned RoleBits = 8 + WnRedInputBits;
-  localparam int unsigned SettingBits = $bits(wn_red_group_t) - WnMaxTiles;
-
-  wn_red_group_t [WnRedGroups-1:0]          red_role;
-  wn_red_group_t [WnRedGroups-1:0]          red_group_tile;
-  logic [WnRedGroups-1:0][RoleBits-1:0]     role_word;
-  logic [WnRedGroups-1:0][1:0]              arm_q;
-  logic [WnRedGroups-1:0]                   noc_enable_q;
-
-  for (genvar g = 0; g < WnRedGroups; g++) begin : g_red
-    wn_red_role #(
-        .Cfg(Cfg)
-    ) u_role (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_red_n),
-        .take_i   (red_take[g]),
-        .set_i    (entry_sets[write_word[4+:McIndexBits]]),
-        .root_x_i (red_root_q[g][0+:WnCoordBits]),
-        .root_y_i (red_root_q[g][WnCoordBits+:WnCoordBits]),
-        .load_i   (red_rise[g]),
-        .harvest_i(harvest_i),
-        .self_x_i (logical_x),
-        .self_y_i (logical_y),
-        .role_o   (red_role[g])
-    );
-
-    assign role_word[g] = {red_role[g].inputs, 1'b0, red_role[g].parent, 1'b0,
-                           red_role[g].is_root, red_role[g].member, red_role[g].on_tree};
-
-    always_comb begin
-      red_group_tile[g]          = red_role[g];
-      red_group_tile[g].enable   = noc_enable_q[g];
-      red_group_tile[g].gen      = red_gen_q[g];
-      red_group_tile[g].op       = wn_red_op_e'(red_op_q[g]);
-      red_group_tile[g].qos_high = red_prio_q[g];
-    end
-
-    wn_sync #(
-        .Width     (SettingBits),
-        .Stages    (2),
-        .ResetValue('0)
-    ) u_sync_group (
-        .clk_i (clk_noc_i),
-        .rst_ni(rst_noc_ni),
-        .d_i   (red_group_tile[g][WnMaxTiles+:SettingBits]),
-        .q_o   (red_group_noc_o[g][WnMaxTiles+:SettingBits])
-    );
-
-    wn_sync #(
-        .Width     (NumTiles),
-        .Stages    (2),
-        .ResetValue('0)
-    ) u_sync_set (
-        .clk_i (clk_noc_i),
-        .rst_ni(rst_noc_ni),
-        .d_i   (red_role[g].set[NumTiles-1:0]),
-        .q_o   (red_group_noc_o[g].set[NumTiles-1:0])
-    );
-
-    if (NumTiles < WnMaxTiles) begin : g_absent
-      assign red_group_noc_o[g].set[WnMaxTiles-1:NumTiles] = '0;
-    end
-  end
-
-  // The role registers load with ENABLE, and the enable for the network
-  // domain follows two cycles later
-  always_ff @(posedge clk_i or negedge rst_red_n) begin
-    if (!rst_red_n) begin
-      arm_q        <= '0;
-      noc_enable_q <= '0;
-    end else begin
-      for (int g = 0; g < WnRedGroups; g++) begin
-        arm_q[g]        <= red_enable_d[g] ? {arm_q[g][0], red_rise[g]} : 2'b00;
-        noc_enable_q[g] <= red_enable_d[g] && (noc_enable_q[g] || arm_q[g][1]);
-      end
-    end
-  end
-
-  // ACTIVE once the network half has reported the enable and generation for
-  // two cycles in a row
-  logic [WnRedGroups-1:0] state_match;
-  logic [WnRedGroups-1:0] state_match_q;
-  logic [WnRedGroups-1:0] red_active_q;
-
-  always_comb begin
-    for (int g = 0; g < WnRedGroups; g++) begin
-      state_match[g] = red_enable_q[g] && (red_state_i[g] == {red_enable_q[g], red_gen_q[g]});
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_red_n) begin
-    if (!rst_red_n) begin
-      state_match_q <= '0;
-      red_active_q  <= '0;
-    end else begin
-      state_match_q <= state_match & red_enable_d;
-      red_active_q  <= state_match & state_match_q & red_enable_d;
-    end
-  end
-
-  always_comb begin
-    for (int g = 0; g < WnRedGroups; g++) begin
-      red_window_o[g].enable = red_enable_q[g];
-      red_window_o[g].active = red_active_q[g];
-      red_window_o[g].gen    = red_gen_q[g];
-      red_window_o[g].base   = 64'(red_base_q[g]);
-      red_window_o[g].mask   = 64'(red_mask_q[g]);
-    end
-  end
-
-  // Faults, their capture and the refused bursts, reset by the tile reset.
-  // The initiator port's fault is captured ahead of the network domain's.
-  logic [WnRedErrBits-1:0]    red_status_q;
-  logic [WnRedErrBits-1:0]    red_status_d;
-  logic [WnRedErrBits-1:0]    red_clear;
-  logic [WnRedErrBits-1:0]    red_new;
-  logic                       red_capture;
-  wn_red_event_t              red_first;
-  logic [2:0]                 red_bit;
-  word_t                      red_capture_q;
-  logic [WnRedGroups-1:0][15:0] red_refused_q;
-  logic                       unused_red_valid;
-
-  // The captured fault is one whose valid is set
-  assign unused_red_valid = red_first.valid;
-
-  assign red_clear = (write_en && paddr == AddrRedStatus && apb_req_i.pstrb[0]) ?
-      wdata[WnRedErrBits-1:0] : '0;
-  assign red_new = (red_event_i.valid ? red_event_i.kind : '0) |
-      (red_port_event_i.valid ? red_port_event_i.kind : '0);
-  assign red_first = (red_port_event_i.valid && red_port_event_i.kind != '0) ?
-      red_port_event_i : red_event_i;
-  assign red_status_d = (red_status_q & ~red_clear) | red_new;
-  assign red_capture = ((red_status_q & ~red_clear) == '0) && (red_new != '0);
-  assign red_fault_d = |red_status_d;
-  assign red_fault_q = |red_status_q;
-
-  always_comb begin
-    red_bit = '0;
-    for (int b = WnRedErrBits - 1; b >= 0; b--) if (red_first.kind[b]) red_bit = 3'(b);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      red_status_q  <= '0;
-      red_capture_q <= '0;
-      red_refused_q <= '0;
-    end else begin
-      red_status_q <= red_status_d;
-      if (red_capture) begin
-        red_capture_q <= {
-          1'b1,
-          7'b0,
-          line_pos(harvest_i.y, red_first.src_y, Cfg.num_y),
-          line_pos(harvest_i.x, red_first.src_x, Cfg.num_x),
-          red_first.seq,
-          3'b0,
-          red_bit,
-          red_first.group
-        };
-      end
-      if (red_port_event_i.valid && red_port_event_i.kind[WnRedErrRefused]) begin
-        red_refused_q[red_port_event_i.group] <= red_refused_q[red_port_event_i.group] + 16'd1;
-      end
-    end
-  end
-
-  // Group registers as read
+  logic  red_access;
+  logic  setup_write;
+  logic  red_setup;
+  logic  red_write;
+  logic  red_clear;
   word_t red_read;
+  word_t red_status_word;
+  word_t red_capture_word;
+  word_t red_drops_word;
 
-  always_comb begin
-    red_read = '0;
-    case (red_word)
-      RedCtrl: begin
-        red_read = {15'b0, red_active_q[red_index], 6'b0, red_gen_q[red_index],
-                    red_mc_q[red_index], 1'b0, red_prio_q[red_index], red_op_q[red_index],
-                    red_enable_q[red_index]};
-      end
-      RedRoot: red_read = {20'b0, red_root_q[red_index][4+:4], 4'b0, red_root_q[red_index][0+:4]};
-      RedBaseLo: red_read = red_window_o[red_index].base[31:0];
-      RedBaseHi: red_read = red_window_o[red_index].base[63:32];
-      RedMaskLo: red_read = red_window_o[red_index].mask[31:0];
-      RedMaskHi: red_read = red_window_o[red_index].mask[63:32];
-      RedRole: red_read = red_enable_q[red_index] ? 32'(role_word[red_index]) : '0;
-      RedCount: begin
-        red_read = {red_refused_q[red_index], red_done_i[red_index], red_seq_i[red_index]};
-      end
-      default: ;
-    endcase
-  end
+  // Group g at 0x080 + 0x20 g
+  assign red_access  = (paddr[WnApbAddrBits-1:7] == 5'b00001);
+  assign setup_write = apb_req_i.psel && !apb_req_i.penable && apb_req_i.pwrite && ready_q && hit;
+  assign red_setup   = setup_write && red_access;
+  assign red_write   = write_en && red_access;
+  assign red_clear   = write_en && paddr == AddrRedStatus && apb_req_i.pstrb[0];
+
+  wn_csr_red #(
+      .Cfg(Cfg)
+  ) u_red (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clk_noc_i       (clk_noc_i),
+      .rst_noc_ni      (rst_noc_ni),
+      .harvest_i       (harvest_i),
+      .self_x_i        (logical_x),
+      .self_y_i        (logical_y),
+      .mc_sets_i       (entry_sets),
+      .setup_i         (red_setup),
+      .write_i         (red_write),
+      .group_i         (paddr[5+:WnRedGroupBits]),
+      .word_i          (paddr[4:2]),
+      .status_clear_i  (red_clear),
+      .wdata_i         (write_word),
+      .group_rdata_o   (red_read),
+      .status_rdata_o  (red_status_word),
+      .capture_rdata_o (red_capture_word),
+      .drops_rdata_o   (red_drops_word),
+      .fault_o         (red_fault_q),
+      .fault_next_o    (red_fault_d),
+      .red_group_noc_o (red_group_noc_o),
+      .red_window_o    (red_window_o),
+      .red_state_i     (red_state_i),
+      .red_seq_i       (red_seq_i),
+      .red_done_i      (red_done_i),
+      .red_event_i     (red_event_i),
+      .red_drops_i     (red_drops_i),
+      .red_port_event_i(red_port_event_i)
+  );
 
   // --------------------------------------------------------------------------
   // Address decode and read mux
@@ -828,26 +579,26 @@ module wn_csr
       read_value = red_read;
     end else begin
       case (paddr)
-        AddrId:        read_value = IdValue;
-        AddrCoord:     read_value = {20'b0, tile_y_i, 4'b0, tile_x_i};
-        AddrSize:      read_value = SizeValue;
-        AddrDateline:  read_value = DatelineValue;
-        AddrConfig:    read_value = ConfigValue;
-        AddrHarvest:   read_value = harvest_word;
-        AddrLogical:   read_value = logical_word;
+        AddrId: read_value = IdValue;
+        AddrCoord: read_value = {20'b0, tile_y_i, 4'b0, tile_x_i};
+        AddrSize: read_value = SizeValue;
+        AddrDateline: read_value = DatelineValue;
+        AddrConfig: read_value = ConfigValue;
+        AddrHarvest: read_value = harvest_word;
+        AddrLogical: read_value = logical_word;
         AddrErrStatus:
-          read_value = {{(32 - StatusBits) {1'b0}}, red_fault_q, map_invalid, err_status_q};
+        read_value = {{(32 - StatusBits) {1'b0}}, red_fault_q, map_invalid, err_status_q};
         AddrErrAddrLo: read_value = err_addr_q[31:0];
         AddrErrAddrHi: read_value = err_addr_q[63:32];
-        AddrErrInfo:   read_value = {12'b0, err_resp_q, 1'b0, err_write_q, err_id_q};
-        AddrIrqEn:     read_value = irq_en_word;
-        AddrQosCtrl:   read_value = qos_ctrl_word;
-        AddrQosReq:    read_value = qos_req_word;
-        AddrQosRsp:    read_value = qos_rsp_word;
-        AddrRedStatus: read_value = 32'(red_status_q);
-        AddrRedCapture: read_value = red_capture_q;
-        AddrRedDrops:  read_value = {16'b0, red_drops_i};
-        default:       hit = 1'b0;
+        AddrErrInfo: read_value = {12'b0, err_resp_q, 1'b0, err_write_q, err_id_q};
+        AddrIrqEn: read_value = irq_en_word;
+        AddrQosCtrl: read_value = qos_ctrl_word;
+        AddrQosReq: read_value = qos_req_word;
+        AddrQosRsp: read_value = qos_rsp_word;
+        AddrRedStatus: read_value = red_status_word;
+        AddrRedCapture: read_value = red_capture_word;
+        AddrRedDrops: read_value = red_drops_word;
+        default: hit = 1'b0;
       endcase
     end
   end
@@ -873,8 +624,6 @@ module wn_csr
                    (!apb_setup_q || (apb_req_i.psel && apb_req_i.penable)) &&
                    (!err_event_i[0].valid || err_event_i[0].kind != '0) &&
                    (!err_event_i[1].valid || err_event_i[1].kind != '0) &&
-                   (!red_event_i.valid || red_event_i.kind != '0) &&
-                   (!red_port_event_i.valid || red_port_event_i.kind != '0) &&
                    (!ready_q || irq_o == |({red_fault_q, map_invalid, err_status_q} & irq_en_q)) &&
                    (!map_invalid || logical_word == '0));
 

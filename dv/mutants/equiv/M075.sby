@@ -12,7 +12,7 @@ abc pdr
 [script]
 # Original and mutated unit with every register cut into a shared input and
 # a compared output, so next states and outputs must agree from any state
-read_slang -DSYNTHESIS wn_pkg.sv wn_sync.sv wn_red_role.sv gold/wn_csr.sv --top wn_csr
+read_slang -DSYNTHESIS wn_pkg.sv wn_sync.sv wn_red_role.sv wn_csr_red.sv gold/wn_csr.sv --top wn_csr
 hierarchy -top wn_csr
 flatten
 opt_clean
@@ -27,7 +27,7 @@ opt_clean
 rename wn_csr gold
 design -stash gold
 
-read_slang -DSYNTHESIS wn_pkg.sv wn_sync.sv wn_red_role.sv gate/wn_csr.sv --top wn_csr
+read_slang -DSYNTHESIS wn_pkg.sv wn_sync.sv wn_red_role.sv wn_csr_red.sv gate/wn_csr.sv --top wn_csr
 hierarchy -top wn_csr
 flatten
 opt_clean
@@ -57,5 +57,6 @@ opt_clean
 wn_pkg.sv rtl/common/wn_pkg.sv
 wn_sync.sv rtl/common/wn_sync.sv
 wn_red_role.sv rtl/ni/wn_red_role.sv
+wn_csr_red.sv rtl/ni/wn_csr_red.sv
 gold/wn_csr.sv rtl/ni/wn_csr.sv
 gate/wn_csr.sv gate/rtl/ni/wn_csr.sv

@@ -6,6 +6,7 @@ CSR_DIR  := $(BUILD)/unit/csr
 CSR_SRCS := $(ROOT)/rtl/common/wn_pkg.sv \
             $(ROOT)/rtl/common/wn_sync.sv \
             $(ROOT)/rtl/ni/wn_red_role.sv \
+            $(ROOT)/rtl/ni/wn_csr_red.sv \
             $(ROOT)/rtl/ni/wn_csr.sv \
             $(ROOT)/dv/unit/csr/tb_csr.sv \
             $(ROOT)/dv/unit/csr/wn_regs_lookup.c
