@@ -48,6 +48,10 @@ rtl/ni/wn_cdc_ini_guard.sv
 rtl/ni/wn_cdc_targ_guard.sv
 rtl/red/wn_red_fadd.sv
 rtl/red/wn_red_alu.sv
+rtl/red/wn_reduce_in.sv
+rtl/red/wn_reduce_out.sv
+rtl/red/wn_reduce_fwd.sv
+rtl/red/wn_reduce.sv
 rtl/ni/wn_cdc_red.sv
 rtl/ni/wn_cdc_red_cross.sv
 rtl/ni/wn_cdc.sv
