@@ -27,28 +27,28 @@ module wn_reduce
     parameter wn_cfg_t Cfg    = WnCfgDefault,
     parameter type     flit_t = logic
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic          [               WnCoordBits-1:0] tile_x_i,
-    input  logic          [               WnCoordBits-1:0] tile_y_i,
-    input  wn_harvest_t                                  harvest_i,
-    input  wn_red_group_t [               WnRedGroups-1:0] group_i,
-    input  flit_t                                        part_flit_i,
-    output logic                                         part_credit_o,
-    input  logic                                         loc_valid_i,
-    output logic                                         loc_ready_o,
-    input  logic                                         loc_head_i,
-    input  logic                                         loc_tail_i,
-    input  logic          [          Cfg.flit_width/8-1:0] loc_be_i,
-    input  logic          [            Cfg.flit_width-1:0] loc_data_i,
-    output logic                                         out_hdr_valid_o,
-    input  logic                                         out_hdr_ready_i,
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  logic          [                    WnCoordBits-1:0] tile_x_i,
+    input  logic          [                    WnCoordBits-1:0] tile_y_i,
+    input  wn_harvest_t                                         harvest_i,
+    input  wn_red_group_t [                    WnRedGroups-1:0] group_i,
+    input  flit_t                                               part_flit_i,
+    output logic                                                part_credit_o,
+    input  logic                                                loc_valid_i,
+    output logic                                                loc_ready_o,
+    input  logic                                                loc_head_i,
+    input  logic                                                loc_tail_i,
+    input  logic          [               Cfg.flit_width/8-1:0] loc_be_i,
+    input  logic          [                 Cfg.flit_width-1:0] loc_data_i,
+    output logic                                                out_hdr_valid_o,
+    input  logic                                                out_hdr_ready_i,
     output logic          [Cfg.flit_width+Cfg.flit_width/8-1:0] out_hdr_o,
-    output logic                                         out_data_valid_o,
-    input  logic                                         out_data_ready_i,
-    output logic          [          Cfg.flit_width/8-1:0] out_data_be_o,
-    output logic          [            Cfg.flit_width-1:0] out_data_o,
-    output wn_red_event_t                                event_o
+    output logic                                                out_data_valid_o,
+    input  logic                                                out_data_ready_i,
+    output logic          [               Cfg.flit_width/8-1:0] out_data_be_o,
+    output logic          [                 Cfg.flit_width-1:0] out_data_o,
+    output wn_red_event_t                                       event_o
 );
 
   localparam int unsigned FW = Cfg.flit_width;
@@ -136,8 +136,8 @@ module wn_reduce
 
   typedef struct packed {
     logic                      busy;
-    logic                      done;  // all inputs in
-    logic                      sent;  // forwarding started
+    logic                      done;    // all inputs in
+    logic                      sent;    // forwarding started
     logic [WnRedSeqBits-1:0]   seq;
     logic [WnRedInputBits-1:0] cnt;
     logic [WnLocalAddrMax-1:0] addr;
@@ -152,12 +152,12 @@ module wn_reduce
   // Input stream and check register R1
   // --------------------------------------------------------------------------
 
-  logic                 in_valid;
-  logic                 in_ready;
-  logic                 in_head;
-  logic                 in_tail;
-  logic [FB-1:0]        in_be;
-  logic [FW-1:0]        in_data;
+  logic                in_valid;
+  logic                in_ready;
+  logic                in_head;
+  logic                in_tail;
+  logic  [     FB-1:0] in_be;
+  logic  [     FW-1:0] in_data;
 
   wn_reduce_in #(
       .Cfg   (Cfg),
@@ -212,24 +212,24 @@ module wn_reduce
 
   typedef struct packed {
     logic                      valid;  // through wn_red_alu
-    logic                      ram;  // writes its line
-    logic                      fin;  // last flit of the last input
-    logic                      ct;  // also enters the output buffer
+    logic                      ram;    // writes its line
+    logic                      fin;    // last flit of the last input
+    logic                      ct;     // also enters the output buffer
     logic                      tail;
     logic [WnRedGroupBits-1:0] group;
     idx_t                      idx;
     addr_t                     waddr;
   } pipe_t;
 
-  pipe_t                   r2_q;
-  logic                    r2_old_q;  // adds the line read in R1
-  logic [FW-1:0]           r2_data_q;
-  logic [Lanes-1:0]        r2_lanes_q;
-  pipe_t [WnRedLatency:1]  c_q;
-  pipe_t                   r1_pipe;
+  pipe_t                  r2_q;
+  logic                   r2_old_q;  // adds the line read in R1
+  logic  [        FW-1:0] r2_data_q;
+  logic  [     Lanes-1:0] r2_lanes_q;
+  pipe_t [WnRedLatency:1] c_q;
+  pipe_t                  r1_pipe;
 
   // A write of the slot still in the pipeline holds its next header
-  idx_t chk_idx;
+  idx_t                   chk_idx;
   always_comb begin
     stall = r2_q.ram && r2_q.idx == chk_idx;
     for (int k = 1; k <= int'(WnRedLatency); k++) begin
@@ -243,27 +243,27 @@ module wn_reduce
 
   // The check reads the fields of the header, slot and group that it needs
   /* verilator lint_off UNUSEDSIGNAL */
-  wn_red_hdr_t             hdr;
-  slot_t                   chk_slot;
-  wn_red_group_t           chk_grp;
+  wn_red_hdr_t                        hdr;
+  slot_t                              chk_slot;
+  wn_red_group_t                      chk_grp;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [WnRedGroupBits-1:0] chk_g;
-  logic                    chk_gen_err;
-  logic                    chk_root_err;
-  logic                    chk_slot_err;
-  logic                    chk_first;
-  logic                    chk_mismatch;
-  logic                    chk_ignore;
-  logic                    chk_last;
-  logic                    chk_writes;
-  logic                    chk_ct;
-  logic                    chk_accept;
-  logic                    chk_take;
-  logic [WnRedSeqBits-1:0] chk_off;
-  wn_resp_e                chk_status;
-  logic [WnRedInputBits-1:0] chk_cnt;
-  logic                    out_room;
-  logic                    fwd_idle;
+  logic          [WnRedGroupBits-1:0] chk_g;
+  logic                               chk_gen_err;
+  logic                               chk_root_err;
+  logic                               chk_slot_err;
+  logic                               chk_first;
+  logic                               chk_mismatch;
+  logic                               chk_ignore;
+  logic                               chk_last;
+  logic                               chk_writes;
+  logic                               chk_ct;
+  logic                               chk_accept;
+  logic                               chk_take;
+  logic          [  WnRedSeqBits-1:0] chk_off;
+  wn_resp_e                           chk_status;
+  logic          [WnRedInputBits-1:0] chk_cnt;
+  logic                               out_room;
+  logic                               fwd_idle;
 
   assign hdr      = wn_red_hdr_t'(r1_data_q[WnHdrBits-1:0]);
   assign chk_g    = hdr.group;
@@ -273,23 +273,23 @@ module wn_reduce
   assign chk_take = r1_valid_q && r1_head_q && !stall;
 
   always_comb begin
-    chk_gen_err  = !live[chk_g] || hdr.gen != gen_q[chk_g];
+    chk_gen_err = !live[chk_g] || hdr.gen != gen_q[chk_g];
     chk_root_err = hdr.root_x != chk_grp.root_x || hdr.root_y != chk_grp.root_y;
-    chk_off      = hdr.seq - base_q[chk_g];
+    chk_off = hdr.seq - base_q[chk_g];
     chk_slot_err = !chk_grp.on_tree || ({24'b0, chk_off} >= 32'(Slots)) ||
         (chk_slot.busy && chk_slot.seq != hdr.seq) ||
         ((chk_slot.busy ? chk_slot.cnt : '0) >= chk_grp.inputs);
-    chk_accept   = !chk_gen_err && !chk_root_err && !chk_slot_err;
-    chk_first    = !chk_slot.busy;
+    chk_accept = !chk_gen_err && !chk_root_err && !chk_slot_err;
+    chk_first = !chk_slot.busy;
     chk_mismatch = !chk_first && (hdr.addr != chk_slot.addr || hdr.bytes != chk_slot.bytes ||
                                   hdr.len != chk_slot.len);
-    chk_ignore   = chk_mismatch || resp_worse(hdr.resp, WnRespOkay);
-    chk_cnt      = (chk_first ? '0 : chk_slot.cnt) + 1'b1;
-    chk_last     = (chk_cnt == chk_grp.inputs);
+    chk_ignore = chk_mismatch || resp_worse(hdr.resp, WnRespOkay);
+    chk_cnt = (chk_first ? '0 : chk_slot.cnt) + 1'b1;
+    chk_last = (chk_cnt == chk_grp.inputs);
     // A first input always writes its lanes, as absent when ignored
-    chk_writes   = chk_first || !chk_ignore;
+    chk_writes = chk_first || !chk_ignore;
 
-    chk_status   = chk_first ? WnRespOkay : chk_slot.status;
+    chk_status = chk_first ? WnRespOkay : chk_slot.status;
     if (resp_worse(hdr.resp, chk_status)) chk_status = hdr.resp;
     if (chk_mismatch && resp_worse(WnRespSlverr, chk_status)) chk_status = WnRespSlverr;
 
@@ -302,17 +302,17 @@ module wn_reduce
   // Packet context, data flits in R1
   // --------------------------------------------------------------------------
 
-  logic                      ctx_valid_q;  // ALU path
-  logic                      ctx_ram_q;
-  logic                      ctx_read_q;
-  logic                      ctx_lanes_q;  // input lanes taken from the enables
-  logic                      ctx_fin_q;
-  logic                      ctx_ct_q;
-  logic [WnRedGroupBits-1:0] ctx_g_q;
-  idx_t                      ctx_idx_q;
-  logic [LineBits-1:0]       ctx_line_q;
-  logic                      in_read;
-  addr_t                     in_raddr;
+  logic                       ctx_valid_q;  // ALU path
+  logic                       ctx_ram_q;
+  logic                       ctx_read_q;
+  logic                       ctx_lanes_q;  // input lanes taken from the enables
+  logic                       ctx_fin_q;
+  logic                       ctx_ct_q;
+  logic  [WnRedGroupBits-1:0] ctx_g_q;
+  idx_t                       ctx_idx_q;
+  logic  [      LineBits-1:0] ctx_line_q;
+  logic                       in_read;
+  addr_t                      in_raddr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -398,20 +398,20 @@ module wn_reduce
   // Accumulator array and adder
   // --------------------------------------------------------------------------
 
-  logic                 ram_we;
-  addr_t                ram_waddr;
-  logic [Width-1:0]     ram_wdata;
-  logic                 ram_re;
-  addr_t                ram_raddr;
-  logic [Width-1:0]     ram_rdata;
-  logic                 fwd_re;
-  addr_t                fwd_raddr;
-  logic                 alu_valid;
-  logic [FW-1:0]        alu_sum;
-  logic [Lanes-1:0]     alu_lanes;
+  logic              ram_we;
+  addr_t             ram_waddr;
+  logic  [Width-1:0] ram_wdata;
+  logic              ram_re;
+  addr_t             ram_raddr;
+  logic  [Width-1:0] ram_rdata;
+  logic              fwd_re;
+  addr_t             fwd_raddr;
+  logic              alu_valid;
+  logic  [   FW-1:0] alu_sum;
+  logic  [Lanes-1:0] alu_lanes;
   // The group of a write serves only the aborts on the way
   /* verilator lint_off UNUSEDSIGNAL */
-  pipe_t                wr;
+  pipe_t             wr;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign wr        = c_q[WnRedLatency];
@@ -459,11 +459,12 @@ module wn_reduce
   // --------------------------------------------------------------------------
 
   logic                 out_data_push;
-  logic [FB-1:0]        out_push_be;
-  logic [FW-1:0]        out_push_data;
+  logic [       FB-1:0] out_push_be;
+  logic [       FW-1:0] out_push_data;
   logic                 out_hdr_push;
   logic [ImageBits-1:0] out_hdr_image;
 
+  logic                 fwd_rdv;
   // Cut-through sums and forwarder reads never meet: a cut-through runs only
   // while the forwarder is otherwise idle
   assign out_data_push = (wr.valid && wr.ct) || fwd_rdv;
@@ -494,18 +495,17 @@ module wn_reduce
   // Forwarder
   // --------------------------------------------------------------------------
 
-  logic                      fwd_start;
-  logic                      fwd_rdv;
-  logic                      free_slot;
-  logic [WnRedGroupBits-1:0] free_g;
-  idx_t                      free_idx;
-  logic [WnRedGroups-1:0]    ready;
-  slot_t [WnRedGroups-1:0]   next_slot;
-  logic [WnRedGroupBits-1:0] rr_q;
-  logic [WnRedGroupBits-1:0] pick_g;
-  logic                      pick_any;
-  wn_red_hdr_t               ct_job;
-  wn_red_hdr_t               pick_job;
+  logic                             fwd_start;
+  logic                             free_slot;
+  logic        [WnRedGroupBits-1:0] free_g;
+  idx_t                             free_idx;
+  logic        [   WnRedGroups-1:0] ready;
+  slot_t       [   WnRedGroups-1:0] next_slot;
+  logic        [WnRedGroupBits-1:0] rr_q;
+  logic        [WnRedGroupBits-1:0] pick_g;
+  logic                             pick_any;
+  wn_red_hdr_t                      ct_job;
+  wn_red_hdr_t                      pick_job;
 
   // Next done slot of each group, taken round robin over the groups from the
   // one after the last served
@@ -533,14 +533,14 @@ module wn_reduce
   end
 
   always_comb begin
-    ct_job       = '0;
-    ct_job.seq   = hdr.seq;
-    ct_job.group = chk_g;
-    ct_job.gen   = gen_q[chk_g];
-    ct_job.len   = chk_first ? hdr.len : chk_slot.len;
-    ct_job.addr  = chk_first ? hdr.addr : chk_slot.addr;
-    ct_job.bytes = chk_first ? hdr.bytes : chk_slot.bytes;
-    ct_job.resp  = chk_status;
+    ct_job         = '0;
+    ct_job.seq     = hdr.seq;
+    ct_job.group   = chk_g;
+    ct_job.gen     = gen_q[chk_g];
+    ct_job.len     = chk_first ? hdr.len : chk_slot.len;
+    ct_job.addr    = chk_first ? hdr.addr : chk_slot.addr;
+    ct_job.bytes   = chk_first ? hdr.bytes : chk_slot.bytes;
+    ct_job.resp    = chk_status;
 
     pick_job       = '0;
     pick_job.seq   = next_q[pick_g];
@@ -599,7 +599,8 @@ module wn_reduce
       // Forwarding starts in sequence order
       if (chk_take && chk_ct) next_q[chk_g] <= next_q[chk_g] + 1'b1;
       else if (fwd_start) next_q[pick_g] <= next_q[pick_g] + 1'b1;
-      if (fwd_start && !(chk_take && chk_ct)) slot_q[idx_of(pick_g, next_q[pick_g][SlotBits-1:0])].sent <= 1'b1;
+      if (fwd_start && !(chk_take && chk_ct))
+        slot_q[idx_of(pick_g, next_q[pick_g][SlotBits-1:0])].sent <= 1'b1;
 
       // The last write of the last input completes its slot
       if (wr.fin) slot_q[wr.idx].done <= 1'b1;
