@@ -23,7 +23,18 @@ void ApbDriver::step(bool rst_n, bool pready, uint32_t prdata, bool pslverr, boo
 
   // Access phase ends
   if (psel && penable && pready) {
-    const ApbOp& op = ops.front();
+    ApbOp& op = ops.front();
+    if (op.kind == ApbOp::kPoll && !pslverr && ((prdata ^ op.data) & op.mask)) {
+      if (++op.tries < 4000) {
+        env.progress();
+        psel    = false;
+        penable = false;
+        return;
+      }
+      env.error("tile %d APB read 0x%03x (%s): 0x%08x after %d reads, waiting for 0x%08x under "
+                "mask 0x%08x",
+                tile, op.addr, op.name.c_str(), prdata, op.tries, op.data, op.mask);
+    }
     if (pslverr != op.expect_err)
       env.error("tile %d APB %s 0x%03x (%s): PSLVERR %d, expected %d", tile,
                 op.kind == ApbOp::kWrite ? "write" : "read", op.addr, op.name.c_str(),
@@ -46,12 +57,25 @@ void ApbDriver::step(bool rst_n, bool pready, uint32_t prdata, bool pslverr, boo
   }
 
   // Interrupt level checks need no bus cycle
-  while (!ops.empty() && ops.front().kind == ApbOp::kIrq) {
+  while (!ops.empty() && (ops.front().kind == ApbOp::kIrq || ops.front().kind == ApbOp::kAction)) {
+    if (ops.front().kind == ApbOp::kAction) {
+      if (ops.front().action) ops.front().action();
+      ops.pop_front();
+      continue;
+    }
     if (irq != bool(ops.front().data))
       env.error("tile %d irq_o is %d, expected %d", tile, int(irq), int(ops.front().data));
     ops.pop_front();
   }
-  if (ops.empty()) return;
+  if (!ops.empty() && ops.front().kind == ApbOp::kDelay) {
+    ApbOp& op = ops.front();
+    if (!op.until) op.until = env.tile_cycle + op.data + 1;
+    if (env.tile_cycle < op.until) return;
+    ops.pop_front();
+  }
+  if (ops.empty() || ops.front().kind == ApbOp::kDelay || ops.front().kind == ApbOp::kIrq ||
+      ops.front().kind == ApbOp::kAction)
+    return;
 
   // Setup phase
   const ApbOp& op = ops.front();

@@ -5,6 +5,7 @@
 #pragma once
 
 #include <deque>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -13,7 +14,7 @@
 namespace tb {
 
 struct ApbOp {
-  enum Kind { kRead, kWrite, kIrq } kind = kRead;
+  enum Kind { kRead, kWrite, kIrq, kDelay, kPoll, kAction } kind = kRead;
   uint32_t    addr       = 0;
   uint32_t    data       = 0;
   uint32_t    mask       = 0xffffffffu;
@@ -21,6 +22,11 @@ struct ApbOp {
   uint32_t    prot       = 0;
   bool        expect_err = false;
   std::string name;
+  // kDelay waits data tile cycles; kPoll reads until the value matches under mask
+  uint64_t    until = 0;
+  int         tries = 0;
+  // kAction runs a check of the models, with no bus cycle
+  std::function<void()> action;
   // Further values that a read may return instead of data
   std::vector<uint32_t> others;
 };

@@ -4,6 +4,7 @@
 
 #include "axi_manager.h"
 
+#include "red_model.h"
 #include "reset_model.h"
 
 namespace tb {
@@ -209,10 +210,12 @@ void AxiManager::handle_b(const IniIn& in) {
   queue.pop_front();
   writes_out_--;
   reset_model.settle_b(txn, in.b_resp);
+  txn->b_ps = env.time_ps;
+  if (txn->red_group >= 0) red.b_seen(txn);
   if (!txn->addr_done || txn->beats_done != txn->len + 1)
     env.error("tile %d initiator: B for id %u addr 0x%llx before its AW and last W were accepted",
               tile, in.b_id, (unsigned long long)txn->addr);
-  if (in.b_resp != txn->bresp)
+  if (in.b_resp != txn->bresp && !(txn->bresp_alt >= 0 && in.b_resp == txn->bresp_alt))
     env.error("tile %d initiator: write id %u addr 0x%llx len %d %s: B %s, expected %s", tile,
               in.b_id, (unsigned long long)txn->addr, txn->len, burst_name(txn->burst),
               resp_name(in.b_resp), resp_name(txn->bresp));

@@ -51,6 +51,8 @@ class AxiSram {
   bool busy() const { return !writes_.empty() || !reads_.empty(); }
   int  owed_before(uint64_t ps) const;
   int  owing_beats() const;
+  uint8_t peek(uint64_t addr) { return load(addr); }
+  const std::unordered_map<uint64_t, uint8_t>& memory() const { return mem_; }
 
   int      tile;
   int      ready_pct    = 100;

@@ -63,6 +63,38 @@ bool TestCase::mcast_parse(const Command& command) {
 std::vector<int> TestCase::source_list(const std::string& token) const {
   const Config&    cfg = env.cfg;
   std::vector<int> tiles;
+  // Lists joined with '+', and ranges of columns or rows as cols:A-B, rows:A-B
+  if (token.find('+') != std::string::npos) {
+    std::stringstream list(token);
+    for (std::string item; std::getline(list, item, '+');)
+      for (int tile : source_list(item))
+        if (std::find(tiles.begin(), tiles.end(), tile) == tiles.end()) tiles.push_back(tile);
+    return tiles;
+  }
+  // The set of multicast entry N as logical tile 0 holds it
+  if (token.rfind("set:", 0) == 0) return mcast.set_of(mcast.tables[cfg.logical_at(0)][value_of(token.substr(4)) % kMcEntries]);
+  // Logical indices A-B
+  size_t dash = token.find('-');
+  if (dash != std::string::npos && dash > 0 && isdigit(token[0]) && token.find(':') == std::string::npos) {
+    int low  = int(value_of(token.substr(0, dash)));
+    int high = int(value_of(token.substr(dash + 1)));
+    for (int index = low; index <= high && index < cfg.logical_tiles(); ++index)
+      tiles.push_back(cfg.logical_at(index));
+    return tiles;
+  }
+  if (token.rfind("cols:", 0) == 0 || token.rfind("rows:", 0) == 0) {
+    bool   columns = token[0] == 'c';
+    size_t dash    = token.find('-');
+    int    span    = columns ? cfg.map_x.span() : cfg.map_y.span();
+    int    low     = coord(token.substr(5, dash - 5), span, span);
+    int    high    = dash == std::string::npos ? low : coord(token.substr(dash + 1), span, span);
+    for (int tile = 0; tile < cfg.tiles(); ++tile) {
+      if (!cfg.tile_on(tile)) continue;
+      int at = columns ? cfg.logical_x(tile) : cfg.logical_y(tile);
+      if (at >= low && at <= high) tiles.push_back(tile);
+    }
+    return tiles;
+  }
   int              span_x = cfg.map_x.span(), span_y = cfg.map_y.span();
   for (int tile = 0; tile < cfg.tiles(); ++tile) {
     if (!cfg.tile_on(tile)) continue;

@@ -5,6 +5,8 @@
 #include "ref_model.h"
 
 #include "mcast_model.h"
+#include "red_model.h"
+#include "axi_sram.h"
 
 #include <algorithm>
 #include <set>
@@ -72,6 +74,7 @@ void RefModel::prepare(Txn& txn) {
   txn.dests.clear();
   if (!txn.decerr) txn.dests.push_back(cfg.logical_tile(x, y));
   mcast.decode(txn);
+  red.decode(txn);
 
   txn.beat_addr = beat_addresses(txn.local, txn.len, txn.size, txn.burst);
   txn.beat_resp.assign(txn.len + 1, kOkay);
@@ -154,6 +157,7 @@ std::vector<uint64_t> RefModel::lock_keys(const Txn& txn) const {
 
 bool RefModel::can_issue(const Txn& txn) const {
   if (txn.no_packet()) return true;
+  if (txn.red_group >= 0 && !red.can_issue(txn)) return false;
   for (uint64_t key : lock_keys(txn)) {
     auto found = locks_.find(key);
     if (found == locks_.end()) continue;
@@ -173,6 +177,8 @@ bool RefModel::can_issue(const Txn& txn) const {
 void RefModel::issue(const TxnPtr& txn) {
   const int data_bytes = env.cfg.data_bytes();
   txn->issued          = true;
+  txn->issue_ps        = env.time_ps;
+  if (txn->red_group >= 0 && !txn->no_packet()) red.admit(txn);
   by_id_[std::make_tuple(txn->src, txn->write, txn->id)].push_back(txn);
   in_flight_.push_back(txn);
 
@@ -180,7 +186,10 @@ void RefModel::issue(const TxnPtr& txn) {
     if (txn->decerr)
       error_event(txn->src, kErrDecode, ErrCapture{{txn->addr}, {error_info(*txn, kDecerr)}, true});
     if (txn->decerr) env.cover(txn->write ? "decerr_write" : "decerr_read");
-    if (txn->mcast) mcast.refuse(*txn);
+    if (txn->red_group >= 0 && !txn->decerr)
+      red.refused(*txn);
+    else if (txn->mcast)
+      mcast.refuse(*txn);
     txn->check.assign(txn->len + 1, Bytes(data_bytes, 1));
     if (!txn->write) txn->data.assign(txn->len + 1, Bytes(data_bytes, 0));
     reset_model.on_issue(txn);
@@ -197,6 +206,10 @@ void RefModel::issue(const TxnPtr& txn) {
       lock.readers++;
     }
   }
+
+  // A contribution writes nothing itself: its results are owed when the
+  // sequences resolve (red_model.cpp)
+  if (txn->red_group >= 0) return;
 
   int tile = txn->dests[0];
   if (txn->write) {
@@ -270,6 +283,23 @@ void RefModel::borrow_delivery(const TxnPtr& txn) {
 }
 
 void RefModel::complete(const TxnPtr& txn) {
+  if (txn->red_group >= 0 && !txn->no_packet()) {
+    red.complete(txn);
+    for (uint64_t key : lock_keys(*txn)) {
+      auto found = locks_.find(key);
+      if (found == locks_.end()) continue;
+      if (--found->second.writers <= 0 && !found->second.readers) locks_.erase(found);
+    }
+    // Results still owed are dropped, unless they may still land
+    for (auto& list : expected_)
+      list.remove_if([&](const Expected& entry) {
+        return entry.txn == txn && !entry.txn->packets[entry.index].optional;
+      });
+    auto& queue = by_id_[std::make_tuple(txn->src, txn->write, txn->id)];
+    queue.erase(std::remove(queue.begin(), queue.end(), txn), queue.end());
+    in_flight_.erase(std::remove(in_flight_.begin(), in_flight_.end(), txn), in_flight_.end());
+    return;
+  }
   if (!txn->write && txn->delivered != int(txn->packets.size())) borrow_delivery(txn);
   if (txn->delivered != int(txn->packets.size()) && !reset_model.excused(txn))
     env.error("tile %d %s id %u addr 0x%llx: response returned with %d of %zu packets performed at "
@@ -362,9 +392,20 @@ bool RefModel::match(const Txn& txn, const Packet& packet, const TargBurst& burs
 
 TxnPtr RefModel::target_burst(int tile, const TargBurst& burst) {
   auto& list = expected_[tile];
+  // Owed packets first, then results that may or may not land
+  for (int pass = 0; pass < 2; ++pass)
   for (auto entry = list.begin(); entry != list.end(); ++entry) {
     TxnPtr  txn    = entry->txn;
     Packet& packet = txn->packets[entry->index];
+    if (packet.optional != (pass == 1)) continue;
+    if (packet.red_expected) {
+      if (!red.match(txn, entry->index, burst)) continue;
+      packet.delivered = true;
+      txn->delivered++;
+      txn->last_w_ps = std::max(txn->last_w_ps, env.time_ps);
+      list.erase(entry);
+      return txn;
+    }
     if (!match(*txn, packet, burst)) continue;
 
     packet.delivered = true;
@@ -431,7 +472,9 @@ bool RefModel::waits_on(const TxnPtr& txn, int tile, bool itself) const {
 bool RefModel::only_to(int tile) const {
   for (size_t other = 0; other < expected_.size(); ++other)
     for (const Expected& entry : expected_[other])
-      if (int(other) != tile && !waits_on(entry.txn, tile, false)) return false;
+      if (int(other) != tile && !entry.txn->packets[entry.index].optional &&
+          !waits_on(entry.txn, tile, false))
+        return false;
   for (const TxnPtr& txn : in_flight_)
     if (!waits_on(txn, tile, true)) return false;
   return true;
@@ -461,8 +504,46 @@ void RefModel::dump_open_except(int tile) const {
 
 size_t RefModel::expected_packets() const {
   size_t count = 0;
-  for (const auto& list : expected_) count += list.size();
+  for (const auto& list : expected_)
+    for (const Expected& entry : list) count += !entry.txn->packets[entry.index].optional;
   return count;
+}
+
+// ----------------------------------------------------------------------------
+// Reduction results
+// ----------------------------------------------------------------------------
+
+void RefModel::red_expect(int tile, const TxnPtr& txn, int index) {
+  expected_[tile].push_back(Expected{txn, index});
+}
+
+void RefModel::red_set_byte(int tile, uint64_t addr, uint8_t value, bool known) {
+  MemByte& byte = mem_byte(tile, addr);
+  if (known) byte.value = value;
+  byte.state = known ? kKnown : kUnknown;
+}
+
+// Every byte that the model knows must be in the SRAM, and every byte that
+// the SRAM holds must be one the model knows or left open
+void RefModel::compare_memory(int tile, AxiSram& sram) {
+  int shown = 0;
+  for (const auto& entry : memory_) {
+    if (int(entry.first >> 40) != tile || entry.second.state != kKnown) continue;
+    uint64_t addr = entry.first & ((1ull << 40) - 1);
+    uint8_t  held = sram.peek(addr);
+    if (held == entry.second.value) continue;
+    if (++shown <= 4)
+      env.error("tile %d SRAM byte 0x%llx holds 0x%02x, expected 0x%02x", tile,
+                (unsigned long long)addr, held, entry.second.value);
+  }
+  for (const auto& entry : sram.memory()) {
+    if (memory_.count(byte_key(tile, entry.first))) continue;
+    if (entry.second == mem_init_byte(tile, entry.first)) continue;
+    if (++shown <= 4)
+      env.error("tile %d SRAM byte 0x%llx was written (0x%02x), which no transaction or result "
+                "of the model did",
+                tile, (unsigned long long)entry.first, entry.second);
+  }
 }
 
 void RefModel::dump_expected(int limit) const {
@@ -495,6 +576,7 @@ void RefModel::reset() {
     }
   }
   mcast.reset();
+  red.reset();
   in_flight_.clear();
   locks_.clear();
   by_id_.clear();

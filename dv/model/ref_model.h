@@ -12,9 +12,15 @@
 #include <unordered_map>
 #include <vector>
 
+#include <set>
+#include <string>
+
 #include "tb_env.h"
 
 namespace tb {
+
+struct RedInstance;
+class AxiSram;
 
 // ----------------------------------------------------------------------------
 // Transactions and packets
@@ -28,6 +34,17 @@ struct Packet {
   int      burst      = kIncr;
   int      status     = kOkay;
   bool     delivered  = false;
+
+  // Reduction result owed at the member's own SRAM (red_model.h): its
+  // sequence, the bytes it must write, or any bytes of its range when the
+  // outcome is open. An optional result may also be dropped.
+  int64_t                     red_seq      = -1;
+  bool                        red_expected = false;
+  bool                        optional     = false;
+  bool                        red_any      = false;
+  bool                        red_loose    = false;
+  std::map<uint64_t, uint8_t> result;
+  std::set<uint64_t>          range;
 };
 
 using Bytes = std::vector<uint8_t>;
@@ -46,6 +63,17 @@ struct Txn {
   int      prot   = 0;
   int      qos    = 0;
   bool     measure = false;
+
+  // Reduction contribution (group, or -1), its instance and open outcomes
+  int                          red_group  = -1;
+  bool                         red_read   = false;
+  bool                         red_maybe  = false;
+  bool                         red_nopace = false;
+  int                          bresp_alt  = -1;
+  std::shared_ptr<RedInstance> red_inst;
+  std::string                  red_tag;
+  uint64_t                     issue_ps   = 0;
+  uint64_t                     b_ps       = 0;
 
   // Decode
   bool             decerr  = false;
@@ -146,6 +174,16 @@ class RefModel {
 
  private:
   friend class ResetModel;
+  friend class RedModel;
+
+ public:
+  // Reduction results: an owed write at a member, and the memory image
+  void red_expect(int tile, const TxnPtr& txn, int index);
+  void red_set_byte(int tile, uint64_t addr, uint8_t value, bool known);
+  void compare_memory(int tile, AxiSram& sram);
+  const std::vector<TxnPtr>& open_transactions() const { return in_flight_; }
+
+ private:
 
   enum ByteState : uint8_t { kKnown = 0, kUnknown = 1 };
   struct MemByte {

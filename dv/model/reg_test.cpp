@@ -6,6 +6,7 @@
 #include <cstdio>
 
 #include "reg_map.h"
+#include "red_model.h"
 #include "tb_checks.h"
 #include "test_case.h"
 
@@ -155,7 +156,7 @@ void map_test(int tile, int entries) {
   }
 
   // Unmapped and misaligned addresses, which must change nothing
-  std::vector<uint32_t> holes = {0x01c, 0x034, 0x038, 0x03c, 0x04c, 0x050,
+  std::vector<uint32_t> holes = {0x01c, 0x034, 0x038, 0x03c, 0x04c,
                                  0x100, 0x3fc, 0x800, 0xa00, 0xffc, 0x001, 0x002, 0x003,
                                  0x022, 0x041, 0x042, 0x045, 0x403, 0x411};
   for (int n : {0, 7, 15}) {
@@ -172,6 +173,38 @@ void map_test(int tile, int entries) {
   read(tile, REG_ERR_STATUS, env.cfg.status_fixed(), "ERR_STATUS");
   read(tile, REG_MC_CTRL(0), 0, "MC_CTRL[0]");
   read(tile, REG_MC_BASE_LO(0), 0, "MC_BASE_LO[0]");
+}
+
+// Reduction registers (section 12): reset values, the holes after them, and
+// RED_ROOT, which enables nothing, bit by bit. The groups stay disabled. Run
+// by red_regs, apart from the map test, which leaves 0x050 to 0x07C alone.
+void red_map_test(int tile) {
+  read(tile, kRedStatusReg, 0, "RED_STATUS");
+  read(tile, kRedCaptureReg, 0, "RED_CAPTURE");
+  read(tile, kRedDropsReg, 0, "RED_DROPS");
+  for (int group = 0; group < kRedGroups; ++group) {
+    for (uint32_t offset : {kRedCtrl, kRedRoot, kRedBaseLo, kRedBaseHi, kRedMaskLo, kRedMaskHi,
+                            kRedRole, kRedCount})
+      read(tile, red_reg(group, offset), 0, indexed("RED group register", group));
+    uint32_t root = red_reg(group, kRedRoot);
+    write(tile, root, 0xffffffffu, indexed("RED_ROOT", group));
+    read(tile, root, 0x0F0Fu, indexed("RED_ROOT", group));
+    write(tile, root, 0x1234u, indexed("RED_ROOT", group), 0x1);
+    read(tile, root, 0x0F04u, indexed("RED_ROOT", group));
+    write(tile, root, 0, indexed("RED_ROOT", group));
+    read(tile, root, 0, indexed("RED_ROOT", group));
+  }
+  // Writes to the read-only registers are ignored
+  write(tile, kRedCaptureReg, 0xffffffffu, "RED_CAPTURE");
+  read(tile, kRedCaptureReg, 0, "RED_CAPTURE");
+  write(tile, kRedDropsReg, 0xffffffffu, "RED_DROPS");
+  read(tile, kRedDropsReg, 0, "RED_DROPS");
+  write(tile, red_reg(0, kRedCount), 0xffffffffu, "RED_COUNT[0]");
+  read(tile, red_reg(0, kRedCount), 0, "RED_COUNT[0]");
+  write(tile, kRedStatusReg, 0xffffffffu, "RED_STATUS");
+  read(tile, kRedStatusReg, 0, "RED_STATUS");
+  for (uint32_t addr : {0x05cu, 0x060u, 0x07cu, 0x052u, 0x081u})
+    for (bool is_write : {false, true}) unmapped(tile, addr, is_write);
 }
 
 // ----------------------------------------------------------------------------
@@ -292,14 +325,16 @@ std::vector<int> tile_list(const Command& command) {
 // ----------------------------------------------------------------------------
 
 bool reg_verb(const std::string& verb) {
-  return verb == "regs" || verb == "errcap" || verb == "errcheck" || verb == "errregs" ||
+  return verb == "regs" || verb == "red_regs" || verb == "errcap" || verb == "errcheck" || verb == "errregs" ||
          verb == "errclear";
 }
 
 void reg_run(TestCase& test, const Command& command) {
   const auto& words = command.words;
   const auto& verb  = words[0];
-  if (verb == "errcap") {
+  if (verb == "red_regs" && words.size() >= 2) {
+    for (int tile : tile_list(command)) red_map_test(tile);
+  } else if (verb == "errcap") {
     error_issue(test, command);
   } else if (verb == "errcheck" && words.size() >= 2) {
     // A tile named twice, as 0 and last on one tile, is checked once

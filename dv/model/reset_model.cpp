@@ -3,6 +3,7 @@
 // ============================================================================
 
 #include "reset_model.h"
+#include "red_model.h"
 
 #include <algorithm>
 #include <set>
@@ -143,6 +144,7 @@ void ResetModel::lose_older(int src, int epoch) {
 // ----------------------------------------------------------------------------
 
 void ResetModel::tile_reset_begin(int tile) {
+  red.tile_reset(tile);
   tile_in_reset_[tile] = true;
   tile_resets_[tile]++;
   model.clear_errors(tile);
@@ -213,6 +215,7 @@ void ResetModel::tile_reset_begin(int tile) {
 void ResetModel::tile_reset_end(int tile) { tile_in_reset_[tile] = false; }
 
 void ResetModel::net_reset_begin() {
+  red.net_reset();
   net_in_reset_ = true;
   net_resets_++;
   net_reset_ps_ = env.time_ps;

@@ -10,6 +10,7 @@
 #include "Vtb_noc.h"
 #include "Vtb_noc__Dpi.h"
 #include "mcast_model.h"
+#include "red_model.h"
 #include "reset_plan.h"
 #include "stall_count.h"
 #include "tb_checks.h"
@@ -433,9 +434,11 @@ void queue_error_checks(int tile) {
   ApbOp    read;
   read.addr = 0x020;
   read.data = status;
-  read.mask = cfg.harvested ? 0x1F : 0xF;
+  // Bits that a reduction fault may or may not report (section 14 does not say)
+  read.mask = (cfg.harvested ? 0x1F : 0xF) & ~red.err_may[tile];
   read.name = "ERR_STATUS";
   ops.push_back(read);
+  if (red.err_may[tile] & ~status) return;
   ApbOp irq;
   irq.kind = ApbOp::kIrq;
   irq.data = status != 0;
@@ -652,6 +655,7 @@ int main(int argc, char** argv) {
   }
   model.init();
   mcast.init();
+  red.init();
   env.test_name = test_path;
   if (!test.load(test_path)) return 1;
 
@@ -884,11 +888,16 @@ int main(int argc, char** argv) {
 
   // Final checks
   if (!env.errors) model.final_check();
+  // Every SRAM byte against the model, where no reset of both domains came between
+  if (!env.errors && red.used && test.phases.size() == 1)
+    for (int tile = 0; tile < cfg.tiles(); ++tile)
+      if (cfg.tile_on(tile)) model.compare_memory(tile, *bench.srams[tile]);
   if (test.latency_run) report_latency();
   if (!test.throughput.empty()) report_throughput(true);
   qos_final();
   mcast.late_known = std::count(test.known_miss.begin(), test.known_miss.end(), "broadcast") > 0;
   mcast.report();
+  red.report();
   for (const auto& required : test.cover_min) {
     uint64_t seen = env.covers.count(required.first) ? env.covers[required.first] : 0;
     if (seen < required.second)

@@ -5,6 +5,7 @@
 #include "test_case.h"
 
 #include "mcast_model.h"
+#include "red_model.h"
 #include "reset_plan.h"
 #include "tb_checks.h"
 
@@ -131,6 +132,10 @@ bool TestCase::parse_line(const std::vector<std::string>& words, int line) {
     knobs_.push_back(command);
   } else if (verb.rfind("mc_", 0) == 0) {
     return mcast_parse(command);
+  } else if (verb == "red_slots" && words.size() == 2) {
+    red.slots = int(number(words[1]));
+  } else if (verb.rfind("red_", 0) == 0) {
+    phases.back().groups.back().push_back(command);
   } else if (verb == "sync") {
     phases.back().groups.emplace_back();
   } else if (verb == "reset" && words.size() == 3) {
@@ -515,6 +520,8 @@ void TestCase::run_group(const std::vector<Command>& group) {
       saturate(command);
     } else if (verb.rfind("mc_", 0) == 0) {
       mcast_command(command);
+    } else if (verb.rfind("red_", 0) == 0) {
+      red_command(command);
     } else if (verb == "latency") {
       int src     = source_tile(words[1]);
       latency_run = true;

@@ -103,6 +103,7 @@ class TestCase {
   void     mcast_window(const Command& command);
   void     mcast_access(const Command& command, bool write);
   void     mcast_random(const Command& command);
+  void     red_command(const Command& command);
   void     saturate(const Command& command);
   std::vector<int> source_list(const std::string& token) const;
 
