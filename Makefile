@@ -62,10 +62,11 @@ CI_TOOLS := verilator verilator_coverage slang yosys yosys-abc sby yices-smt2 $(
 # after it has started every other target it can, so .ci/run makes the
 # builds first, beside lint and the elaboration check, and the runs then
 # start at once.
-CI_BUILDS := $(TOP_DIR)/$(PERF_CONFIG)/Vtb_noc $(TOP_DIR)/16x16/Vtb_noc
+CI_BUILDS := $(TOP_DIR)/$(PERF_CONFIG)/Vtb_noc $(TOP_DIR)/16x16/Vtb_noc $(TOP_DIR)/16x16n/Vtb_noc
 CI_FIRST  := $(TOP_DIR)/$(PERF_CONFIG)/perf_uniform.result \
              $(TOP_DIR)/$(PERF_CONFIG)/perf_transpose.result \
-             $(foreach test,$(TOP_TESTS_16x16),$(TOP_DIR)/16x16/$(test).result)
+             $(foreach test,$(TOP_TESTS_16x16),$(TOP_DIR)/16x16/$(test).result) \
+             $(foreach test,$(TOP_TESTS_16x16n),$(TOP_DIR)/16x16n/$(test).result)
 
 .PHONY: tools-check ci-builds ci-first
 tools-check:
