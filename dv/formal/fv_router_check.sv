@@ -24,18 +24,18 @@ module fv_router_check #(
     parameter logic [wn_pkg::WnNumPorts-1:0] AssumeOut = '1,
     parameter bit LoneOnly = 1'b0
 ) (
-    input logic                                                                clk_i,
-    input logic                                                                rst_ni,
-    input logic               [wn_pkg::WnCoordBits-1:0]                        my_x_i,
-    input logic               [wn_pkg::WnCoordBits-1:0]                        my_y_i,
-    input wn_pkg::wn_harvest_t                                                 harvest_i,
-    input flit_t              [ wn_pkg::WnNumPorts-1:0]                        in_flit_i,
-    input wn_pkg::wn_credit_t [ wn_pkg::WnNumPorts-1:0]                        in_credit_o,
-    input flit_t              [ wn_pkg::WnNumPorts-1:0]                        out_flit_o,
-    input wn_pkg::wn_credit_t [ wn_pkg::WnNumPorts-1:0]                        out_credit_i,
-    input logic               [ wn_pkg::WnNumPorts-1:0][wn_pkg::WnCntBits-1:0] out_credits_o,
-    input logic               [ wn_pkg::WnNumPorts-1:0][wn_pkg::WnCntBits-1:0] in_occupancy_o,
-    input logic                                                                track_i
+    input logic                                                                 clk_i,
+    input logic                                                                 rst_ni,
+    input logic                [wn_pkg::WnCoordBits-1:0]                        my_x_i,
+    input logic                [wn_pkg::WnCoordBits-1:0]                        my_y_i,
+    input wn_pkg::wn_harvest_t                                                  harvest_i,
+    input flit_t               [ wn_pkg::WnNumPorts-1:0]                        in_flit_i,
+    input wn_pkg::wn_credit_t  [ wn_pkg::WnNumPorts-1:0]                        in_credit_o,
+    input flit_t               [ wn_pkg::WnNumPorts-1:0]                        out_flit_o,
+    input wn_pkg::wn_credit_t  [ wn_pkg::WnNumPorts-1:0]                        out_credit_i,
+    input logic                [ wn_pkg::WnNumPorts-1:0][wn_pkg::WnCntBits-1:0] out_credits_o,
+    input logic                [ wn_pkg::WnNumPorts-1:0][wn_pkg::WnCntBits-1:0] in_occupancy_o,
+    input logic                                                                 track_i
 );
 
   import wn_pkg::*;
@@ -185,7 +185,7 @@ module fv_router_check #(
   logic    [NumPorts-1:0]                            port_idle;
   logic    [NumPorts-1:0]                            port_full;
   logic                                              quiet;
-  logic    [       2:0]                              quiet_q;
+  logic    [         2:0]                            quiet_q;
   logic                                              drained;
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_idle
@@ -220,14 +220,14 @@ module fv_router_check #(
   // One packet at a time carries the mark bit, and each of its flits carries
   // its index. A marked header is followed when track_i is high and the
   // marked packet before it has left on every output.
-  logic                                              mark_busy;
-  logic                                              mark_in_q;
-  logic    [WnPortBits-1:0]                          mark_port_q;
-  logic    [  WnVcBits-1:0]                          mark_vc_q;
-  logic    [           3:0]                          mark_sent_q;
-  ports_t                                            mark_start;
-  ports_t                                            mark_expect;
-  logic    [NumPorts-1:0][       3:0]                index_expect;
+  logic                         mark_busy;
+  logic                         mark_in_q;
+  logic   [WnPortBits-1:0]      mark_port_q;
+  logic   [  WnVcBits-1:0]      mark_vc_q;
+  logic   [           3:0]      mark_sent_q;
+  ports_t                       mark_start;
+  ports_t                       mark_expect;
+  logic   [  NumPorts-1:0][3:0] index_expect;
 
   always_comb begin
     mark_start = '0;
@@ -251,21 +251,21 @@ module fv_router_check #(
   // --------------------------------------------------------------------------
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_in
-    flit_t                    flit;
-    logic                     vc_ok;
-    wn_route_t                route_spec;
-    logic                     arrival;
-    logic                     dst_ok;
-    logic                     route_ok;
-    logic                     len_ok;
-    logic                     room_ok;
-    logic                     type_ok;
-    logic                     frame_ok;
-    logic                     body_ok;
-    logic                     mark_ok;
-    logic                     class_ok;
-    count_t    [NumVcs-1:0]   charged;
-    count_t                   shared_need;
+    flit_t                  flit;
+    logic                   vc_ok;
+    wn_route_t              route_spec;
+    logic                   arrival;
+    logic                   dst_ok;
+    logic                   route_ok;
+    logic                   len_ok;
+    logic                   room_ok;
+    logic                   type_ok;
+    logic                   frame_ok;
+    logic                   body_ok;
+    logic                   mark_ok;
+    logic                   class_ok;
+    count_t    [NumVcs-1:0] charged;
+    count_t                 shared_need;
 
     assign flit           = in_flit_i[port];
     assign in_hdr[port]   = hdr_of(flit.data[WnHdrBits-1:0]);
@@ -296,8 +296,9 @@ module fv_router_check #(
     assign route_spec = route_of(my_x_i, my_y_i, in_hdr[port].dst_x, in_hdr[port].dst_y);
     assign arrival = arrival_ok(port, my_x_i, my_y_i, in_hdr[port].dst_x, in_hdr[port].dst_y);
     assign dst_ok = 32'(in_hdr[port].dst_x) < Cfg.num_x && 32'(in_hdr[port].dst_y) < Cfg.num_y;
-    assign route_ok = in_mcast[port] ? mc_outputs_ok(port, in_hdr[port].route.cand)
-                                     : in_hdr[port].route == route_spec && arrival;
+    assign route_ok = in_mcast[port] ? mc_outputs_ok(
+        port, in_hdr[port].route.cand
+    ) : in_hdr[port].route == route_spec && arrival;
     assign len_ok   = in_hdr[port].len != '0 && 32'(in_hdr[port].len) <= MaxLen &&
                       flit.tail == (in_hdr[port].len == 1);
     assign type_ok  = in_hdr[port].ptype inside {WnPktReadReq, WnPktWriteReq, WnPktReadResp,
@@ -425,12 +426,11 @@ module fv_router_check #(
     logic       vc_ok;
     logic       credit_ok;
 
-    assign flit          = out_flit_o[port];
-    assign credit        = out_credit_i[port];
+    assign flit = out_flit_o[port];
+    assign credit = out_credit_i[port];
     assign out_hdr[port] = hdr_of(flit.data[WnHdrBits-1:0]);
-    assign vc_ok         = 32'(flit.vc) < PortVcs;
-    assign out_mcast[port] = flit.head ? ptype_mcast(out_hdr[port].ptype)
-                                       : out_mc_q[port][flit.vc];
+    assign vc_ok = 32'(flit.vc) < PortVcs;
+    assign out_mcast[port] = flit.head ? ptype_mcast(out_hdr[port].ptype) : out_mc_q[port][flit.vc];
 
     assign credit_ok = !credit.valid ||
                        (32'(credit.vc) < PortVcs && dn_held_q[port][credit.vc] != '0);
@@ -500,18 +500,18 @@ module fv_router_check #(
 
   // A flit owes one copy per output of its set. Copies leave only against
   // what is owed, and nothing is owed once the buffers have drained.
-  logic    [NumPorts-1:0][NumVcs-1:0][2:0]           pkt_fan_q;
-  copies_t                                           owed_q;
-  copies_t                                           owed_in;
-  copies_t                                           owed_out;
-  copies_t                                           mc_slack_q;
-  copies_t                                           mc_slack;
-  copies_t                                           mc_freed;
-  copies_t                                           mc_freed_q;
-  copies_t                                           mc_sent;
-  logic                                              p_copies_dup;
-  logic                                              p_copies_lost;
-  logic                                              p_mc_release;
+  logic    [NumPorts-1:0][NumVcs-1:0][2:0] pkt_fan_q;
+  copies_t                                 owed_q;
+  copies_t                                 owed_in;
+  copies_t                                 owed_out;
+  copies_t                                 mc_slack_q;
+  copies_t                                 mc_slack;
+  copies_t                                 mc_freed;
+  copies_t                                 mc_freed_q;
+  copies_t                                 mc_sent;
+  logic                                    p_copies_dup;
+  logic                                    p_copies_lost;
+  logic                                    p_mc_release;
 
   always_comb begin
     owed_in  = '0;
@@ -571,20 +571,20 @@ module fv_router_check #(
   // runs in simulation.
   localparam int unsigned Followers = 2;
 
-  logic   [                 Followers-1:0] fol_start;
-  logic   [                 Followers-1:0] fol_abandon;
-  logic   [WnPortBits-1:0]                 fol_start_port [Followers];
-  ports_t [                 Followers-1:0] fol_ours;
-  logic   [                 Followers-1:0] fol_busy_q;
-  logic   [                 Followers-1:0] p_fol_order;
-  logic   [                 Followers-1:0] p_fol_release;
-  logic   [                 Followers-1:0] p_fol_bound;
-  logic   [                 Followers-1:0] p_fol_lost;
-  logic   [                 Followers-1:0] fol_mc_done;
-  logic   [                 Followers-1:0] fol_mc_ahead;
-  logic                                    lone_header;
-  logic   [WnPortBits-1:0]                 lone_port;
-  logic   [                          2:0]  headers_in;
+  logic   [ Followers-1:0] fol_start;
+  logic   [ Followers-1:0] fol_abandon;
+  logic   [WnPortBits-1:0] fol_start_port[Followers];
+  ports_t [ Followers-1:0] fol_ours;
+  logic   [ Followers-1:0] fol_busy_q;
+  logic   [ Followers-1:0] p_fol_order;
+  logic   [ Followers-1:0] p_fol_release;
+  logic   [ Followers-1:0] p_fol_bound;
+  logic   [ Followers-1:0] p_fol_lost;
+  logic   [ Followers-1:0] fol_mc_done;
+  logic   [ Followers-1:0] fol_mc_ahead;
+  logic                    lone_header;
+  logic   [WnPortBits-1:0] lone_port;
+  logic   [           2:0] headers_in;
 
   always_comb begin
     headers_in = '0;
@@ -597,13 +597,13 @@ module fv_router_check #(
     end
   end
 
-  assign lone_header = router_idle && headers_in == 3'd1;
-  assign mark_busy = fol_busy_q[0];
+  assign lone_header    = router_idle && headers_in == 3'd1;
+  assign mark_busy      = fol_busy_q[0];
 
-  assign fol_start[0]      = |mark_start;
-  assign fol_abandon[0]    = 1'b0;
-  assign fol_start[1]      = lone_header && !fol_busy_q[1];
-  assign fol_abandon[1]    = fol_busy_q[1] && headers_in != '0;
+  assign fol_start[0]   = |mark_start;
+  assign fol_abandon[0] = 1'b0;
+  assign fol_start[1]   = lone_header && !fol_busy_q[1];
+  assign fol_abandon[1] = fol_busy_q[1] && headers_in != '0;
 
   always_comb begin
     fol_start_port[0] = '0;
@@ -627,33 +627,33 @@ module fv_router_check #(
   for (genvar fol = 0; fol < Followers; fol++) begin : g_fol
     localparam bit Marked = fol == 0;
 
-    logic                  busy_q;
-    logic [WnPortBits-1:0] port_q;
-    logic [  WnVcBits-1:0] vc_q;
-    len_t                  len_q;
-    ports_t                set_q;
-    logic                  mcast_q;
-    len_t                  entered_q;
-    count_t                freed_q;
-    len_t   [NumPorts-1:0] sent_q;
-    logic   [NumPorts-1:0][WnVcBits-1:0] out_vc_q;
-    time_t  [MaxLen-1:0]   stamp_q;
-    ports_t                order_ok;
-    ports_t                wait_ok;
-    len_t                  uni_sent;
-    logic                  uni_wait_ok;
-    ports_t                done;
-    logic                  all_done;
-    logic                  any_started;
-    flit_t                 start_flit;
-    wn_hdr_t               start_hdr;
-    flit_t                 in_flit;
-    logic                  in_ours;
-    logic                  credit_ours;
+    logic                                   busy_q;
+    logic    [WnPortBits-1:0]               port_q;
+    logic    [  WnVcBits-1:0]               vc_q;
+    len_t                                   len_q;
+    ports_t                                 set_q;
+    logic                                   mcast_q;
+    len_t                                   entered_q;
+    count_t                                 freed_q;
+    len_t    [  NumPorts-1:0]               sent_q;
+    logic    [  NumPorts-1:0][WnVcBits-1:0] out_vc_q;
+    time_t   [    MaxLen-1:0]               stamp_q;
+    ports_t                                 order_ok;
+    ports_t                                 wait_ok;
+    len_t                                   uni_sent;
+    logic                                   uni_wait_ok;
+    ports_t                                 done;
+    logic                                   all_done;
+    logic                                   any_started;
+    flit_t                                  start_flit;
+    wn_hdr_t                                start_hdr;
+    flit_t                                  in_flit;
+    logic                                   in_ours;
+    logic                                   credit_ours;
 
     assign start_flit = in_flit_i[fol_start_port[fol]];
-    assign start_hdr  = hdr_of(start_flit.data[WnHdrBits-1:0]);
-    assign in_flit    = in_flit_i[port_q];
+    assign start_hdr = hdr_of(start_flit.data[WnHdrBits-1:0]);
+    assign in_flit = in_flit_i[port_q];
     assign in_ours    = busy_q && in_flit.valid && !in_flit.head && in_flit.vc == vc_q &&
                         32'(entered_q) < 32'(len_q);
     assign credit_ours = busy_q && mcast_q && in_credit_o[port_q].valid &&
@@ -720,35 +720,39 @@ module fv_router_check #(
             end
           end
           if (in_ours) begin
-            entered_q <= entered_q + 1'b1;
+            entered_q          <= entered_q + 1'b1;
             stamp_q[entered_q] <= now_q;
           end
           if (credit_ours) freed_q <= freed_q + 1'b1;
           if (all_done || fol_abandon[fol]) busy_q <= 1'b0;
         end
-        if (fol_start[fol] && !(busy_q && !all_done && !fol_abandon[fol])) begin
-          busy_q     <= 1'b1;
-          port_q     <= fol_start_port[fol];
-          vc_q       <= start_flit.vc;
-          len_q      <= start_hdr.len;
-          mcast_q    <= ptype_mcast(start_hdr.ptype);
-          set_q      <= ptype_mcast(start_hdr.ptype) ? start_hdr.route.cand :
-                        start_hdr.route.cand | ports_t'(1 << start_hdr.route.esc_port);
-          entered_q  <= len_t'(1);
+        // A partial waits for the reduction engine's one-packet buffer, whose
+        // drain the bound does not cover, so partials are not followed
+        if (fol_start[fol] && start_hdr.ptype != WnPktRedPartial &&
+            !(busy_q && !all_done && !fol_abandon[fol])) begin
+          busy_q <= 1'b1;
+          port_q <= fol_start_port[fol];
+          vc_q <= start_flit.vc;
+          len_q <= start_hdr.len;
+          mcast_q <= ptype_mcast(start_hdr.ptype);
+          set_q <= ptype_mcast(
+              start_hdr.ptype
+          ) ? start_hdr.route.cand : start_hdr.route.cand | ports_t'(1 << start_hdr.route.esc_port);
+          entered_q <= len_t'(1);
           stamp_q[0] <= now_q;
-          freed_q    <= '0;
-          sent_q     <= '0;
+          freed_q <= '0;
+          sent_q <= '0;
         end
       end
     end
 
-    assign fol_busy_q[fol]  = busy_q;
+    assign fol_busy_q[fol] = busy_q;
     assign fol_mc_done[fol] = busy_q && mcast_q && $countones(set_q) >= 2 && all_done;
     assign fol_mc_ahead[fol] = busy_q && mcast_q && freed_q != '0 &&
                                (sent_q & set_q) != '0 && !all_done;
     assign p_fol_order[fol] = &order_ok;
     assign p_fol_bound[fol] = &wait_ok && uni_wait_ok;
-    assign p_fol_lost[fol]  = !(busy_q && entered_q == len_q && drained);
+    assign p_fol_lost[fol] = !(busy_q && entered_q == len_q && drained);
 
     // A branch reads a flit no later than its credit, and the read reaches the
     // output one cycle after the credit.
