@@ -2068,16 +2068,18 @@ towards the parent, and the partial's destination is the physical neighbour on
 that port.
 
 ``wn_csr`` gives ``wn_ni_init`` each group's window, enable, generation and
-``ACTIVE`` flag (``wn_pkg::wn_red_window_t``). ``ACTIVE`` is set when the
-enable and generation that the network half reports back equal the
-register's for two tile cycles in a row.
+``ACTIVE`` flag (``wn_pkg::wn_red_window_t``). ``ACTIVE`` is set when
+``ENABLE`` is set and the enable and generation that the network half
+reports back equal the register's for two tile cycles in a row. The network
+half reports them only once the group's counts have reached the tile clock.
 
 10.3 Contributions and window in the tile domain
 ------------------------------------------------
 
 ``wn_ni_init`` keeps, per group, the count of contribution packets it has
 admitted, modulo 256. The free room of a window is V less that count less the
-result count that ``wn_cdc`` reports in the tile clock. While the port is
+result count that ``wn_cdc`` reports in the tile clock, V - (A - R) with A
+the admitted count and R the result count. While the port is
 closed after either reset, and while the group is not ``ACTIVE``, the count is
 loaded from the stamped count that ``wn_cdc`` reports, which brings it back
 into step with the network half across a reset alone. A burst is admitted when

@@ -1433,9 +1433,17 @@ can still be a node of the tree, and it is changed only while it is disabled.
 When ``RED_CTRL.ENABLE`` is written from 0 to 1, the group takes the set of its
 multicast entry as it is at that write, and later changes to the entry do not
 affect it. ``RED_CTRL.ACTIVE`` reads 1 once the network domain has taken the
-enable, within 8 network cycles and 8 tile cycles of the write. Software must
-see ``ACTIVE`` before it contributes, and a burst to a group whose ``ACTIVE``
-is 0 is refused (section 14.3).
+enable, within 8 network cycles and 8 tile cycles of the write, and after an
+abort once the tile's counts of section 14.6 have returned to zero. ``ACTIVE``
+reads 0 while ``ENABLE`` is 0. Software must see ``ACTIVE`` before it
+contributes, and a burst to a group whose ``ENABLE`` is 1 and ``ACTIVE`` 0 is
+refused (section 14.3). A write to the window of a disabled group is not a
+contribution, and it is decoded by the other rows of section 5.
+
+``GEN`` advances at every write of ``ENABLE`` from 1 to 0, and only the
+network reset returns it to zero. A group that was enabled in some tiles
+only and then aborted therefore has generations out of step, and it works
+again only after a network reset.
 
 Two groups may use one multicast entry, or entries with equal sets, only when
 their trees (section 14.4), pass-through tiles included, have no tile in
@@ -1476,10 +1484,11 @@ An all-reduce of one group runs as follows:
 1. Program the multicast entry of the set in every enabled tile.
 2. In every enabled tile, with the group disabled, write ``RED_BASE``,
    ``RED_MASK``, ``RED_ROOT`` and then ``RED_CTRL`` with ``ENABLE`` set.
-3. Wait for ``RED_CTRL.ACTIVE`` in every member.
-4. Each member writes its blocks to the window, one INCR or WRAP burst of at
-   most V packets each, and keeps at most V blocks of the group outstanding,
-   pacing on B. V is ``red_slots / 2`` (4 by default).
+3. Wait for ``RED_CTRL.ACTIVE`` in every enabled tile, because a tile that
+   is not a member can still be a node of the tree.
+4. Each member writes its blocks to the window, in INCR or WRAP bursts, and
+   keeps at most V packets of the group outstanding, pacing on B. V is
+   ``red_slots / 2`` (4 by default).
 5. The B of each contribution returns after the block's result has been
    written into the member's SRAM at the contribution's own local address.
 
@@ -1502,7 +1511,8 @@ A burst is admitted whole or refused whole. It is admitted when the group's
 ``ACTIVE`` is set, its burst type is INCR or WRAP, and the window has room for
 every packet of it. The room is V less the contributions of the group whose
 results have not yet arrived at this tile, counted from the tile domain's
-view of the network half. A refused burst takes one reorder slot, has its W
+view of the network half, and it counts every contribution from the oldest
+one whose result has not yet arrived. A refused burst takes one reorder slot, has its W
 beats taken and dropped, sends nothing, returns one B with SLVERR, sets
 ``RED_STATUS.REFUSED`` and counts in ``RED_COUNT.REFUSED``. The AXI write
 channel never waits on a window.
@@ -1565,8 +1575,11 @@ a node is counted with its data ignored, and the result is SLVERR. It sets
 ``RED_STATUS.MISMATCH`` at that node.
 
 Every node checks each input against its group. An input is dropped, sets a
-status bit and counts in ``RED_DROPS`` in the cases listed below. A dropped
-contribution is answered at once with an SLVERR B.
+status bit and counts in ``RED_DROPS`` in the cases listed below. Every
+contribution is answered exactly once: by its result, by an SLVERR B at once
+when the tile drops it before it takes a sequence number, or by an abort. A
+contribution dropped after it took its sequence number is answered only when
+the group is aborted.
 
 .. list-table::
    :header-rows: 1
@@ -1587,9 +1600,13 @@ contribution is answered at once with an SLVERR B.
 
 A result that arrives at a member is dropped, with no SRAM write and no B, and
 sets ``GEN`` when its group is disabled or of another generation, and
-``SLOT`` when the member has no outstanding contribution of its sequence.
-A group whose members do not contribute alike stops, and it affects no other
-group and no other traffic.
+``SLOT`` when the member has no outstanding contribution of its sequence. A
+result that is SLVERR, or whose length differs from the member's
+contribution, writes no byte and completes the contribution with SLVERR. A
+group whose members do not contribute alike stops, and it affects no other
+group and no other traffic, except that the engine sends the packets of every
+group through one queue. A result copy that waits there for a multicast VC of
+the root's local input holds the engine's later packets of every group.
 
 14.6 Window
 -----------
@@ -1607,12 +1624,16 @@ result has arrived.
 Writing ``RED_CTRL.ENABLE`` from 1 to 0 aborts the group in that tile. The
 tile drops every partial sum of the group that it holds, clears its sequence
 count and window, and answers every outstanding contribution of the group
-with an SLVERR B. ``RED_CTRL.GEN`` advances by one at that write. Every
+with an SLVERR B. Packets of the group that are already queued for injection
+still leave, and every tile drops them by their generation.
+``RED_CTRL.GEN`` advances by one at that write. Every
 contribution, partial and result carries the generation, and anything of a
 disabled group or another generation is dropped, results included. To abort
 an all-reduce, software disables the group in every enabled tile, waits for
 the B of every contribution it had outstanding, and only then enables the
-group again anywhere.
+group again anywhere. The generation has two bits, so a packet that stays
+held in the network across four aborts of its group would be taken as
+current.
 
 14.8 Resets
 -----------
@@ -1630,11 +1651,14 @@ A tile reset alone keeps the engine, the sequence counts and the tree
 running. A contribution whose header has entered the network domain
 is completed there, and is SLVERR when the tile reset cut it. One still in
 the crossing is lost and was never counted. The results of contributions
-made before the reset are still written into the SRAM, and their acks are
+made before the reset are still written into the SRAM, unless they arrive
+while the tile is in reset, and their acks are
 discarded by the epoch rule (section 7.2 of Waratah-NoC Architecture). Note that writes after a tile reset wait
 until every contribution made before it has completed (section 4), so a
 group that cannot complete must be aborted. ``RED_COUNT.SEQ`` tells software
-how many of its contributions the group took before the reset.
+how many of its contributions the group took before the reset. A reduction
+fault in flight at a tile reset is lost. While the network reset holds the
+group registers, they read as zero and ignore writes.
 
 A disabled tile is held in both resets. Its clocks may be stopped, because
 its resets hold every register and every enabled neighbour ignores its links
