@@ -1143,3 +1143,203 @@ Waratah-NoC Known Issues.
      - Each figure names the run it came from, and the counts follow the
        test lists, the formal jobs and the mutant table.
      - ``make synth``, ``make pnr``, ``.ci/run``
+
+13. In-network reduction
+========================
+
+The plan for in-network reduction was reviewed before design work, from the
+requirements and the plan alone. Rows 102 to 107 give its findings and what
+the plan would have done. Once section 14 of the Waratah-NoC Interface
+Specification and section 10 of the Waratah-NoC Microarchitecture were
+written, they were reviewed again from the requirements and that text alone,
+and the window and slot protocol was model-checked (Waratah-NoC Models).
+Those findings follow from row 108. Each row gives the failing case, its
+severity, the fix and the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 27 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 102
+     - With one slot per group, an 8x8 group rooted at (0,0) whose result
+       copy A of sequence s-4 waits behind a stuck multicast at the root's
+       own local input while copy B is delivered. The members of half B
+       contribute s, their partial reaches the root's slot, which still
+       holds s-4, and is dropped, so the group hangs. The same happens at
+       zero load with four band copies on 16x16 with 128-bit flits.
+     - serious
+     - Each node holds ``red_slots`` = 2V sequences per group, and a member
+       admits sequence s only after the result of s-V has arrived at its
+       own tile, which implies that every copy of s-2V has left the root.
+     - ``red_root_hold`` on 4x4, ``red_bands`` on 16x16n, ``make model`` (``red_slots_equal_window``, which fails as required)
+   * - 103
+     - Tiles A and B are members of groups g1 and g2. A writes 8 blocks to g1
+       and then g2, B writes g2 and then g1, and each waits for a result that
+       needs the other's block behind its own held contribution. One silent
+       member likewise froze the write channel of every other member.
+     - serious
+     - Admission never holds the write channel. A burst is admitted whole
+       when the window has room for every packet of it, or answered whole
+       with SLVERR and counted, with nothing sent or stamped. Software keeps
+       at most V blocks outstanding and paces on B.
+     - ``red_cross`` and ``red_stall`` on 4x4, ``red_window`` on 2x2
+   * - 104
+     - A result of s is held behind a stalled multicast branch while the
+       group is aborted in every tile and enabled again. The old result is
+       matched to the new contribution of s, writes the old sum, returns an
+       early B and advances the window once too often.
+     - serious
+     - The abort clears the sequence counts and advances a 2-bit generation
+       that contributions, partials and results carry. Anything of a
+       disabled group or another generation is dropped and counted, results
+       included.
+     - ``red_abort`` on 4x4
+   * - 105
+     - Index 0 holds G_even (row 0, even columns, root (0,0)) and G_odd (odd
+       columns, root (1,0)). Tiles 1 and 3 are pass-through nodes of G_even
+       and add its partials into the slots of G_odd.
+     - serious
+     - An index may be shared only by groups whose trees, pass-through tiles
+       included, have no tile in common. Partials carry the root, and an
+       input with another root is dropped and flagged.
+     - ``red_shared_index`` and ``red_bad_input`` on 4x4
+   * - 106
+     - On a 2x2 group, D contributes s at 0x3000 and the others at 0x1000.
+       The first offset to arrive wins, and the SLVERR result is written at
+       0x3000 in every member.
+     - serious
+     - Each member writes the result at the address and byte count of its
+       own contribution, recorded with its tag, and an SLVERR result is
+       written with no byte enabled.
+     - ``red_window`` on 2x2
+   * - 107
+     - The streaming budget took the root's local output as 36 flits per
+       block, but it carries four 9-flit partials and the root's own result
+       copy, 45 flits. The round trip omitted the two crossings of the
+       asynchronous tile clock, and a window of 4 covered 144 cycles against
+       150.
+     - minor
+     - The budget is 45 cycles per block and a round trip of about 170
+       cycles, which V = 4 with 8 slots covers on 8x8. 16x16 is limited by
+       the window.
+     - ``make perf`` (``perf_red_stream``)
+   * - 108
+     - A stamped contribution waits for the engine when the group is
+       aborted. The network half answers its record, and the engine then
+       drops the packet by its generation. Had the engine's drop been
+       answered too, the reorder slot would have taken two acks.
+     - serious
+     - Every contribution is answered exactly once, by its result, by the
+       network half when it is dropped before it is stamped, or by the
+       abort. The engine drops stamped contributions without an answer.
+     - ``red_abort`` on 4x4, ``test-reduce``
+   * - 109
+     - A result copy is held behind a multicast VC that a write to a tile
+       that never accepts occupies, while its group is aborted four times.
+       The 2-bit generation is back at its old value and the sequences
+       restart, so the stale sum is written with OKAY.
+     - serious
+     - Not fixed. The rule and its limit are stated in Waratah-NoC
+       Interface Specification, section 14.7 (Known Issues, item 12).
+     - ``make model`` (``red_one_generation``, which fails as required)
+   * - 110
+     - Tile T is root of a row group and a trunk node of a column group. A
+       result copy of the row group waits in the engine's one output queue
+       for a multicast VC of T's local input, which T's own writes to a
+       stalled tile hold, and the column group's partial waits behind it.
+     - serious
+     - Not fixed, stated in section 14.5 of the interface specification
+       (Known Issues, item 13).
+     - none
+   * - 111
+     - M1 contributes 64 bytes and M2 256 bytes to one sequence. The result
+       is SLVERR with the first input's length, and at M2 the rewrite gave
+       the header M2's burst shape with two data flits, so the target port
+       was short of W data.
+     - serious
+     - A result that is SLVERR, or whose length differs from the record,
+       is consumed and the record answered as an abort answers it, with
+       the record's own shape and length.
+     - ``red_window`` on 2x2 (a 7-byte contribution against whole blocks)
+   * - 112
+     - A contribution cut by a tile reset is stamped in the network half
+       after the initiator port has reopened, so the tile's admitted count
+       fell behind the stamped count and the port admitted V + 1.
+     - serious
+     - The admitted count is never behind the stamped count reported in
+       the tile clock.
+     - ``test-rob``, ``red_reset_tile`` on 4x4
+   * - 113
+     - A pass-through tile is enabled after the members have seen ACTIVE,
+       and it drops the first partial by its generation.
+     - major
+     - Software waits for ACTIVE in every enabled tile (section 14.2).
+     - ``make model`` (``red_wait_members_only``, which fails as
+       required)
+   * - 114
+     - A group enabled in some tiles only and then aborted has its
+       generations out of step, and software cannot write GEN.
+     - major
+     - Stated in section 14.1. Only a network reset realigns GEN.
+     - none
+   * - 115
+     - The room of a window was defined once by missing results and once in
+       sequence order. With results 1 to 3 of four back, the first admits a
+       fifth contribution into the record of sequence 0.
+     - major
+     - The room counts from the oldest contribution whose result has not
+       arrived.
+     - ``make model`` (``red_room_by_arrival``, which fails as
+       required), ``test-rob``
+   * - 116
+     - A burst to the window of a disabled group was said to be refused,
+       but the window does not match then and the burst is decoded as a
+       network or multicast address.
+     - major
+     - Section 14.1 states the fall-through.
+     - ``red_abort`` on 4x4
+   * - 117
+     - A result that arrives while its member is in reset is answered by
+       the target guard and never written, against the text.
+     - major
+     - Section 14.8 states it.
+     - ``red_reset_tile`` on 4x4
+   * - 118
+     - The fault crossing's tile side was cleared by a tile reset while the
+       network side kept its toggle, so a fault that never happened was
+       reported after the reset.
+     - major
+     - The tile side takes the synchronized toggle as seen after its
+       reset.
+     - ``red_reset_tile`` on 4x4
+   * - 119
+     - An APB access to a group register while the network reset holds it
+       had no stated outcome.
+     - major
+     - The group registers read as zero and ignore writes then (section
+       14.8). The access completes normally (Known Issues, item 14).
+     - ``red_reset_net`` on 4x4
+   * - 120
+     - A slot waits done while a later sequence of its group could cut
+       through ahead of it.
+     - minor
+     - Cut-through is taken only for the group's next sequence to forward.
+     - ``test-reduce``, the engine proof
+   * - 121
+     - The counts crossed in Gray code would jump to zero at an abort, and
+       ``RED_COUNT`` could read values never held.
+     - minor
+     - Each count crosses from a register that steps by one per network
+       cycle towards it.
+     - ``red_abort`` on 4x4
+   * - 122
+     - ACTIVE was also set while the group was disabled, and a burst
+       spanning four blocks could be five packets, which the window counts.
+     - minor
+     - ACTIVE needs ENABLE, and software counts packets.
+     - ``red_regs`` on 2x2 and 1x1, ``red_window`` on 2x2
