@@ -1,22 +1,6 @@
 // ============================================================================
 // wn_cdc_red.sv : reduction half of the clock crossing (network domain)
 // ============================================================================
-//
-// Contributions: a whole contribution packet is taken into a buffer of one
-// maximum-size packet of flits. It is then either stamped with its group's
-// next sequence, recorded in slot seq mod V of the group's record table and
-// offered to the engine in the reduction view, or dropped and answered with
-// an SLVERR zero-enable write to this tile.
-//
-// Request ejection: a result header is checked against its group and record
-// table and rewritten into a write request from and to this tile with the
-// record's tag and shape, or dropped whole. Every other packet passes with
-// no added cycle. Answers (dropped contributions, aborted records) are merged
-// between packets as zero-enable writes of the record's shape.
-//
-// Abort: when a group's enable falls or its generation changes, every record
-// still outstanding is answered, the table is cleared and the stamped and
-// done counts return to zero.
 
 module wn_cdc_red
   import wn_pkg::*;

@@ -1,36 +1,28 @@
 // ============================================================================
 // wn_cdc_red_cross.sv : reduction counts, state and faults to the tile clock
 // ============================================================================
-//
-// Each count crosses in Gray code from a follower register of its own, which
-// steps by one per network cycle towards the count, so that the crossed code
-// changes by one bit per cycle even when an abort or a link reset moves the
-// count by more. The state of a group is reported once its counts have been
-// followed, so the tile domain never sees a group taken before its counts.
-// Faults cross one at a time with a toggle handshake; kinds that occur while
-// one is in flight are ORed into the next, with the fields of the first.
 
 module wn_cdc_red_cross
   import wn_pkg::*;
 #(
     parameter bit Sync = 1'b0
 ) (
-    input  logic                                             clk_noc_i,
-    input  logic                                             rst_noc_ni,
-    input  logic                                             link_noc_ni,
-    input  logic                                             clk_tile_i,
-    input  logic                                             link_tile_ni,
-    input  logic          [WnRedGroups-1:0][WnRedGenBits:0]   state_i,
+    input  logic                                              clk_noc_i,
+    input  logic                                              rst_noc_ni,
+    input  logic                                              link_noc_ni,
+    input  logic                                              clk_tile_i,
+    input  logic                                              link_tile_ni,
+    input  logic          [WnRedGroups-1:0][  WnRedGenBits:0] state_i,
     input  logic          [WnRedGroups-1:0][WnRedSeqBits-1:0] seq_i,
     input  logic          [WnRedGroups-1:0][WnRedSeqBits-1:0] done_i,
-    input  logic          [           15:0]                  drops_i,
-    input  wn_red_event_t                                    event_a_i,
-    input  wn_red_event_t                                    event_b_i,
-    output logic          [WnRedGroups-1:0][WnRedGenBits:0]   state_o,
+    input  logic          [           15:0]                   drops_i,
+    input  wn_red_event_t                                     event_a_i,
+    input  wn_red_event_t                                     event_b_i,
+    output logic          [WnRedGroups-1:0][  WnRedGenBits:0] state_o,
     output logic          [WnRedGroups-1:0][WnRedSeqBits-1:0] seq_o,
     output logic          [WnRedGroups-1:0][WnRedSeqBits-1:0] done_o,
-    output logic          [           15:0]                  drops_o,
-    output wn_red_event_t                                    event_o
+    output logic          [           15:0]                   drops_o,
+    output wn_red_event_t                                     event_o
 );
 
   localparam int unsigned G = WnRedGroups;
@@ -106,13 +98,18 @@ module wn_cdc_red_cross
     // Counts in Gray code
     // ------------------------------------------------------------------------
 
-    logic [G-1:0][SeqBits-1:0]   seq_f_q;
-    logic [G-1:0][SeqBits-1:0]   done_f_q;
-    logic [G-1:0][SeqBits-1:0]   seq_gray_q;
-    logic [G-1:0][SeqBits-1:0]   done_gray_q;
+    // Each count crosses from a follower register that steps by one per
+    // network cycle towards it, so the code changes by one bit per cycle even
+    // when an abort or a link reset moves the count further. A group's state
+    // is reported only once its counts have been followed.
+
+    logic [G-1:0][  SeqBits-1:0] seq_f_q;
+    logic [G-1:0][  SeqBits-1:0] done_f_q;
+    logic [G-1:0][  SeqBits-1:0] seq_gray_q;
+    logic [G-1:0][  SeqBits-1:0] done_gray_q;
     logic [G-1:0][StateBits-1:0] state_q;
-    logic [15:0]                 drops_f_q;
-    logic [15:0]                 drops_gray_q;
+    logic [ 15:0]                drops_f_q;
+    logic [ 15:0]                drops_gray_q;
 
     always_ff @(posedge clk_noc_i or negedge link_noc_ni) begin
       if (!link_noc_ni) begin
@@ -127,8 +124,8 @@ module wn_cdc_red_cross
         for (int g = 0; g < G; g++) begin
           logic [SeqBits-1:0] seq_d;
           logic [SeqBits-1:0] done_d;
-          seq_d          = step8(seq_f_q[g], seq_i[g]);
-          done_d         = step8(done_f_q[g], done_i[g]);
+          seq_d  = step8(seq_f_q[g], seq_i[g]);
+          done_d = step8(done_f_q[g], done_i[g]);
           seq_f_q[g]     <= seq_d;
           done_f_q[g]    <= done_d;
           seq_gray_q[g]  <= seq_d ^ (seq_d >> 1);
@@ -142,7 +139,7 @@ module wn_cdc_red_cross
 
     logic [G-1:0][SeqBits-1:0] seq_gray_tile;
     logic [G-1:0][SeqBits-1:0] done_gray_tile;
-    logic [15:0]               drops_gray_tile;
+    logic [ 15:0]              drops_gray_tile;
 
     wn_sync #(
         .Width (G * (2 * SeqBits + StateBits) + 16),

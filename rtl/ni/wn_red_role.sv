@@ -13,13 +13,13 @@ module wn_red_role
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            take_i,
-    input  logic        [ WnMaxTiles-1:0]   set_i,
-    input  logic        [WnCoordBits-1:0]   root_x_i,
-    input  logic        [WnCoordBits-1:0]   root_y_i,
+    input  logic          [ WnMaxTiles-1:0] set_i,
+    input  logic          [WnCoordBits-1:0] root_x_i,
+    input  logic          [WnCoordBits-1:0] root_y_i,
     input  logic                            load_i,
     input  wn_harvest_t                     harvest_i,
-    input  logic        [WnCoordBits-1:0]   self_x_i,
-    input  logic        [WnCoordBits-1:0]   self_y_i,
+    input  logic          [WnCoordBits-1:0] self_x_i,
+    input  logic          [WnCoordBits-1:0] self_y_i,
     output wn_red_group_t                   role_o
 );
 
@@ -59,18 +59,18 @@ module wn_red_role
   // split is ceil(count/2) in Y and floor(count/2) + 1 in X; in a line it
   // holds the indices at and after the root.
   function automatic logic [WnCoordBits+1:0] rel_pos(
-      input logic [WnCoordBits-1:0] index, input logic [WnCoordBits-1:0] root,
-      input pos_t count, input logic line, input pos_t split);
+      input logic [WnCoordBits-1:0] index, input logic [WnCoordBits-1:0] root, input pos_t count,
+      input logic line, input pos_t split);
     pos_t offset;
     logic far;
     pos_t reach;
     if (line) begin
-      far  = index < root;
+      far   = index < root;
       reach = far ? pos_t'(root - index) : pos_t'(index - root);
     end else begin
       offset = pos_t'(index) - pos_t'(root);
       if (index < root) offset = offset + count;
-      far  = offset >= split;
+      far   = offset >= split;
       reach = far ? count - offset : offset;
     end
     return {far, reach};
@@ -87,17 +87,15 @@ module wn_red_role
   assign split_y = (ey >> 1) + pos_t'(ey[0]);
 
   logic [WnMaxDim-1:0] row_far;
-  pos_t                row_dist [WnMaxDim];
+  pos_t                row_dist  [WnMaxDim];
   logic [WnMaxDim-1:0] col_far;
-  pos_t                col_dist [WnMaxDim];
+  pos_t                col_dist  [WnMaxDim];
   logic [WnMaxDim-1:0] col_trunk;
 
   always_comb begin
     for (int i = 0; i < WnMaxDim; i++) begin
-      {row_far[i], row_dist[i]} =
-          rel_pos(WnCoordBits'(i), root_y_q, ey, harvest_i.y.line, split_y);
-      {col_far[i], col_dist[i]} =
-          rel_pos(WnCoordBits'(i), root_x_q, ex, harvest_i.x.line, split_x);
+      {row_far[i], row_dist[i]} = rel_pos(WnCoordBits'(i), root_y_q, ey, harvest_i.y.line, split_y);
+      {col_far[i], col_dist[i]} = rel_pos(WnCoordBits'(i), root_x_q, ex, harvest_i.x.line, split_x);
       col_trunk[i] = (WnCoordBits'(i) == root_x_q);
     end
   end
@@ -165,12 +163,12 @@ module wn_red_role
     end
   end
 
-  logic                      on_trunk;
-  logic                      root_here;
-  logic                      member;
-  logic                      node;
-  logic [WnRedInputBits-1:0] inputs;
-  wn_port_e                  parent;
+  logic                          on_trunk;
+  logic                          root_here;
+  logic                          member;
+  logic                          node;
+  logic     [WnRedInputBits-1:0] inputs;
+  wn_port_e                      parent;
 
   assign on_trunk  = (self_x_i == root_x_q);
   assign root_here = on_trunk && (self_y_i == root_y_q);
@@ -198,7 +196,7 @@ module wn_red_role
   // Physical set: rows, then columns, moved to their physical index
   // --------------------------------------------------------------------------
 
-  logic [NumX-1:0] phys_rows[NumY];
+  logic [    NumX-1:0] phys_rows[NumY];
   logic [NumTiles-1:0] phys_set;
 
   always_comb begin
@@ -213,7 +211,7 @@ module wn_red_role
     for (int y = 0; y < int'(NumY); y++) begin
       for (int x = 0; x < int'(NumX); x++) begin
         logic [WnCoordBits-1:0] lx;
-        lx = line_pos(harvest_i.x, WnCoordBits'(x), NumX);
+        lx                             = line_pos(harvest_i.x, WnCoordBits'(x), NumX);
         phys_set[IndexBits'(y*NumX+x)] = 1'b0;
         for (int k = 0; k < int'(NumX); k++) begin
           if (lx == WnCoordBits'(k)) phys_set[IndexBits'(y*NumX+x)] = phys_rows[y][k];

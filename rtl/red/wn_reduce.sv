@@ -2,25 +2,6 @@
 // wn_reduce.sv : in-network reduction engine of one tile
 // ============================================================================
 
-// Inputs come from the partial buffer and from wn_cdc_red (wn_reduce_in),
-// one whole packet at a time. A header is registered and checked against its
-// group and slot in that register (the check stage). Its data flits then
-// pass the adder pipeline:
-//
-//   R1    the flit is in the check register; a later input reads its line
-//   R2    the line is out of the array; wn_red_alu takes line and flit
-//   C1-C3 wn_red_alu; in C3 the sum is written back to the line, and for a
-//         cut-through it also enters the output buffer
-//
-// Hazard rule: a header waits in R1 while any flit in R2 to C3 will still
-// write a line of its slot. Its own data flits then read lines that hold
-// every earlier input, and the wait is at most four cycles. The flits of one
-// packet write distinct lines, so they never meet on a line.
-//
-// The forwarder sends the done slots of each group in sequence order, one
-// packet at a time, reading the array only in cycles without an input read.
-// Headers enter the output buffer after their data (wn_reduce_out).
-
 module wn_reduce
   import wn_pkg::*;
 #(
@@ -209,6 +190,16 @@ module wn_reduce
   // --------------------------------------------------------------------------
   // Adder pipeline control
   // --------------------------------------------------------------------------
+
+  // R1 holds the flit in the check register, and a later input reads its line
+  // there. In R2 the line is out of the array, and wn_red_alu takes it with the
+  // flit. C1 to C3 are the adder stages, and C3 writes the sum back, and into
+  // the output buffer for a cut-through.
+  //
+  // A header waits in R1 while any flit in R2 to C3 will still write a line of
+  // its slot, at most four cycles, so back-to-back inputs of short packets on
+  // one line never read a stale sum. The flits of one packet write distinct
+  // lines and never meet.
 
   typedef struct packed {
     logic                      valid;  // through wn_red_alu

@@ -2,18 +2,8 @@
 // wn_reduce_fwd.sv : forwarder and header builder of the engine
 // ============================================================================
 
-// Sends one slot at a time: a partial to the parent, or at the root one result
-// copy per copy of wn_mc_split. A slot comes either from the check stage as a
-// cut-through, whose first packet's data the adder pipeline pushes into the
-// output buffer, or from wn_reduce as the next done slot of a group, which is
-// read out of the array in cycles without an input read. Every copy after the
-// first is read from the slot again. The header enters the output buffer with
-// its last data flit (cut-through) or in the cycle after it (read out). On an abort of its group the packet
-// being sent finishes, no further copy starts, and the slot is not freed
-// here because the abort has cleared it.
-//
-// A job is described in the reduction view: seq, group, gen, len, addr, bytes
-// and resp of the packets to send; its other fields are not read.
+// On an abort of its group the packet being sent finishes and no further copy
+// starts. The slot is not freed here, because the abort has cleared it.
 
 module wn_reduce_fwd
   import wn_pkg::*;
@@ -25,42 +15,42 @@ module wn_reduce_fwd
     localparam int unsigned AddrBits  = (Depth <= 2) ? 1 : $clog2(Depth),
     localparam int unsigned ImageBits = Cfg.flit_width + Cfg.flit_width / 8
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic          [    WnCoordBits-1:0]   tile_x_i,
-    input  logic          [    WnCoordBits-1:0]   tile_y_i,
-    input  wn_harvest_t                           harvest_i,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic          [   WnCoordBits-1:0] tile_x_i,
+    input  logic          [   WnCoordBits-1:0] tile_y_i,
+    input  wn_harvest_t                        harvest_i,
     // Only the parent, root, priority and set of a group are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wn_red_group_t [    WnRedGroups-1:0]   group_i,
-    input  wn_red_hdr_t                           ct_job_i,
-    input  wn_red_hdr_t                           pick_job_i,
+    input  wn_red_group_t [   WnRedGroups-1:0] group_i,
+    input  wn_red_hdr_t                        ct_job_i,
+    input  wn_red_hdr_t                        pick_job_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          [    WnRedGroups-1:0]   abort_i,
-    input  logic          [    WnRedGroups-1:0]   set_any_i,
+    input  logic          [   WnRedGroups-1:0] abort_i,
+    input  logic          [   WnRedGroups-1:0] set_any_i,
     // Cut-through taken by the check stage, and its last flit out of the adder
-    input  logic                                  ct_i,
-    input  logic          [        TblBits-1:0]   ct_idx_i,
-    input  logic                                  ct_end_i,
+    input  logic                               ct_i,
+    input  logic          [       TblBits-1:0] ct_idx_i,
+    input  logic                               ct_end_i,
     // Next done slot of a group
-    input  logic                                  pick_valid_i,
-    input  logic          [        TblBits-1:0]   pick_idx_i,
+    input  logic                               pick_valid_i,
+    input  logic          [       TblBits-1:0] pick_idx_i,
     // Array ports shared with the inputs
-    input  logic                                  in_read_i,
-    input  logic                                  ram_we_i,
-    input  logic          [       AddrBits-1:0]   ram_waddr_i,
-    output logic                                  re_o,
-    output logic          [       AddrBits-1:0]   raddr_o,
+    input  logic                               in_read_i,
+    input  logic                               ram_we_i,
+    input  logic          [      AddrBits-1:0] ram_waddr_i,
+    output logic                               re_o,
+    output logic          [      AddrBits-1:0] raddr_o,
     // A data flit read in the cycle before enters the output buffer
-    output logic                                  rdv_o,
-    input  logic                                  room_i,
-    output logic                                  hdr_push_o,
-    output logic          [      ImageBits-1:0]   hdr_o,
-    output logic                                  idle_o,
-    output logic                                  start_o,
-    output logic                                  free_o,
-    output logic          [ WnRedGroupBits-1:0]   free_g_o,
-    output logic          [        TblBits-1:0]   free_idx_o
+    output logic                               rdv_o,
+    input  logic                               room_i,
+    output logic                               hdr_push_o,
+    output logic          [     ImageBits-1:0] hdr_o,
+    output logic                               idle_o,
+    output logic                               start_o,
+    output logic                               free_o,
+    output logic          [WnRedGroupBits-1:0] free_g_o,
+    output logic          [       TblBits-1:0] free_idx_o
 );
 
   localparam int unsigned DataFlits = data_flits_max(Cfg);
@@ -80,48 +70,48 @@ module wn_reduce_fwd
     FwdFree = 3'd4
   } fwd_state_e;
 
-  fwd_state_e                state_q;
+  fwd_state_e                       state_q;
   // A job keeps the reduction fields of the packets it sends
   /* verilator lint_off UNUSEDSIGNAL */
-  wn_red_hdr_t               job_q;
+  wn_red_hdr_t                      job_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [WnRedGroupBits-1:0] g_q;
-  logic [       TblBits-1:0] idx_q;
-  logic                      root_q;
-  logic                      abort_q;
-  logic [        LineBits:0] issued_q;
-  logic [        LineBits:0] got_q;
-  logic [        LineBits:0] lines;
-  logic                      rdv_q;
-  logic                      split_go_q;
-  logic                      packet_end;
+  logic        [WnRedGroupBits-1:0] g_q;
+  logic        [       TblBits-1:0] idx_q;
+  logic                             root_q;
+  logic                             abort_q;
+  logic        [        LineBits:0] issued_q;
+  logic        [        LineBits:0] got_q;
+  logic        [        LineBits:0] lines;
+  logic                             rdv_q;
+  logic                             split_go_q;
+  logic                             packet_end;
 
   // Split of the root's set, one copy per band
-  logic                     copy_valid;
-  logic                     copy_ready;
-  wn_mc_t                   copy_mc;
-  logic [WnMcMapBits-1:0]   copy_map;
-  logic [WnCoordBits-1:0]   copy_dst_x;
-  logic [WnCoordBits-1:0]   copy_dst_y;
-  wn_route_t                copy_route;
-  logic                     copy_last;
-  logic                     split_busy;
+  logic                             copy_valid;
+  logic                             copy_ready;
+  wn_mc_t                           copy_mc;
+  logic        [   WnMcMapBits-1:0] copy_map;
+  logic        [   WnCoordBits-1:0] copy_dst_x;
+  logic        [   WnCoordBits-1:0] copy_dst_y;
+  wn_route_t                        copy_route;
+  logic                             copy_last;
+  logic                             split_busy;
   // The result view has no resp_count: group and generation take its place
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [WnRespCntBits-1:0] copy_count;
-  logic [WnRespCntBits-1:0] copy_total;
+  logic        [ WnRespCntBits-1:0] copy_count;
+  logic        [ WnRespCntBits-1:0] copy_total;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign idle_o  = (state_q == FwdIdle);
+  assign idle_o = (state_q == FwdIdle);
   // A cut-through takes the forwarder in the cycle of its check
   assign start_o = idle_o && pick_valid_i && room_i && !ct_i;
-  assign lines   = (LineBits + 1)'(job_q.len - 1'b1);
+  assign lines = (LineBits + 1)'(job_q.len - 1'b1);
 
   // Reads of the slot in cycles without an input read, never onto a write
   assign raddr_o = line_addr(idx_q, issued_q[LineBits-1:0]);
   assign re_o    = (state_q == FwdRead) && issued_q < lines && !in_read_i &&
       !(ram_we_i && ram_waddr_i == raddr_o);
-  assign rdv_o   = rdv_q;
+  assign rdv_o = rdv_q;
 
   // End of one packet: the header follows its last data flit
   always_comb begin
@@ -250,12 +240,10 @@ module wn_reduce_fwd
     parent_x = tile_x_i;
     parent_y = tile_y_i;
     unique case (grp.parent)
-      WnPortEast:  parent_x = (xp >= SpanBits'(Cfg.num_x)) ? '0 : xp[WnCoordBits-1:0];
-      WnPortWest:
-      parent_x = (tile_x_i == '0) ? WnCoordBits'(Cfg.num_x - 1) : tile_x_i - 1'b1;
+      WnPortEast: parent_x = (xp >= SpanBits'(Cfg.num_x)) ? '0 : xp[WnCoordBits-1:0];
+      WnPortWest: parent_x = (tile_x_i == '0) ? WnCoordBits'(Cfg.num_x - 1) : tile_x_i - 1'b1;
       WnPortNorth: parent_y = (yp >= SpanBits'(Cfg.num_y)) ? '0 : yp[WnCoordBits-1:0];
-      WnPortSouth:
-      parent_y = (tile_y_i == '0) ? WnCoordBits'(Cfg.num_y - 1) : tile_y_i - 1'b1;
+      WnPortSouth: parent_y = (tile_y_i == '0) ? WnCoordBits'(Cfg.num_y - 1) : tile_y_i - 1'b1;
       default: ;
     endcase
   end

@@ -2,39 +2,33 @@
 // wn_reduce_in.sv : partial buffer and input arbitration of the engine
 // ============================================================================
 
-// The partial buffer takes the flits of the local output's VC 1 and holds one
-// maximum-size packet in flops. A partial is offered only once its tail has
-// arrived, and a local contribution arrives whole once its header is offered,
-// so the flits of the packet taken leave on consecutive cycles whenever the
-// engine takes them. The two sources alternate per packet when both wait.
-
 module wn_reduce_in
   import wn_pkg::*;
 #(
     parameter wn_cfg_t Cfg    = WnCfgDefault,
     parameter type     flit_t = logic
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // Local output VC 1 of the request router, valid only for that VC
     /* verilator lint_off UNUSEDSIGNAL */
-    input  flit_t                       part_flit_i,
+    input  flit_t                        part_flit_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                        part_credit_o,
+    output logic                         part_credit_o,
     // Contributions from wn_cdc_red
-    input  logic                        loc_valid_i,
-    output logic                        loc_ready_o,
-    input  logic                        loc_head_i,
-    input  logic                        loc_tail_i,
-    input  logic [Cfg.flit_width/8-1:0] loc_be_i,
-    input  logic [  Cfg.flit_width-1:0] loc_data_i,
+    input  logic                         loc_valid_i,
+    output logic                         loc_ready_o,
+    input  logic                         loc_head_i,
+    input  logic                         loc_tail_i,
+    input  logic  [Cfg.flit_width/8-1:0] loc_be_i,
+    input  logic  [  Cfg.flit_width-1:0] loc_data_i,
     // Selected flit stream
-    output logic                        out_valid_o,
-    input  logic                        out_ready_i,
-    output logic                        out_head_o,
-    output logic                        out_tail_o,
-    output logic [Cfg.flit_width/8-1:0] out_be_o,
-    output logic [  Cfg.flit_width-1:0] out_data_o
+    output logic                         out_valid_o,
+    input  logic                         out_ready_i,
+    output logic                         out_head_o,
+    output logic                         out_tail_o,
+    output logic  [Cfg.flit_width/8-1:0] out_be_o,
+    output logic  [  Cfg.flit_width-1:0] out_data_o
 );
 
   localparam int unsigned FlitBytes = Cfg.flit_width / 8;
@@ -58,8 +52,8 @@ module wn_reduce_in
   logic                   part_room;
   logic                   part_valid;
   logic                   part_pop;
-  logic [CountBits-1:0]   part_count;
-  logic [CountBits-1:0]   tails_q;
+  logic   [CountBits-1:0] part_count;
+  logic   [CountBits-1:0] tails_q;
 
   assign part_push    = part_flit_i.valid;
   assign part_in.head = part_flit_i.head;

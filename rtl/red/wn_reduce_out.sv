@@ -2,12 +2,8 @@
 // wn_reduce_out.sv : output buffer of the engine
 // ============================================================================
 
-// Holds two maximum-size packets, headers and data apart, as an injection
-// queue offers them. The engine writes a packet's data flits first and its
-// header last, so a header is offered only when its whole packet is here, and
-// the data flits are offered only for the headers already taken. As with an
-// injection queue, the consumer takes all data flits of a header (len - 1)
-// before it takes the next header.
+// A header is offered only when its whole packet is here, and the consumer
+// takes every data flit of a header before it takes the next header.
 
 module wn_reduce_out
   import wn_pkg::*;
@@ -106,8 +102,7 @@ module wn_reduce_out
     if (!rst_ni) begin
       owed_q <= '0;
     end else begin
-      owed_q <= owed_q + (hdr_pop ? DataCountBits'(out_len - 1'b1) : '0) -
-          DataCountBits'(data_pop);
+      owed_q <= owed_q + (hdr_pop ? DataCountBits'(out_len - 1'b1) : '0) - DataCountBits'(data_pop);
     end
   end
 
@@ -125,7 +120,9 @@ module wn_reduce_out
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (!data_push_i || data_room) && (!hdr_push_i || hdr_room) &&
                    hdr_count <= HdrCountBits'(OutPkts) && owed_q <= data_count &&
-                   (!hdr_pop || (out_len != '0 && out_len <= WnLenBits'(max_pkt(Cfg)))));
+                   (!hdr_pop || (out_len != '0 && out_len <= WnLenBits'(max_pkt(
+      Cfg
+  )))));
 
   a_out_hdr_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
