@@ -60,21 +60,30 @@ module wn_reduce_out
   assign data_in.be   = data_be_i;
   assign data_in.data = data_i;
 
-  wn_fifo #(
-      .Depth    (DataDepth),
-      .data_t   (data_entry_t),
-      .HoldCheck(1'b0)
+  // Two packets of data pass the flop limit of the RAM wrapper, so they
+  // take a RAM
+  localparam int unsigned RamCountBits = $clog2(DataDepth + 2);
+
+  logic [RamCountBits-1:0] data_ram_count;
+
+  wn_cdc_ramfifo #(
+      .Width($bits(data_entry_t)),
+      .Depth(DataDepth)
   ) u_data (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (data_push_i),
-      .in_ready_o (data_room),
-      .in_data_i  (data_in),
-      .out_valid_o(data_valid),
-      .out_ready_i(data_pop),
-      .out_data_o (data_out),
-      .count_o    (data_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (data_push_i),
+      .in_ready_o  (data_room),
+      .in_data_i   (data_in),
+      .drop_i      (1'b0),
+      .drop_count_i('0),
+      .out_valid_o (data_valid),
+      .out_ready_i (data_pop),
+      .out_data_o  (data_out),
+      .count_o     (data_ram_count)
   );
+
+  assign data_count = DataCountBits'(data_ram_count);
 
   wn_fifo #(
       .Depth    (OutPkts),

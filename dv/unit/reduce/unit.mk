@@ -2,10 +2,9 @@
 # unit.mk : reduction lane adder and reduction engine unit tests
 # ============================================================================
 
-# RED_RTL names the folder of the reduction RTL, so that the tests can be run
-# against a copy of it elsewhere
 RED_DIR  := $(BUILD)/unit/reduce
-RED_RTL  ?= $(ROOT)/rtl/red
+RED_ALU  := $(ROOT)/rtl/red/wn_red_fadd.sv \
+            $(ROOT)/rtl/red/wn_red_alu.sv
 RED_BASE := $(ROOT)/rtl/common/wn_pkg.sv \
             $(ROOT)/rtl/common/wn_fifo.sv \
             $(ROOT)/rtl/common/wn_rr_arb.sv \
@@ -14,13 +13,18 @@ RED_BASE := $(ROOT)/rtl/common/wn_pkg.sv \
             $(addprefix $(ROOT)/,$(MODEL_FILES)) \
             $(ROOT)/rtl/router/wn_route.sv \
             $(ROOT)/rtl/router/wn_mc_route.sv \
-            $(ROOT)/rtl/ni/wn_mc_split.sv
+            $(ROOT)/rtl/ni/wn_mc_split.sv \
+            $(ROOT)/rtl/ni/wn_cdc_ramfifo.sv
 RED_ALU_SRCS := $(ROOT)/rtl/common/wn_pkg.sv \
-                $(wildcard $(RED_RTL)/wn_red_alu.sv $(RED_RTL)/wn_red_fadd*.sv) \
+                $(RED_ALU) \
                 $(ROOT)/dv/unit/reduce/red_ref.c \
                 $(ROOT)/dv/unit/reduce/tb_red_alu.sv
 RED_ENG_SRCS := $(RED_BASE) \
-                $(wildcard $(RED_RTL)/wn_red*.sv) \
+                $(RED_ALU) \
+                $(ROOT)/rtl/red/wn_reduce_in.sv \
+                $(ROOT)/rtl/red/wn_reduce_out.sv \
+                $(ROOT)/rtl/red/wn_reduce_fwd.sv \
+                $(ROOT)/rtl/red/wn_reduce.sv \
                 $(ROOT)/dv/unit/reduce/red_ref.c \
                 $(ROOT)/dv/unit/reduce/tb_reduce.sv
 
