@@ -79,11 +79,12 @@ module wn_cdc_red
     logic [WnLenBits-1:0]      len;
   } rec_t;
 
-  typedef enum logic [1:0] {
-    SlotFree   = 2'd0,
-    SlotOut    = 2'd1,
-    SlotArr    = 2'd2,
-    SlotAnswer = 2'd3
+  typedef enum logic [2:0] {
+    SlotFree   = 3'd0,
+    SlotOut    = 3'd1,
+    SlotArr    = 3'd2,
+    SlotAnswer = 3'd3,
+    SlotReply  = 3'd4
   } slot_e;
 
   typedef enum logic [1:0] {
@@ -326,7 +327,7 @@ module wn_cdc_red
   // --------------------------------------------------------------------------
 
   // An answer is a zero-enable SLVERR write of the record's shape, merged
-  // into the ejection stream between packets. Aborted records go first.
+  // into the ejection stream between packets. Records of the table go first.
   logic                      ans_avail;
   logic                      ans_from_table;
   logic [WnRedGroupBits-1:0] ans_g;
@@ -339,7 +340,7 @@ module wn_cdc_red
     ans_i          = '0;
     for (int g = G - 1; g >= 0; g--) begin
       for (int i = V - 1; i >= 0; i--) begin
-        if (slot_q[g][i] == SlotAnswer) begin
+        if (slot_q[g][i] == SlotAnswer || slot_q[g][i] == SlotReply) begin
           ans_from_table = 1'b1;
           ans_g          = WnRedGroupBits'(g);
           ans_i          = IdxBits'(i);
@@ -356,7 +357,6 @@ module wn_cdc_red
 
   logic                           ej_open_q;
   logic                           ej_drop_q;
-  logic                           ej_zero_q;
   logic                           ans_active_q;
   wn_hdr_t                        ans_hdr_q;
   logic        [   WnLenBits-1:0] ans_left_q;
@@ -374,10 +374,13 @@ module wn_cdc_red
   logic        [WnRedSeqBits-1:0] ej_dist;
   logic                           ej_gen_ok;
   logic                           ej_res_ok;
+  logic                           ej_res_whole;
   logic                           ej_drop_now;
   logic                           ej_res_take;
+  logic                           ej_res_reply;
   logic                           ej_res_drop;
   logic                           ej_fire;
+  rec_t                           ej_rec;
   wn_hdr_t                        ej_write;
 
   assign ej_hdr = hdr_of(ej_data_i[WnHdrBits-1:0]);
@@ -388,15 +391,17 @@ module wn_cdc_red
   assign ej_gen_ok = group_i[ej_red.group].enable && (group_i[ej_red.group].gen == ej_red.gen) &&
                      !abort[ej_red.group];
   assign ej_res_ok = ej_gen_ok && (slot_q[ej_red.group][ej_slot] == SlotOut) && (32'(ej_dist) < V);
+  assign ej_rec = rec_q[ej_red.group][ej_slot];
+
+  // A result that would reach the target short of its record's W data is
+  // consumed here instead, and its record is answered with an SLVERR write
+  // of the record's own length
+  assign ej_res_whole = (ej_red.resp == WnRespOkay) && (ej_red.len == ej_rec.len);
 
   assign ans_start = !ej_open_q && !ans_active_q && ans_avail;
-  assign ej_drop_now = ej_head_i ? (ej_is_res && !ej_res_ok) : ej_drop_q;
+  assign ej_drop_now = ej_head_i ? (ej_is_res && !(ej_res_ok && ej_res_whole)) : ej_drop_q;
   assign ans_entries = WnLenBits'((ans_rec.len - 1'b1 + WnLenBits'(Pieces - 1)) >> PieceShift);
-
-  always_comb begin
-    ej_write     = write_of(rec_q[ej_red.group][ej_slot], ej_red.resp, tile_x_i, tile_y_i);
-    ej_write.len = ej_red.len;
-  end
+  assign ej_write = write_of(ej_rec, WnRespOkay, tile_x_i, tile_y_i);
 
   always_comb begin
     ej_valid_o = 1'b0;
@@ -421,22 +426,20 @@ module wn_cdc_red
         ej_be_o                  = '0;
         ej_data_o                = '0;
         ej_data_o[WnHdrBits-1:0] = ej_write;
-      end else if (!ej_head_i && ej_zero_q) begin
-        ej_be_o = '0;
       end
     end
   end
 
-  assign ej_fire     = ej_valid_i && ej_ready_o;
-  assign ej_res_take = ej_fire && ej_is_res && ej_res_ok;
-  assign ej_res_drop = ej_fire && ej_is_res && !ej_res_ok;
-  assign ans_take_cb = ans_start && !ans_from_table;
+  assign ej_fire      = ej_valid_i && ej_ready_o;
+  assign ej_res_take  = ej_fire && ej_is_res && ej_res_ok && ej_res_whole;
+  assign ej_res_reply = ej_fire && ej_is_res && ej_res_ok && !ej_res_whole;
+  assign ej_res_drop  = ej_fire && ej_is_res && !ej_res_ok;
+  assign ans_take_cb  = ans_start && !ans_from_table;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ej_open_q      <= 1'b0;
       ej_drop_q      <= 1'b0;
-      ej_zero_q      <= 1'b0;
       ans_active_q   <= 1'b0;
       ans_sent_hdr_q <= 1'b0;
       ans_hdr_q      <= '0;
@@ -444,10 +447,7 @@ module wn_cdc_red
     end else begin
       if (ej_fire) begin
         ej_open_q <= !ej_last_i;
-        if (ej_head_i) begin
-          ej_drop_q <= ej_drop_now;
-          ej_zero_q <= ej_is_res && ej_red.resp[1];
-        end
+        if (ej_head_i) ej_drop_q <= ej_drop_now;
       end
       if (ans_start) begin
         ans_active_q   <= 1'b1;
@@ -481,7 +481,7 @@ module wn_cdc_red
       for (int g = 0; g < G; g++) begin
         if (abort[g]) begin
           for (int i = 0; i < V; i++) begin
-            if (slot_q[g][i] == SlotOut || slot_q[g][i] == SlotAnswer) slot_q[g][i] <= SlotAnswer;
+            if (slot_q[g][i] inside {SlotOut, SlotAnswer, SlotReply}) slot_q[g][i] <= SlotAnswer;
             else slot_q[g][i] <= SlotFree;
           end
           stamped_q[g] <= '0;
@@ -497,9 +497,16 @@ module wn_cdc_red
             stamped_q[g]       <= stamped_q[g] + 1'b1;
           end
           if (ej_res_take && ej_red.group == WnRedGroupBits'(g)) slot_q[g][ej_slot] <= SlotArr;
+          if (ej_res_reply && ej_red.group == WnRedGroupBits'(g)) slot_q[g][ej_slot] <= SlotReply;
         end
       end
-      if (ans_start && ans_from_table) slot_q[ans_g][ans_i] <= SlotFree;
+
+      // A replied record arrives once its answer has started, unless the
+      // group aborts in that cycle and clears its table
+      if (ans_start && ans_from_table) begin
+        if (slot_q[ans_g][ans_i] == SlotReply && !abort[ans_g]) slot_q[ans_g][ans_i] <= SlotArr;
+        else slot_q[ans_g][ans_i] <= SlotFree;
+      end
     end
   end
 
@@ -579,7 +586,7 @@ module wn_cdc_red
   a_table :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (!cb_stamp || (32'(cb_slot) < V && slot_q[cb_group][cb_slot] == SlotFree)) &&
-                   (!ej_res_take || 32'(ej_slot) < V) && &done_ok);
+                   (!(ej_res_take || ej_res_reply) || 32'(ej_slot) < V) && &done_ok);
 
   a_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -100,8 +100,10 @@ module wn_cdc_red_cross
 
     // Each count crosses from a follower register that steps by one per
     // network cycle towards it, so the code changes by one bit per cycle even
-    // when an abort or a link reset moves the count further. A group's state
-    // is reported only once its counts have been followed.
+    // when an abort moves the count further. A group's state is reported only
+    // once its counts have been followed. Both sides are reset by the network
+    // reset alone, because a tile reset leaves the engine and its counts
+    // running.
 
     logic [G-1:0][  SeqBits-1:0] seq_f_q;
     logic [G-1:0][  SeqBits-1:0] done_f_q;
@@ -111,8 +113,8 @@ module wn_cdc_red_cross
     logic [ 15:0]                drops_f_q;
     logic [ 15:0]                drops_gray_q;
 
-    always_ff @(posedge clk_noc_i or negedge link_noc_ni) begin
-      if (!link_noc_ni) begin
+    always_ff @(posedge clk_noc_i or negedge rst_noc_ni) begin
+      if (!rst_noc_ni) begin
         seq_f_q      <= '0;
         done_f_q     <= '0;
         seq_gray_q   <= '0;
@@ -140,13 +142,25 @@ module wn_cdc_red_cross
     logic [G-1:0][SeqBits-1:0] seq_gray_tile;
     logic [G-1:0][SeqBits-1:0] done_gray_tile;
     logic [ 15:0]              drops_gray_tile;
+    logic                      noc_tile_n;
+
+    // Network reset in the tile clock
+    wn_sync #(
+        .Width (1),
+        .Stages(2)
+    ) u_noc_reset_sync (
+        .clk_i (clk_tile_i),
+        .rst_ni(rst_noc_ni),
+        .d_i   (1'b1),
+        .q_o   (noc_tile_n)
+    );
 
     wn_sync #(
         .Width (G * (2 * SeqBits + StateBits) + 16),
         .Stages(2)
     ) u_count_sync (
         .clk_i (clk_tile_i),
-        .rst_ni(link_tile_ni),
+        .rst_ni(noc_tile_n),
         .d_i   ({state_q, seq_gray_q, done_gray_q, drops_gray_q}),
         .q_o   ({state_o, seq_gray_tile, done_gray_tile, drops_gray_tile})
     );
@@ -172,8 +186,8 @@ module wn_cdc_red_cross
 
     assign busy = (req_q != ack_noc);
 
-    always_ff @(posedge clk_noc_i or negedge link_noc_ni) begin
-      if (!link_noc_ni) begin
+    always_ff @(posedge clk_noc_i or negedge rst_noc_ni) begin
+      if (!rst_noc_ni) begin
         send_q <= '0;
         pend_q <= '0;
         req_q  <= 1'b0;
@@ -189,28 +203,35 @@ module wn_cdc_red_cross
     end
 
     logic          req_tile;
+    logic          req_live;
+    logic          ack_live_q;
     logic          ack_q;
     wn_red_event_t event_q;
 
+    // The toggle of the network side survives a tile reset. A constant one
+    // travels beside it, so the first toggle value to emerge after the tile
+    // reset is taken as already seen rather than as an event.
     wn_sync #(
-        .Width (1),
+        .Width (2),
         .Stages(2)
     ) u_req_sync (
         .clk_i (clk_tile_i),
         .rst_ni(link_tile_ni),
-        .d_i   (req_q),
-        .q_o   (req_tile)
+        .d_i   ({1'b1, req_q}),
+        .q_o   ({req_live, req_tile})
     );
 
     // The fields are stable from the toggle until the acknowledge returns
     always_ff @(posedge clk_tile_i or negedge link_tile_ni) begin
       if (!link_tile_ni) begin
-        ack_q   <= 1'b0;
-        event_q <= '0;
+        ack_live_q <= 1'b0;
+        ack_q      <= 1'b0;
+        event_q    <= '0;
       end else begin
-        ack_q   <= req_tile;
-        event_q <= '0;
-        if (req_tile != ack_q) begin
+        ack_live_q <= req_live;
+        ack_q      <= req_tile;
+        event_q    <= '0;
+        if (ack_live_q && req_tile != ack_q) begin
           event_q       <= send_q;
           event_q.valid <= 1'b1;
         end
@@ -222,22 +243,29 @@ module wn_cdc_red_cross
         .Stages(2)
     ) u_ack_sync (
         .clk_i (clk_noc_i),
-        .rst_ni(link_noc_ni),
+        .rst_ni(rst_noc_ni),
         .d_i   (ack_q),
         .q_o   (ack_noc)
     );
 
     assign event_o = event_q;
 
+    // The network side runs through a tile reset
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused;
-    assign unused = rst_noc_ni;
+    assign unused = link_noc_ni;
     /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
     // Handshake stability: the fields do not move while a fault is in flight
     a_send_hold :
-    assert property (@(posedge clk_noc_i) disable iff (!link_noc_ni) busy |=> $stable(send_q));
+    assert property (@(posedge clk_noc_i) disable iff (!rst_noc_ni) busy |=> $stable(send_q));
+
+    // No fault is taken in the cycle after the toggle is first seen
+    a_req_live :
+    assert property (@(posedge clk_tile_i) disable iff (!link_tile_ni) $rose(
+        ack_live_q
+    ) |-> !event_q.valid);
 `endif
 
   end

@@ -13,51 +13,51 @@ module wn_ni_init_wr
     localparam int unsigned DataBits  = Cfg.axi_data_width,
     localparam int unsigned StrbBits  = DataBits / 8
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic          [WnCoordBits-1:0] tile_x_i,
-    input  logic          [WnCoordBits-1:0] tile_y_i,
-    input  wn_harvest_t                     harvest_i,
-    input  logic                            net_ready_i,
-    input  logic                            net_up_i,
-    input  logic                            mc_room_i,
-    input  logic                            aw_valid_i,
-    output logic                            aw_ready_o,
-    input  logic          [     IdBits-1:0] aw_id_i,
-    input  logic          [   AddrBits-1:0] aw_addr_i,
-    input  logic          [            7:0] aw_len_i,
-    input  logic          [            2:0] aw_size_i,
-    input  logic          [            1:0] aw_burst_i,
-    input  logic          [            2:0] aw_prot_i,
-    input  logic          [            3:0] aw_qos_i,
-    input  logic                            w_valid_i,
-    output logic                            w_ready_o,
-    input  logic          [   DataBits-1:0] w_data_i,
-    input  logic          [   StrbBits-1:0] w_strb_i,
-    input  logic                            w_last_i,
-    input  wn_mc_entry_t  [WnMcEntries-1:0] mc_table_i,
-    input  wn_red_window_t [WnRedGroups-1:0] red_window_i,
-    input  logic [WnRedGroups-1:0][WnRedSeqBits-1:0] red_seq_i,
-    input  logic [WnRedGroups-1:0][WnRedSeqBits-1:0] red_done_i,
-    input  logic          [            3:0] qos_thresh_i,
-    output logic                            pkt_valid_o,
-    input  logic                            pkt_ready_i,
-    output wn_hdr_t                         hdr_o,
-    output logic          [WnMcMapBits-1:0] mc_map_o,
-    output logic                            data_valid_o,
-    input  logic                            data_ready_i,
-    output logic          [   DataBits-1:0] data_o,
-    output logic          [   StrbBits-1:0] be_o,
-    output logic                            last_o,
-    output logic                            alloc_valid_o,
-    input  logic                            alloc_ready_i,
-    input  logic          [ WnSlotBits-1:0] alloc_slot_i,
-    output logic          [     IdBits-1:0] alloc_id_o,
-    output rob_alloc_t                      alloc_o,
-    input  logic                            hazard_i,
-    output wn_err_event_t                   event_o,
-    output wn_red_event_t                   red_event_o,
-    output logic                            cut_o
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic           [WnCoordBits-1:0]                   tile_x_i,
+    input  logic           [WnCoordBits-1:0]                   tile_y_i,
+    input  wn_harvest_t                                        harvest_i,
+    input  logic                                               net_ready_i,
+    input  logic                                               net_up_i,
+    input  logic                                               mc_room_i,
+    input  logic                                               aw_valid_i,
+    output logic                                               aw_ready_o,
+    input  logic           [     IdBits-1:0]                   aw_id_i,
+    input  logic           [   AddrBits-1:0]                   aw_addr_i,
+    input  logic           [            7:0]                   aw_len_i,
+    input  logic           [            2:0]                   aw_size_i,
+    input  logic           [            1:0]                   aw_burst_i,
+    input  logic           [            2:0]                   aw_prot_i,
+    input  logic           [            3:0]                   aw_qos_i,
+    input  logic                                               w_valid_i,
+    output logic                                               w_ready_o,
+    input  logic           [   DataBits-1:0]                   w_data_i,
+    input  logic           [   StrbBits-1:0]                   w_strb_i,
+    input  logic                                               w_last_i,
+    input  wn_mc_entry_t   [WnMcEntries-1:0]                   mc_table_i,
+    input  wn_red_window_t [WnRedGroups-1:0]                   red_window_i,
+    input  logic           [WnRedGroups-1:0][WnRedSeqBits-1:0] red_seq_i,
+    input  logic           [WnRedGroups-1:0][WnRedSeqBits-1:0] red_done_i,
+    input  logic           [            3:0]                   qos_thresh_i,
+    output logic                                               pkt_valid_o,
+    input  logic                                               pkt_ready_i,
+    output wn_hdr_t                                            hdr_o,
+    output logic           [WnMcMapBits-1:0]                   mc_map_o,
+    output logic                                               data_valid_o,
+    input  logic                                               data_ready_i,
+    output logic           [   DataBits-1:0]                   data_o,
+    output logic           [   StrbBits-1:0]                   be_o,
+    output logic                                               last_o,
+    output logic                                               alloc_valid_o,
+    input  logic                                               alloc_ready_i,
+    input  logic           [ WnSlotBits-1:0]                   alloc_slot_i,
+    output logic           [     IdBits-1:0]                   alloc_id_o,
+    output rob_alloc_t                                         alloc_o,
+    input  logic                                               hazard_i,
+    output wn_err_event_t                                      event_o,
+    output wn_red_event_t                                      red_event_o,
+    output logic                                               cut_o
 );
 
   localparam int unsigned WordBytes = StrbBits;
@@ -156,54 +156,54 @@ module wn_ni_init_wr
   wn_ni_init_decode #(
       .Cfg(Cfg)
   ) u_decode (
-      .addr_i    (aw_next.addr),
-      .harvest_i (harvest_i),
-      .mc_table_i(mc_table_i),
+      .addr_i      (aw_next.addr),
+      .harvest_i   (harvest_i),
+      .mc_table_i  (mc_table_i),
       .red_window_i(red_window_i),
-      .red_o     (decode_red),
-      .red_first_o(decode_red_first),
-      .mcast_o   (decode_mcast),
-      .set_o     (decode_set),
-      .empty_o   (decode_empty),
-      .error_o   (decode_error),
-      .x_o       (decode_x),
-      .y_o       (decode_y),
-      .local_o   (decode_local)
+      .red_o       (decode_red),
+      .red_first_o (decode_red_first),
+      .mcast_o     (decode_mcast),
+      .set_o       (decode_set),
+      .empty_o     (decode_empty),
+      .error_o     (decode_error),
+      .x_o         (decode_x),
+      .y_o         (decode_y),
+      .local_o     (decode_local)
   );
 
   // --------------------------------------------------------------------------
   // Burst in progress
   // --------------------------------------------------------------------------
 
-  logic                        active_q;
-  logic                        local_q;
-  logic                        mcast_q;
-  logic                        red_q;
-  logic [WnRedGroupBits-1:0]   red_group_q;
-  logic [WnRedGenBits-1:0]     red_gen_q;
-  logic [WnRedSeqBits-1:0]     red_seq_q;
-  logic      [   NumTiles-1:0] set_q;
-  wn_resp_e                    status_q;
-  logic      [     IdBits-1:0] id_q;
-  logic      [WnCoordBits-1:0] x_q;
-  logic      [WnCoordBits-1:0] y_q;
-  logic      [  LocalBits-1:0] addr_q;
-  logic      [            2:0] size_q;
-  wn_burst_e                   burst_q;
-  logic      [            7:0] len_q;
-  logic      [            8:0] left_q;
-  logic                        qos_high_q;
-  logic      [            2:0] prot_q;
+  logic                           active_q;
+  logic                           local_q;
+  logic                           mcast_q;
+  logic                           red_q;
+  logic      [WnRedGroupBits-1:0] red_group_q;
+  logic      [  WnRedGenBits-1:0] red_gen_q;
+  logic      [  WnRedSeqBits-1:0] red_seq_q;
+  logic      [      NumTiles-1:0] set_q;
+  wn_resp_e                       status_q;
+  logic      [        IdBits-1:0] id_q;
+  logic      [   WnCoordBits-1:0] x_q;
+  logic      [   WnCoordBits-1:0] y_q;
+  logic      [     LocalBits-1:0] addr_q;
+  logic      [               2:0] size_q;
+  wn_burst_e                      burst_q;
+  logic      [               7:0] len_q;
+  logic      [               8:0] left_q;
+  logic                           qos_high_q;
+  logic      [               2:0] prot_q;
 
-  logic      [            8:0] pkt_beats;
-  wn_burst_e                   pkt_burst;
-  logic      [            8:0] pkt_bytes;
-  logic      [            7:0] pkt_base;
-  logic      [  WnLenBits-1:0] pkt_flits;
-  logic      [            5:0] pkt_words;
-  logic      [            7:0] pkt_window;
-  logic      [           11:0] next_addr;
-  logic                        pkt_last;
+  logic      [               8:0] pkt_beats;
+  wn_burst_e                      pkt_burst;
+  logic      [               8:0] pkt_bytes;
+  logic      [               7:0] pkt_base;
+  logic      [     WnLenBits-1:0] pkt_flits;
+  logic      [               5:0] pkt_words;
+  logic      [               7:0] pkt_window;
+  logic      [              11:0] next_addr;
+  logic                           pkt_last;
 
   wn_ni_init_geom #(
       .Cfg(Cfg)
@@ -353,15 +353,15 @@ module wn_ni_init_wr
   // --------------------------------------------------------------------------
 
   typedef struct packed {
-    wn_hdr_t             hdr;
-    logic [IdBits-1:0]   id;
-    rob_alloc_t          alloc;
-    logic [5:0]          words;
-    logic                mcast;
-    logic                red;
+    wn_hdr_t                   hdr;
+    logic [IdBits-1:0]         id;
+    rob_alloc_t                alloc;
+    logic [5:0]                words;
+    logic                      mcast;
+    logic                      red;
     logic [WnRedGroupBits-1:0] group;
     logic [WnRedSeqBits-1:0]   seq;
-    logic [NumTiles-1:0] set;
+    logic [NumTiles-1:0]       set;
   } meta_t;
 
   logic  [DataBits-1:0] buf_data_q   [NumBufs] [SlotWords];
@@ -386,7 +386,7 @@ module wn_ni_init_wr
   assign pkt_red   = red_q && !local_q;
 
   always_comb begin
-    meta_next = '0;
+    meta_next           = '0;
     meta_next.hdr.ptype = pkt_mcast ? WnPktMcastWrite : WnPktWriteReq;
     meta_next.hdr.dst_x = x_q;
     meta_next.hdr.dst_y = y_q;
@@ -525,24 +525,29 @@ module wn_ni_init_wr
   // count follows the stamped count of the network half while the port is
   // closed and while the group is not active. The rooms come from registers
   // and the packet count from the AW, in parallel with the window compare.
+  // A contribution cut by a tile reset can be stamped after the port has
+  // reopened, so the count is also raised at once to a stamped count ahead
+  // of it, taken within half the sequence range.
   localparam int unsigned RedV = red_window(Cfg);
   localparam int unsigned RedCountBits = 5;
 
-  logic [WnRedGroups-1:0][WnRedSeqBits-1:0] red_issued_q;
-  logic [WnRedGroups-1:0][WnRedSeqBits-1:0] red_room;
-  logic [WnRedGroups-1:0]                   red_fits;
-  logic [RedCountBits-1:0]                  red_count;
+  logic [   WnRedGroups-1:0][WnRedSeqBits-1:0] red_issued_q;
+  logic [   WnRedGroups-1:0][WnRedSeqBits-1:0] red_ahead;
+  logic [   WnRedGroups-1:0][WnRedSeqBits-1:0] red_issued;
+  logic [   WnRedGroups-1:0][WnRedSeqBits-1:0] red_room;
+  logic [   WnRedGroups-1:0]                   red_fits;
+  logic [  RedCountBits-1:0]                   red_count;
   // Only the block of the last byte counts
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [12:0]                              red_incr_end;
+  logic [              12:0]                   red_incr_end;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [12:0]                              red_window_bytes;
-  logic                                     red_shape_ok;
-  logic                                     red_admit;
-  logic                                     red_refuse;
-  logic [WnRedGroupBits-1:0]                red_group;
-  logic [WnRedGenBits-1:0]                  red_gen;
-  logic [WnRedSeqBits-1:0]                  red_seq_first;
+  logic [              12:0]                   red_window_bytes;
+  logic                                        red_shape_ok;
+  logic                                        red_admit;
+  logic                                        red_refuse;
+  logic [WnRedGroupBits-1:0]                   red_group;
+  logic [  WnRedGenBits-1:0]                   red_gen;
+  logic [  WnRedSeqBits-1:0]                   red_seq_first;
 
   // Packets of the burst, cut at 256-byte edges as wn_ni_init_geom cuts
   // them: an INCR burst one per block it touches, a WRAP window of at most
@@ -555,8 +560,8 @@ module wn_ni_init_wr
   always_comb begin
     if (aw_next.burst == WnBurstWrap) begin
       if (red_window_bytes <= 13'd256) red_count = RedCountBits'(1);
-      else red_count = RedCountBits'(red_window_bytes >> 8) +
-          RedCountBits'(aw_next.addr[7:0] != '0);
+      else
+        red_count = RedCountBits'(red_window_bytes >> 8) + RedCountBits'(aw_next.addr[7:0] != '0);
     end else begin
       red_count = RedCountBits'(red_incr_end[12:8]) - RedCountBits'(aw_next.addr[11:8]) +
           RedCountBits'(1);
@@ -565,7 +570,10 @@ module wn_ni_init_wr
 
   always_comb begin
     for (int g = 0; g < WnRedGroups; g++) begin
-      red_room[g] = WnRedSeqBits'(RedV) - red_issued_q[g] + red_done_i[g];
+      red_ahead[g] = red_seq_i[g] - red_issued_q[g];
+      red_issued[g] = (red_ahead[g] != '0 && !red_ahead[g][WnRedSeqBits-1]) ? red_seq_i[g] :
+          red_issued_q[g];
+      red_room[g] = WnRedSeqBits'(RedV) - red_issued[g] + red_done_i[g];
       red_fits[g] = red_window_i[g].active && ({3'd0, red_count} <= red_room[g]);
     end
   end
@@ -586,7 +594,7 @@ module wn_ni_init_wr
       if (decode_red_first[g]) begin
         red_group     = WnRedGroupBits'(g);
         red_gen       = red_window_i[g].gen;
-        red_seq_first = red_issued_q[g];
+        red_seq_first = red_issued[g];
       end
     end
   end
@@ -599,7 +607,9 @@ module wn_ni_init_wr
         if (!open || !red_window_i[g].active) begin
           red_issued_q[g] <= red_seq_i[g];
         end else if (red_admit && decode_red_first[g]) begin
-          red_issued_q[g] <= red_issued_q[g] + WnRedSeqBits'(red_count);
+          red_issued_q[g] <= red_issued[g] + WnRedSeqBits'(red_count);
+        end else begin
+          red_issued_q[g] <= red_issued[g];
         end
       end
     end
@@ -743,8 +753,7 @@ module wn_ni_init_wr
   // offered with its last W beat. It is not offered earlier, because a manager
   // that held back W would then stall the crossing and every read behind it.
   // A multicast packet starts its split only once the buffer is full.
-  assign send_early   = w_fire && beat_last && (send_buf_q == fill_buf_q) && !pkt_mcast &&
-      !pkt_red;
+  assign send_early   = w_fire && beat_last && (send_buf_q == fill_buf_q) && !pkt_mcast && !pkt_red;
   assign send_held    = full_q[send_buf_q];
   assign send_pending = (send_held && !sent_q[send_buf_q]) || send_early;
   assign send_meta    = send_held ? meta_q[send_buf_q] : meta_next;
@@ -936,13 +945,13 @@ module wn_ni_init_wr
       lane_buf_q   <= 1'b0;
       red_event_o  <= '0;
     end else begin
-      lane_check_q      <= w_fire && beat_last && pkt_red;
-      lane_buf_q        <= fill_buf_q;
+      lane_check_q <= w_fire && beat_last && pkt_red;
+      lane_buf_q <= fill_buf_q;
       red_event_o.valid <= red_refuse || lane_event;
       red_event_o.kind  <= (red_refuse ? (WnRedErrBits'(1) << WnRedErrRefused) : '0) |
           (lane_event ? (WnRedErrBits'(1) << WnRedErrLane) : '0);
       red_event_o.group <= lane_event ? meta_q[lane_buf_q].group : red_group;
-      red_event_o.seq   <= lane_event ? meta_q[lane_buf_q].seq : red_seq_first;
+      red_event_o.seq <= lane_event ? meta_q[lane_buf_q].seq : red_seq_first;
       red_event_o.src_x <= tile_x_i;
       red_event_o.src_y <= tile_y_i;
     end

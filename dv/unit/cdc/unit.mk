@@ -87,3 +87,23 @@ test-targ-netrst:
 	done
 
 TEST_TARGETS += test-targ-netrst
+
+# Reduction half of the crossing: results that cannot be written, and the
+# counts and faults across a tile reset
+CDC_RED_BUILD := $(BUILD)/unit/cdc_red
+
+.PHONY: test-cdc-red
+test-cdc-red:
+	$(call unit_verilate,cdc_red) --binary $(VFLAGS) --top-module tb_cdc_red --Mdir $(CDC_RED_BUILD)/red \
+	  -o Vtb_cdc_red -f $(ROOT)/rtl/sim_models.f $(ROOT)/rtl/common/wn_pkg.sv \
+	  $(ROOT)/rtl/ni/wn_cdc_red.sv $(ROOT)/dv/unit/cdc/tb_cdc_red.sv
+	$(CDC_RED_BUILD)/red/Vtb_cdc_red +verilator+rand+reset+2 +verilator+seed+13 \
+	  $(call cov_data,cdc_red)
+	$(call unit_verilate,cdc_red_cross) --binary $(VFLAGS) --top-module tb_cdc_red_cross \
+	  --Mdir $(CDC_RED_BUILD)/cross -o Vtb_cdc_red_cross -f $(ROOT)/rtl/sim_models.f \
+	  $(ROOT)/rtl/common/wn_pkg.sv $(ROOT)/rtl/common/wn_sync.sv \
+	  $(ROOT)/rtl/ni/wn_cdc_red_cross.sv $(ROOT)/dv/unit/cdc/tb_cdc_red_cross.sv
+	$(CDC_RED_BUILD)/cross/Vtb_cdc_red_cross +verilator+rand+reset+2 +verilator+seed+17 \
+	  $(call cov_data,cdc_red_cross)
+
+TEST_TARGETS += test-cdc-red

@@ -785,6 +785,9 @@ module tb_rob;
   bit         arrived     [WnRedGroups] [int];
   int         phantom_due = -1;
   int         phantom     [WnRedGroups] [$];
+  int         late_due = -1;
+  int         late_stamps = 0;
+  int         late_raised = 0;
 
   initial begin
     for (int g = 0; g < WnRedGroups; g++) begin
@@ -813,7 +816,18 @@ module tb_rob;
   endfunction
 
   always @(posedge clk) begin
-    if (phantom_due >= 0 && tick >= phantom_due) begin
+    // A contribution cut by the reset is stamped late, often after the port
+    // has reopened, and its result arrives with the other owed ones
+    if (late_due >= 0 && tick >= late_due) begin
+      for (int g = 0; g < 2; g++) begin
+        phantom[g].push_back(stamp[g]);
+        stamp[g] = (stamp[g] + 1) % 256;
+        late_stamps++;
+      end
+      late_due = -1;
+    end
+
+    if (phantom_due >= 0 && tick >= phantom_due && late_due < 0) begin
       for (int g = 0; g < WnRedGroups; g++) begin
         while (phantom[g].size() != 0) red_arrive(g, phantom[g].pop_front());
       end
@@ -830,7 +844,8 @@ module tb_rob;
   end
 
   // The port's view of each window: the admitted count, which follows the
-  // stamped count while the port is closed or the group inactive. Each AW is
+  // stamped count while the port is closed or the group inactive, and is
+  // raised to a stamped count up to 127 ahead of it at any time. Each AW is
   // decoded in port order, and a burst to a window is admitted or refused
   // there from the packets the testbench cut it into.
   int         model_issued  [WnRedGroups];
@@ -885,6 +900,14 @@ module tb_rob;
       int admit_count;
       admit_group = -1;
       admit_count = 0;
+      for (int g = 0; g < WnRedGroups; g++) begin
+        int ahead;
+        ahead = (int'(red_seq[g]) - model_issued[g] + 256) % 256;
+        if (ahead != 0 && ahead < 128) begin
+          model_issued[g] = int'(red_seq[g]);
+          if (g < 2 && net_ready && net_up && red_window[g].active) late_raised++;
+        end
+      end
       if (axi_req.aw_valid && axi_resp.aw_ready) decode_wait.push_back(aw_shown);
       if (!net_up) foreach (decode_wait[i]) decode_stale[decode_wait[i]] = 1'b1;
       if (dut.u_wr.aw_load) begin
@@ -1525,6 +1548,7 @@ module tb_rob;
         cut_outstanding();
         for (int g = 0; g < 2; g++) red_seed(g, urange(0, 255), urange(0, 2));
         phantom_due = tick + 200;
+        late_due    = tick + urange(20, 60);
       end
       pool.delete();
       responses.delete();
@@ -1779,6 +1803,7 @@ module tb_rob;
     lane_expect.delete();
     for (int g = 0; g < WnRedGroups; g++) red_seed(g, 0, 0);
     phantom_due = -1;
+    late_due    = -1;
     repeat (3) @(posedge clk);
   endtask
 
@@ -1945,6 +1970,8 @@ module tb_rob;
              red_refused, red_refused_room, red_refused_idle, red_refused_fixed, red_narrow,
              red_events);
     $display("tb_rob: %0d reads of a reduction window", red_reads);
+    $display("tb_rob: %0d contributions stamped late, %0d counts raised while open", late_stamps,
+             late_raised);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rob failed");
     $finish;
