@@ -363,6 +363,9 @@ module wn_cdc_red
   logic                           ans_start;
   logic                           ans_sent_hdr_q;
   logic        [   WnLenBits-1:0] ans_entries;
+  logic                           ej_wait_q;
+  logic                           res_held_q;
+  wn_hdr_t                        res_hdr_q;
 
   // Only the type and the reduction fields of an ejected header are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -398,8 +401,11 @@ module wn_cdc_red
   // of the record's own length
   assign ej_res_whole = (ej_red.resp == WnRespOkay) && (ej_red.len == ej_rec.len);
 
-  assign ans_start = !ej_open_q && !ans_active_q && ans_avail;
-  assign ej_drop_now = ej_head_i ? (ej_is_res && !(ej_res_ok && ej_res_whole)) : ej_drop_q;
+  // A header offered and not yet taken keeps the path, so an answer never
+  // replaces it
+  assign ans_start = !ej_open_q && !ej_wait_q && !res_held_q && !ans_active_q && ans_avail;
+  assign ej_drop_now = ej_head_i ? (ej_is_res && !res_held_q && !(ej_res_ok && ej_res_whole)) :
+      ej_drop_q;
   assign ans_entries = WnLenBits'((ans_rec.len - 1'b1 + WnLenBits'(Pieces - 1)) >> PieceShift);
   assign ej_write = write_of(ej_rec, WnRespOkay, tile_x_i, tile_y_i);
 
@@ -416,8 +422,11 @@ module wn_cdc_red
       ej_last_o  = ans_sent_hdr_q ? (ans_left_q == WnLenBits'(1)) : (ans_left_q == '0);
       if (!ans_sent_hdr_q) ej_data_o[WnHdrBits-1:0] = ans_hdr_q;
     end else if (!ans_start) begin
-      ej_valid_o = ej_valid_i && !ej_drop_now;
-      ej_ready_o = ej_drop_now ? 1'b1 : ej_ready_i;
+      // A result taken is decided in its arrival cycle and offered from a
+      // register from the next, so an abort that clears its record while
+      // the target guard holds it changes nothing downstream
+      ej_valid_o = ej_valid_i && !ej_drop_now && !(ej_is_res && !res_held_q);
+      ej_ready_o = ej_drop_now ? 1'b1 : (ej_ready_i && !(ej_is_res && !res_held_q));
       ej_head_o  = ej_head_i;
       ej_last_o  = ej_last_i;
       ej_be_o    = ej_be_i;
@@ -425,16 +434,17 @@ module wn_cdc_red
       if (ej_is_res) begin
         ej_be_o                  = '0;
         ej_data_o                = '0;
-        ej_data_o[WnHdrBits-1:0] = ej_write;
+        ej_data_o[WnHdrBits-1:0] = res_hdr_q;
       end
     end
   end
 
-  assign ej_fire      = ej_valid_i && ej_ready_o;
-  assign ej_res_take  = ej_fire && ej_is_res && ej_res_ok && ej_res_whole;
+  assign ej_fire = ej_valid_i && ej_ready_o;
+  assign ej_res_take  = ej_valid_i && ej_is_res && !res_held_q && !ans_active_q && !ans_start &&
+      ej_res_ok && ej_res_whole;
   assign ej_res_reply = ej_fire && ej_is_res && ej_res_ok && !ej_res_whole;
-  assign ej_res_drop  = ej_fire && ej_is_res && !ej_res_ok;
-  assign ans_take_cb  = ans_start && !ans_from_table;
+  assign ej_res_drop = ej_fire && ej_is_res && !ej_res_ok;
+  assign ans_take_cb = ans_start && !ans_from_table;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -444,7 +454,17 @@ module wn_cdc_red
       ans_sent_hdr_q <= 1'b0;
       ans_hdr_q      <= '0;
       ans_left_q     <= '0;
+      ej_wait_q      <= 1'b0;
+      res_held_q     <= 1'b0;
+      res_hdr_q      <= '0;
     end else begin
+      ej_wait_q <= ej_valid_o && ej_head_o && !ej_ready_i && !ans_active_q;
+      if (ej_res_take) begin
+        res_held_q <= 1'b1;
+        res_hdr_q  <= ej_write;
+      end else if (ej_fire && ej_is_res) begin
+        res_held_q <= 1'b0;
+      end
       if (ej_fire) begin
         ej_open_q <= !ej_last_i;
         if (ej_head_i) ej_drop_q <= ej_drop_now;
