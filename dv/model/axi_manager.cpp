@@ -211,7 +211,7 @@ void AxiManager::handle_b(const IniIn& in) {
   writes_out_--;
   reset_model.settle_b(txn, in.b_resp);
   txn->b_ps = env.time_ps;
-  if (txn->red_group >= 0) red.b_seen(txn);
+  if (txn->red_group >= 0) red.b_seen(txn, in.b_resp);
   if (!txn->addr_done || txn->beats_done != txn->len + 1)
     env.error("tile %d initiator: B for id %u addr 0x%llx before its AW and last W were accepted",
               tile, in.b_id, (unsigned long long)txn->addr);

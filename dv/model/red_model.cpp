@@ -555,7 +555,8 @@ bool RedModel::match(const TxnPtr& txn, int index, const TargBurst& burst) {
 }
 
 // B of a contribution, before the status compare
-void RedModel::b_seen(const TxnPtr& txn) {
+void RedModel::b_seen(const TxnPtr& txn, int resp) {
+  txn->red_b = resp;
   if (!txn->red_tag.empty() && !txn->no_packet()) {
     RedMeasure& measure = measures[txn->red_tag];
     measure.last_b_ps   = std::max(measure.last_b_ps, env.time_ps);
@@ -573,7 +574,7 @@ void RedModel::complete(const TxnPtr& txn) {
                      [&](const std::pair<TxnPtr, int>& entry) { return entry.first == txn; }),
       rt.outstanding.end());
   if (txn->red_maybe) {
-    env.cover(txn->bresp == kSlverr ? "red_open_b_slverr" : "red_open_b");
+    env.cover(txn->red_b == kSlverr ? "red_open_b_slverr" : "red_open_b");
     return;
   }
   rt.results += uint32_t(txn->packets.size());

@@ -152,7 +152,7 @@ class RedModel {
   void refused(const Txn& txn);
   bool match(const TxnPtr& txn, int index, const TargBurst& burst);
   void complete(const TxnPtr& txn);
-  void b_seen(const TxnPtr& txn);
+  void b_seen(const TxnPtr& txn, int resp);
 
   // Registers and commands
   void program(int tile, int group, int entry, int root, int op, bool prio);

@@ -68,6 +68,7 @@ struct Txn {
   int                          red_group  = -1;
   bool                         red_read   = false;
   bool                         red_maybe  = false;
+  int                          red_b      = -1;
   bool                         red_nopace = false;
   int                          bresp_alt  = -1;
   std::shared_ptr<RedInstance> red_inst;

@@ -442,8 +442,8 @@ module wn_cdc_red
   assign ej_fire = ej_valid_i && ej_ready_o;
   assign ej_res_take  = ej_valid_i && ej_is_res && !res_held_q && !ans_active_q && !ans_start &&
       ej_res_ok && ej_res_whole;
-  assign ej_res_reply = ej_fire && ej_is_res && ej_res_ok && !ej_res_whole;
-  assign ej_res_drop = ej_fire && ej_is_res && !ej_res_ok;
+  assign ej_res_reply = ej_fire && ej_is_res && !res_held_q && ej_res_ok && !ej_res_whole;
+  assign ej_res_drop = ej_fire && ej_is_res && !res_held_q && !ej_res_ok;
   assign ans_take_cb = ans_start && !ans_from_table;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -229,8 +229,8 @@ module tb_cdc_red;
     ej_last  <= last;
     ej_be    <= be;
     ej_data  <= data;
-    @(posedge clk);
-    while (!ej_ready) @(posedge clk);
+    // Taken on the edge where ready is high before the edge
+    @(posedge clk iff ej_ready);
     ej_valid <= 1'b0;
   endtask
 
@@ -328,7 +328,7 @@ module tb_cdc_red;
     // A second result of a sequence already answered is dropped
     result(3, FullLen, WnRespSlverr);
     repeat (20) @(posedge clk);
-    check(slot_events == 1 && int'(done[0]) == 4, "repeated result not dropped");
+    check(slot_events == 1 && int'(done[0]) == 4, $sformatf("repeated result not dropped (%0d slot faults, done %0d)", slot_events, done[0]));
 
     // A replied record whose group aborts is answered once
     contribute(14, FullLen);
