@@ -2077,7 +2077,9 @@ half reports them only once the group's counts have reached the tile clock.
 ------------------------------------------------
 
 ``wn_ni_init`` keeps, per group, the count of contribution packets it has
-admitted, modulo 256. The free room of a window is V less that count less the
+admitted, modulo 256. The count is never behind the stamped count that ``wn_cdc``
+reports, because a contribution cut by a tile reset can be stamped after the
+port has reopened. The free room of a window is V less that count less the
 result count that ``wn_cdc`` reports in the tile clock, V - (A - R) with A
 the admitted count and R the result count. While the port is
 closed after either reset, and while the group is not ``ACTIVE``, the count is
@@ -2113,10 +2115,17 @@ result header is checked against the group and its record table. A result of
 the current generation whose record is outstanding is rewritten into a write
 request from and to this tile, with the record's tag, address, byte count,
 burst shape, ``last`` and ``prot``, ``resp`` set to the result's status and
-``resp_count`` 1. Its data entries pass with their enables, or with none when
-the status is SLVERR. The record is marked arrived, and the result count
-advances over the arrived records in sequence order, freeing each. Any other
-result is dropped whole. Answers to dropped contributions and to an abort
+``resp_count`` 1. Its data entries pass with their enables. The decision is
+taken in the cycle the result's header arrives, and the rewritten header is
+offered from a register from the next cycle, so an abort or an answer that
+comes while the target guard holds it changes nothing downstream. The record
+is marked arrived, and the result count advances over the arrived records in
+sequence order, freeing each. A result that is SLVERR, or whose length
+differs from the record's, is consumed whole, and its record is answered as
+an abort answers it, so the target port always receives the W data of the
+record's own burst. Any other result is dropped whole. A contribution in a
+tile that is not a member of its group is dropped and answered like one of a
+disabled group. Answers to dropped contributions and to an abort
 are merged between packets on the same path as zero-enable writes of the
 record's shape. ``wn_ni_targ`` returns for each write the worse of the
 header's ``resp`` and the burst's B, so an SLVERR result completes its
@@ -2126,7 +2135,10 @@ On an abort (the group's enable falls or its generation changes), every record
 that is outstanding is answered, the table is cleared and the stamped and
 result counts return to zero. The stamped count, the result count and the
 enable and generation as taken are brought to the tile clock in Gray code or
-through synchronizers, for ``wn_ni_init`` and ``RED_COUNT``. Faults of the
+through synchronizers, for ``wn_ni_init`` and ``RED_COUNT``. These crossings are
+reset by the network reset alone, on both sides, because a tile reset leaves
+the engine and its counts running. After its reset the tile side of the fault
+handshake takes the synchronized toggle as seen. Faults of the
 engine and of ``wn_cdc_red`` cross as one event at a time with a toggle
 handshake. Kinds that occur while one is in flight are merged into the next,
 so every kind reaches ``RED_STATUS``, and the first one's fields are captured.
