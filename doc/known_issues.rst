@@ -217,3 +217,44 @@ features and no known data corruption, loss, duplication or hang.
        The multicast map rule is checked by the assertion in every
        top-level and router test and by the multicast tree unit test, and is
        not proved.
+   * - 12
+     - The reduction generation has two bits. A result copy held in the
+       network across four aborts of its group, for example behind a
+       multicast VC that a write to a tile that never accepts occupies,
+       would be taken as current and written with OKAY.
+     - The limit is stated in Waratah-NoC Interface Specification, section
+       14.7. The protocol model shows the failure with one generation
+       (``red_one_generation`` in ``make model``). Widening the field into
+       the spare header bits was not done.
+   * - 13
+     - The reduction engine sends partials and result copies of every
+       group through one output queue. A result copy that waits for a
+       multicast VC of the root's local input, for example behind the
+       tile's own writes to a stalled tile, holds the engine's later
+       partials of other groups until it leaves.
+     - Stated in section 14.5 of the interface specification. Separate
+       queues for partials and results were not built. No test holds a
+       root's local multicast VCs while another group streams through the
+       same tile.
+   * - 14
+     - While the network reset holds the reduction group registers, an APB
+       access to them completes with PREADY and no error, reading zero and
+       ignoring a write, although the logic behind them is in reset.
+     - The rest of the register block is in the tile domain and awake, so
+       the port stays open. Answering these addresses with PSLVERR in that
+       time was not built.
+   * - 15
+     - An input whose sequence lies inside a node's window but ahead of
+       every sequence of its group, which only a misprogrammed tree or a
+       wrong root can send, takes a free slot. The real inputs of that
+       sequence are later found mismatched, and the sequence ends SLVERR.
+     - Found by the engine's unit testbench (``test-reduce``), which now
+       keeps such inputs outside the window. A legal tree never sends one.
+   * - 16
+     - After a tile reset, writes of the tile wait until every contribution
+       made before the reset has completed, so a reduction group that
+       cannot complete holds them until it is aborted.
+     - This is the initiator guard's rule that an old write never lands
+       after a new one, applied to contributions, whose results are writes
+       to the tile's own SRAM. Stated in section 14.8 of the interface
+       specification.
