@@ -1446,6 +1446,119 @@ copies, routes, dateline VCs and link counts. ``make test-csr`` checks
 ``HARVEST``, ``LOGICAL``, ``MAP_INVALID`` and the reset value of
 ``IRQ_EN``.
 
+3.11 In-network reduction
+-------------------------
+
+The reduction model (``red_model.cpp``) takes the groups as the test file
+programs them in every tile and follows Waratah-NoC Interface
+Specification, section 14. A member's k-th admitted packet to a group is its
+contribution to sequence k. For every sequence the model decides the members
+whose contributions are summed, the sum of each lane (integer sums exactly,
+FP32 sums exactly on data whose partial sums are exact, and on any other
+data only that every member receives the same bits), the lanes present and
+the status. It predicts the admission or refusal of every burst by the
+window rule, and checks that every member receives each result exactly once
+at its own contribution's address, that no other SRAM byte changes, and that
+each contribution's B comes after its result was written and carries its
+status, in AXI ID order. Outcomes that depend on timing, around an abort or
+a reset or with a tile programmed differently, are left open: such a B may be
+OKAY or SLVERR, and such a result may or may not land.
+
+The test file commands are listed below. ``TILES`` takes the tile lists of
+section 3.7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Command
+     - Meaning
+   * - ``red_group TILES G ENTRY root=X,Y [op=int|fp] [prio]``
+     - program group G with the set of multicast entry ENTRY and enable it,
+       then wait for ``ACTIVE``
+   * - ``red_bump TILES G``, ``red_abort TILES G [after=N]``
+     - enable and disable G, so that GEN advances, or disable it N tile
+       cycles later
+   * - ``red_write SRCS G LOCAL LEN [options]``
+     - contributions of LEN (a block, ``blocks:N`` or beats less one) at
+       local address LOCAL, paced on B unless ``nopace``, with counts,
+       strides, burst type, strobes (``full``, ``lanes``, ``partial``),
+       data kinds (integer, small integers as FP32, FP32 specials), reads
+       and a measurement tag
+   * - ``red_check``, ``red_status``, ``red_clear``, ``red_capture``,
+       ``red_drops``, ``red_role``
+     - read ``RED_CTRL``, ``RED_COUNT``, ``RED_STATUS``, ``RED_CAPTURE``,
+       ``RED_DROPS`` and ``RED_ROLE`` and compare them with the model, or
+       with the tree rules of section 14.4 of the interface specification
+   * - ``red_sram TILES``
+     - compare the SRAM image with the model byte for byte
+   * - ``red_slots N``
+     - ``red_slots`` of the build (8 unless given)
+
+The tests are listed below. Each runs in ``make test``, and the two
+performance runs in ``make perf`` only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Test
+     - Build
+     - Case
+   * - ``red_allreduce_int``, ``red_allreduce_fp``
+     - 8x8
+     - every tile, streaming many blocks, integer and FP32
+   * - ``red_harvest``
+     - 8x8
+     - every enabled tile with column 2 and row 5 disabled
+   * - ``red_rect``, ``red_sparse``
+     - 4x4
+     - a wrapping rectangle, and a sparse bitmap with pass-through tiles
+   * - ``red_cross``
+     - 4x4
+     - two groups whose trees cross, streaming together and written in
+       opposite orders by two tiles
+   * - ``red_stall``
+     - 4x4
+     - a member that never contributes, while other groups and unicast and
+       multicast traffic finish
+   * - ``red_root_hold``
+     - 4x4
+     - a root whose own result copy waits behind a multicast held at its
+       local input
+   * - ``red_abort``
+     - 4x4
+     - abort in every tile with sums in flight and results held, then a
+       full all-reduce with the next generation
+   * - ``red_shared_index``, ``red_bad_input``
+     - 4x4
+     - two groups on one multicast entry with disjoint trees, and inputs of
+       a wrong root or generation
+   * - ``red_reset_net``, ``red_reset_tile``
+     - 4x4
+     - each reset alone in mid-reduction, with an access in the first cycle
+       after it
+   * - ``red_window``
+     - 2x2
+     - bursts past the window, FIXED bursts, reads of a window, partly
+       enabled lanes, mismatched addresses and lengths, with every other
+       member's SRAM unchanged
+   * - ``red_regs``
+     - 2x2, 1x1
+     - the group registers, their reset values and GEN
+   * - ``red_ring``, ``red_single``, ``red_odd``
+     - 1x7, 1x1, 3x5
+     - a ring with 128-bit flits, one tile, and 512-bit flits on an odd
+       array
+   * - ``red_bands``
+     - 16x16n
+     - a column group on 16x16 with 128-bit flits, whose result leaves the
+       root in one band per row
+   * - ``perf_red_latency``, ``perf_red_stream``
+     - perf8x8
+     - the zero-load time of one 256-byte all-reduce of every tile, and the
+       streaming rate of one group and of four groups with different roots
+
 4. Router tests
 ===============
 
@@ -1565,6 +1678,17 @@ written from the unit's contract.
        hop through a real crossbar against a reference tree, on 31 sizes and
        flit widths: every destination exactly once, the tree's links, trunks
        in Y and branches in X, dateline VCs per direction
+   * - ``test-red-alu``, ``test-reduce``
+     - the lane adder at every flit width against a C reference (FP32
+       specials, rounding, flush, both signs of zero, every lane-present
+       combination, latency); the engine in six configurations against a
+       model: sums, forwarding order, partial and copy headers, every drop
+       and its fault, mismatches, back-to-back short inputs on one slot,
+       output stalls, aborts and ``red_slots`` 4 and 16
+   * - ``test-cdc-red``
+     - the reduction half of the crossing: stamping, the result rewrite,
+       answers to dropped, short and SLVERR results and to aborts, and the
+       count and fault crossing across each reset alone
    * - ``test-cdc-reset``, ``test-targ-netrst``
      - each reset alone in mid-packet on the four crossings in both clock
        modes, an access in the first cycle after each reset, the guard

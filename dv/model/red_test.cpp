@@ -1,24 +1,6 @@
 // ============================================================================
 // red_test.cpp : test file commands for in-network reduction
 // ============================================================================
-//
-//   red_slots N                                   red_slots of the build (default 8)
-//   red_group TILES G ENTRY root=X,Y [op=int|fp] [prio]
-//                                                 program group G in TILES with the set
-//                                                 of multicast entry ENTRY, wait for ACTIVE
-//   red_bump TILES G                              enable and disable G (GEN advances)
-//   red_abort TILES G [after=N]                   disable G after N tile cycles
-//   red_write SRCS G LOCAL LEN [count=N] [ring=N] [stride=B] [burst=incr|wrap] [size=S]
-//             [id=N|rand|seq] [strb=full|lanes|partial] [data=int|small|fpint|fprand|fpspecial]
-//             [nopace] [measure=TAG] [read] [disabled]
-//                                                 contributions, LEN block, blocks:N or beats-1
-//   red_check TILES G                             RED_CTRL and RED_COUNT against the model
-//   red_status TILES [expect=BITS] [mask=BITS]    RED_STATUS, initiator bits from the model
-//   red_clear TILES                               clear RED_STATUS
-//   red_capture TILE G FAULT SEQ SRC              RED_CAPTURE of a known first fault
-//   red_drops TILE N                              RED_DROPS
-//   red_role TILES G                              RED_ROLE against the tree rules of 14.4
-//   red_sram TILES                                SRAM image against the model, byte for byte
 
 #include <algorithm>
 #include <cstring>
