@@ -37,6 +37,7 @@ COV_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 COV_OPT_mctree_cov := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
 COV_UNIT_BUILDS := ram link qos csr_cov mctree_cov cdc_reset targ targ_netrst \
+                   red_alu reduce cdc_red cdc_red_cross \
                    $(addprefix rob_,$(COV_ROB_CONFIGS)) $(addprefix router_,$(COV_ROUTER_CONFIGS))
 
 # ----------------------------------------------------------------------------
@@ -68,10 +69,10 @@ endif
 
 COV_UNIT_TESTS := test-ram test-link test-qos test-csr-cov test-mctree-cov test-cdc-reset \
                   test-cdc-reset-cut test-targ test-targ-netrst test-rob \
-                  test-router
+                  test-router test-red-alu test-reduce test-cdc-red
 
 COV_UNIT_DATA := ram link qos csr_cov mctree_cov cdc_reset cdc_reset_cut targ targ_netrst_sync0 \
-                 targ_netrst_sync1 \
+                 targ_netrst_sync1 red_alu reduce cdc_red cdc_red_cross \
                  $(foreach config,$(COV_ROB_CONFIGS),rob_$(config) rob_$(config)_perf) \
                  $(foreach run,$(ROUTER_RUNS),$(if $(filter $(word 1,$(subst :, ,$(run))), \
                    $(COV_ROUTER_CONFIGS)),router_$(subst :,_,$(run))))
