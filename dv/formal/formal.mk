@@ -1,5 +1,5 @@
 # ============================================================================
-# formal.mk : SymbiYosys proofs of the buffer, router and 2x2 torus
+# formal.mk : SymbiYosys proofs of the buffer, router, torus and engine
 # ============================================================================
 
 FORMAL_DIR     := $(BUILD)/formal
@@ -28,7 +28,10 @@ FORMAL_JOBS := $(FORMAL_CI_JOBS) \
                net:cover_lone \
                net:bmc_far \
                net:bmc_harvest \
-               net:cover_harvest
+               net:cover_harvest \
+               reduce:bmc \
+               reduce:bmc_prompt \
+               reduce:cover
 
 FORMAL_DEPS := $(wildcard $(ROOT)/dv/formal/*.sv $(ROOT)/dv/formal/*.sby $(ROOT)/dv/formal/*.ys \
                  $(ROOT)/rtl/*/*.sv \

@@ -248,6 +248,7 @@ module wn_reduce
   logic                               chk_last;
   logic                               chk_writes;
   logic                               chk_ct;
+  logic                               pick_any;
   logic                               chk_accept;
   logic                               chk_take;
   logic          [  WnRedSeqBits-1:0] chk_off;
@@ -284,9 +285,12 @@ module wn_reduce
     if (resp_worse(hdr.resp, chk_status)) chk_status = hdr.resp;
     if (chk_mismatch && resp_worse(WnRespSlverr, chk_status)) chk_status = WnRespSlverr;
 
-    // Cut-through: the last input's sums go to the output as they are made
+    // Cut-through: the last input's sums go to the output as they are made.
+    // A done slot that waits takes the forwarder first, so inputs of one
+    // group that arrive in every idle cycle never hold another group off.
     chk_ct = chk_accept && chk_last && chk_writes && hdr.len > WnLenBits'(1) && fwd_idle &&
-        out_room && hdr.seq == next_q[chk_g] && (!chk_grp.is_root || set_any_q[chk_g]);
+        out_room && hdr.seq == next_q[chk_g] && (!chk_grp.is_root || set_any_q[chk_g]) &&
+        !pick_any;
   end
 
   // --------------------------------------------------------------------------
@@ -494,7 +498,6 @@ module wn_reduce
   slot_t       [   WnRedGroups-1:0] next_slot;
   logic        [WnRedGroupBits-1:0] rr_q;
   logic        [WnRedGroupBits-1:0] pick_g;
-  logic                             pick_any;
   wn_red_hdr_t                      ct_job;
   wn_red_hdr_t                      pick_job;
 
