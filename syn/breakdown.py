@@ -16,7 +16,9 @@ UNITS = [
     ("reorder buffer", r"u_tile\.u_ini\.u_rob\."),
     ("initiator port, rest", r"u_tile\.u_ini\."),
     ("target port", r"u_tile\.u_targ\."),
+    ("reduction half of the crossings", r"u_tile\.u_cdc\.g_red\w*\.|u_tile\.u_cdc\.u_red"),
     ("clock crossings", r"u_tile\.u_cdc\."),
+    ("reduction engine", r"u_tile\.g_reduce\.u_reduce\."),
     ("register block", r"u_tile\.u_csr\."),
     ("reset synchronizers", r"u_tile\.u_\w+_rst_sync\."),
 ]
