@@ -38,8 +38,8 @@ bmc_prompt: abc bmc3 -c
 cover: smtbmc yices
 
 [script]
-~bmc_prompt: read_slang -D FORMAL -D WN_FORMAL_DATA_FLITS=1 -I . --top fv_reduce fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_fifo.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_split.sv wn_red_fadd.sv wn_red_alu.sv wn_reduce_in.sv wn_reduce_out.sv wn_reduce_fwd.sv wn_reduce.sv fv_reduce_check.sv fv_reduce.sv
-bmc_prompt: read_slang -D FORMAL -D WN_FORMAL_DATA_FLITS=1 -I . -G Prompt=1 --top fv_reduce fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_fifo.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_split.sv wn_red_fadd.sv wn_red_alu.sv wn_reduce_in.sv wn_reduce_out.sv wn_reduce_fwd.sv wn_reduce.sv fv_reduce_check.sv fv_reduce.sv
+~bmc_prompt: read_slang -D FORMAL -D WN_FORMAL_DATA_FLITS=1 -I . --top fv_reduce fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_fifo.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_split.sv wn_cdc_ramfifo.sv wn_red_fadd.sv wn_red_alu.sv wn_reduce_in.sv wn_reduce_out.sv wn_reduce_fwd.sv wn_reduce.sv fv_reduce_check.sv fv_reduce.sv
+bmc_prompt: read_slang -D FORMAL -D WN_FORMAL_DATA_FLITS=1 -I . -G Prompt=1 --top fv_reduce fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_fifo.sv wn_ram_1r1w.sv wn_route.sv wn_mc_route.sv wn_mc_split.sv wn_cdc_ramfifo.sv wn_red_fadd.sv wn_red_alu.sv wn_reduce_in.sv wn_reduce_out.sv wn_reduce_fwd.sv wn_reduce.sv fv_reduce_check.sv fv_reduce.sv
 prep -top fv_reduce
 memory_map
 setundef -init -zero
@@ -57,6 +57,7 @@ wn_typedef.svh ../../rtl/include/wn_typedef.svh
 ../../rtl/router/wn_route.sv
 ../../rtl/router/wn_mc_route.sv
 ../../rtl/ni/wn_mc_split.sv
+../../rtl/ni/wn_cdc_ramfifo.sv
 ../../rtl/red/wn_red_fadd.sv
 ../../rtl/red/wn_red_alu.sv
 ../../rtl/red/wn_reduce_in.sv
