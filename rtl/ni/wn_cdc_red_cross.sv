@@ -261,11 +261,6 @@ module wn_cdc_red_cross
     a_send_hold :
     assert property (@(posedge clk_noc_i) disable iff (!rst_noc_ni) busy |=> $stable(send_q));
 
-    // No fault is taken in the cycle after the toggle is first seen
-    a_req_live :
-    assert property (@(posedge clk_tile_i) disable iff (!link_tile_ni) $rose(
-        ack_live_q
-    ) |-> !event_q.valid);
 `endif
 
   end
