@@ -1686,6 +1686,32 @@ module tb_csr;
       apb_read(12'h050);
       apb_read(12'h054);
       check(!m_red_en[0] && m_red_status != '0, $sformatf("cfg %0d: network reset", c));
+
+      // ENABLE of group 3 written so that its setup edge is the edge where
+      // the network reset ends and its access edge is the next. The group is
+      // then loaded from the reset values of RED_ROOT and the taken root.
+      // Every multicast entry is empty since the tile reset above. Keep it so,
+      // because the set is taken at the setup edge, still in reset, and a
+      // programmed entry would be lost there against Interface Specification
+      // section 14.1.
+      rst_noc_n = 1'b0;
+      repeat (3) @(negedge clk);
+      rst_noc_n = 1'b1;
+      @(negedge clk);
+      for (int g = 0; g < 4; g++) begin
+        check(red_group_noc[g] === '0, $sformatf(
+              "cfg %0d: network group %0d %h before any enable", c, g, red_group_noc[g]));
+      end
+      takes = m_takes;
+      apb_write(red_reg(3, 0), 32'h0000_0051);
+      check(m_takes == takes + 1, $sformatf("cfg %0d: enable at the reset end not taken", c));
+      wait_active(3, 1);
+      repeat (12) @(negedge clk);
+      check(red_group_noc[3].root_x === '0 && red_group_noc[3].root_y === '0, $sformatf(
+            "cfg %0d: group 3 enabled at the reset end with root (%0d,%0d)", c,
+            red_group_noc[3].root_x, red_group_noc[3].root_y));
+      apb_write(red_reg(3, 0), 32'h0);
+      wait_active(3, 0);
       apb_write(12'h050, 32'h3F);
       apb_write(RegIrqEn, 32'h0);
       for (int n = 2; n < 6; n++) apb_write(12'h410 + 12'(McStride * n), 32'h0);

@@ -31,8 +31,9 @@
 // output stalled until every slot is full; a sequence that lacks an input
 // while the other groups go on; the drops (generation, root, window, too
 // many inputs, disabled group); mismatched offset, byte count and length,
-// and SLVERR inputs; aborts with slots partly filled and with sequences
-// complete behind a stalled output; nodes of one input; a network reset;
+// and SLVERR inputs; aborts with slots partly filled, with sequences
+// complete behind a stalled output, and in the cycle that the forwarder
+// takes a copy from the split; nodes of one input; a network reset;
 // a final stream past sequence 255. +tb_red_seed=N changes the seeds and
 // +tb_red_trace prints every input sent alone, packet taken and event.
 //
@@ -955,6 +956,21 @@ module tb_reduce_cfg #(
     repeat (10) @(negedge clk);
   endtask
 
+  // Abort in the cycle that the forwarder takes the next copy from the split.
+  // No port shows that cycle, so the forwarder is watched inside the engine.
+  task automatic abort_on_copy(input int g);
+    int n;
+    n = 0;
+    do begin
+      @(negedge clk);
+      #2;
+      n++;
+    end while (!(u_dut.u_fwd.state_q.name() == "FwdCopy" && int'(u_dut.u_fwd.g_q) == g &&
+                 u_dut.u_fwd.copy_valid && u_dut.u_fwd.room_i) && n < PhaseTimeout);
+    check(n < PhaseTimeout, $sformatf("group %0d: the forwarder took no copy", g));
+    abort_group(g);
+  endtask
+
   // Group settings: the roles of the header of this file
   function automatic logic [WnMaxTiles-1:0] random_set();
     logic [WnMaxTiles-1:0] set;
@@ -1324,6 +1340,24 @@ module tb_reduce_cfg #(
       stale_gen[g] = -1;
       out_mode     = 0;
     end
+
+    // Abort in the cycle that the root's first copy is taken. Group 2 fills
+    // the stalled output first, so that the root's sequence is not cut
+    // through and waits for the forwarder. No copy of it may come out.
+    phase    = "abort on copy";
+    out_mode = 3;
+    stream(2, 4'h4, 0);
+    wait_idle();
+    one_seq(0, 0, 1);
+    wait_idle();
+    pend[0].delete();
+    out_mode = 0;
+    abort_on_copy(0);
+    quiesce();
+    out_mode = 1;
+    stream(SLOTS + 2, 4'h1, 0);
+    quiesce();
+    out_mode = 0;
 
     // Nodes with one input: the end of a branch (its own contribution
     // alone) and a tile that is no member with one child
