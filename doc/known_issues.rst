@@ -258,3 +258,13 @@ features and no known data corruption, loss, duplication or hang.
        after a new one, applied to contributions, whose results are writes
        to the tile's own SRAM. Stated in section 14.8 of the interface
        specification.
+   * - 17
+     - An APB write that sets ``RED_CTRL.ENABLE`` in the tile cycle in
+       which the network reset of the group registers ends has its setup
+       phase under the reset and its access after it. The group is then
+       enabled with the set and root of their reset values (an empty set).
+     - The group takes its set in the setup phase of the enabling write, so
+       that ``RED_ROLE`` is right from the next read. Found while a mutant
+       test was written; the register test reaches the case with an empty
+       multicast entry only. Software enables groups after the network is
+       up, as the initiator port's opening shows it.
