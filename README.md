@@ -10,8 +10,9 @@ cut-through router, and a per-ID reorder buffer returns responses in AXI order.
             tile clock                     |          network clock
  AXI sub -> wn_ni_init --> wn_cdc ---------+--> wn_qos --> request router  <-> 4 links
  (DMA)   <- wn_rob <------ wn_cdc <--------+--------------- response router <-> 4 links
- AXI mgr <- wn_ni_targ <-- wn_cdc <--------+--------------- request router (local out)
+ AXI mgr <- wn_ni_targ <-- wn_cdc <--------+--------------- request router (local out, VC 0)
  (SRAM)  -> wn_ni_targ --> wn_cdc ---------+--> wn_qos --> response router (local in)
+                           wn_cdc <--------+--> wn_reduce <- request router (local out, VC 1)
  APB     -> wn_csr (settings for both domains)
 ```
 
@@ -44,6 +45,10 @@ registers) at the default configuration.
   tiles addressed as a dense grid of logical coordinates.
 - Disabled tiles held in reset and isolated at their neighbours and at the
   array's ports, with every register access to one answered by PSLVERR.
+- In-network reduction for all-reduce: four groups per tile whose partial
+  sums (32-bit integer or FP32) are added at every tile of the multicast
+  tree, with the result written into every member's SRAM at its own
+  contribution's address and one B per contribution after its result.
 
 ## 2. Use
 
