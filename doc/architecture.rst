@@ -2172,8 +2172,8 @@ line as it was.
 
 A header whose slot has a write still in the adder pipeline waits until that
 write is done. This covers back-to-back inputs of short packets on one line,
-and it costs at most ``RedLatency`` cycles. The flits of one packet never meet
-on a line.
+and it costs at most six cycles (``RedLatency`` + 1). The flits of one packet
+never meet on a line.
 
 When every other input of a slot is in and the engine's output buffer can
 take a whole packet, the last input's sums go both to the line and to the
@@ -2187,9 +2187,11 @@ A slot is freed after its last packet has been read. The output buffer holds
 at least one maximum-size packet and offers header and data separately, as an
 injection queue does.
 
-``wn_red_alu`` adds one flit of lanes in ``RedLatency`` = 3 pipeline stages
-for both operations, so the FP32 adder meets the network clock. The integer
-add is delayed to the same latency.
+``wn_red_alu`` adds one flit of lanes in ``RedLatency`` = 5 pipeline stages
+for both operations, so the FP32 adder meets the network clock. The FP32 adder
+compares the operands, aligns the smaller significand, adds, normalises and
+then rounds, one step per stage. The integer add is taken in the second stage
+and delayed to the same latency.
 
 10.6 Unit interfaces
 --------------------

@@ -5,7 +5,7 @@
 `include "wn_typedef.svh"
 
 module fv_reduce #(
-    parameter int unsigned Bound  = 16,
+    parameter int unsigned Bound  = 18,
     parameter bit          Prompt = 1'b0
 ) (
     input logic                                              clk_i,

@@ -4,7 +4,7 @@
 
 module fv_reduce_check #(
     parameter  wn_pkg::wn_cfg_t Cfg     = wn_pkg::WnCfgDefault,
-    parameter  int unsigned     Bound   = 16,
+    parameter  int unsigned     Bound   = 18,
     parameter  bit              Prompt  = 1'b0,
     localparam int unsigned     TblSize = wn_pkg::WnRedGroups * Cfg.red_slots
 ) (

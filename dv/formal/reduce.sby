@@ -11,10 +11,10 @@
 # bmc checks every property with free backpressure on the output. bmc_prompt
 # takes every output flit as soon as the consumer may, sends only packets
 # with data, lets no input header fail its check, and adds the rule that the
-# oldest sequence of the tracked group starts within 16 cycles once all its
+# oldest sequence of the tracked group starts within 18 cycles once all its
 # inputs are in. It enables only groups 0 and 1, both off the root. There a
 # fair forwarder waits for the last write, one packet of the other group in
-# flight and one more taken by round robin, about 14 cycles in all. cover
+# flight and one more taken by round robin, about 16 cycles in all. cover
 # shows a cut-through taken at the output, a forward that waited for output
 # room, a cut-through of a last input held by the hazard rule, and a forward
 # of three inputs with data.

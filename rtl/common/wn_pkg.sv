@@ -202,7 +202,7 @@ package wn_pkg;
   localparam int unsigned WnRedSeqBits = 8;
   localparam int unsigned WnRedInputBits = 3;
   localparam int unsigned WnLaneBits = 32;
-  localparam int unsigned WnRedLatency = 3;
+  localparam int unsigned WnRedLatency = 5;
   localparam logic [WnLaneBits-1:0] WnFp32QuietNan = 32'h7FC0_0000;
 
   typedef enum logic {

@@ -39,25 +39,24 @@ module wn_red_alu
   assign valid_o = valid_q[Stages-1];
 
   // --------------------------------------------------------------------------
-  // Stage 1 per lane: pick the FP32 adder, or the integer sum or passed value
+  // Stage 1 per lane: pick the FP32 adder, or the integer terms
   // --------------------------------------------------------------------------
 
+  // A lane absent on one side adds a zero term, which passes the other side's
+  // value, or zero when both are absent
   lane_t [Lanes-1:0] old_lane;
   lane_t [Lanes-1:0] in_lane;
-  lane_t [Lanes-1:0] direct;
-  logic  [Lanes-1:0] both;
+  lane_t [Lanes-1:0] old_term;
+  lane_t [Lanes-1:0] in_term;
   logic  [Lanes-1:0] use_fp;
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
       old_lane[l] = old_i[l*WnLaneBits+:WnLaneBits];
       in_lane[l]  = in_i[l*WnLaneBits+:WnLaneBits];
-      both[l]     = old_lanes_i[l] && in_lanes_i[l];
-      use_fp[l]   = both[l] && (op_i == WnRedOpFp32);
-      if (both[l]) direct[l] = old_lane[l] + in_lane[l];
-      else if (old_lanes_i[l]) direct[l] = old_lane[l];
-      else if (in_lanes_i[l]) direct[l] = in_lane[l];
-      else direct[l] = '0;
+      old_term[l] = old_lanes_i[l] ? old_lane[l] : '0;
+      in_term[l]  = in_lanes_i[l] ? in_lane[l] : '0;
+      use_fp[l]   = old_lanes_i[l] && in_lanes_i[l] && (op_i == WnRedOpFp32);
     end
   end
 
@@ -67,7 +66,9 @@ module wn_red_alu
 
   logic  [Stages-1:0][Lanes-1:0] lanes_q;
   logic  [Stages-1:0][Lanes-1:0] fp_q;
-  lane_t [Stages-1:0][Lanes-1:0] direct_q;
+  lane_t [ Lanes-1:0]            old_term_q;
+  lane_t [ Lanes-1:0]            in_term_q;
+  lane_t [Stages-1:1][Lanes-1:0] direct_q;
   logic  [Stages-1:0]            load;
 
   assign load = {valid_q[Stages-2:0], valid_i};
@@ -85,11 +86,17 @@ module wn_red_alu
     end
   end
 
-  // A direct value is loaded only for a lane that the FP32 adder does not take
+  // The integer add waits for stage 2 because it missed the clock behind the
+  // input delay in stage 1. The terms and sums are loaded only for a lane that
+  // the FP32 adder does not take.
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < Lanes; l++) begin
-      if (load[0] && !use_fp[l]) direct_q[0][l] <= direct[l];
-      for (int s = 1; s < Stages; s++) begin
+      if (load[0] && !use_fp[l]) begin
+        old_term_q[l] <= old_term[l];
+        in_term_q[l]  <= in_term[l];
+      end
+      if (load[1] && !fp_q[0][l]) direct_q[1][l] <= old_term_q[l] + in_term_q[l];
+      for (int s = 2; s < Stages; s++) begin
         if (load[s] && !fp_q[s-1][l]) direct_q[s][l] <= direct_q[s-1][l];
       end
     end

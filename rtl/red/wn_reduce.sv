@@ -193,11 +193,11 @@ module wn_reduce
 
   // R1 holds the flit in the check register, and a later input reads its line
   // there. In R2 the line is out of the array, and wn_red_alu takes it with the
-  // flit. C1 to C3 are the adder stages, and C3 writes the sum back, and into
+  // flit. C1 to C5 are the adder stages, and C5 writes the sum back, and into
   // the output buffer for a cut-through.
   //
-  // A header waits in R1 while any flit in R2 to C3 will still write a line of
-  // its slot, at most four cycles, so back-to-back inputs of short packets on
+  // A header waits in R1 while any flit in R2 to C5 will still write a line of
+  // its slot, at most six cycles, so back-to-back inputs of short packets on
   // one line never read a stale sum. The flits of one packet write distinct
   // lines and never meet.
 
