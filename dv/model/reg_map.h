@@ -67,7 +67,7 @@
 #define REG_ERR_INFO_RESP     0x000C0000u
 
 #define REG_IRQ_EN_ALL        0x0000000Fu
-#define REG_IRQ_EN_MASK       0x0000001Fu
+#define REG_IRQ_EN_MASK       0x0000003Fu
 #define REG_IRQ_EN_RESET      0x00000010u
 #define REG_HARVEST_X         0x0000FFFFu
 #define REG_HARVEST_Y         0xFFFF0000u
