@@ -6,7 +6,8 @@ EQUIV_DIR   := dv/mutants/equiv
 EQUIV_BUILD := $(BUILD)/mutants/equiv
 
 # Rows proved on a miter of the original and the mutant
-EQUIV_SBY := M004 M009 M021 M022 M030 M041 M048 M050 M054 M055 M058 M059 M075 M077 M081 M084
+EQUIV_SBY := M004 M009 M021 M022 M030 M041 M048 M050 M054 M055 M058 M059 M075 M077 M081 M084 M090 \
+             M094 M095
 
 EQUIV_TARGETS := $(addprefix mutants-equiv-,$(EQUIV_SBY))
 
