@@ -1343,3 +1343,44 @@ severity, the fix and the test or run that covers it.
      - minor
      - ACTIVE needs ENABLE, and software counts packets.
      - ``red_regs`` on 2x2 and 1x1, ``red_window`` on 2x2
+   * - 123
+     - With group 0 aborted while tile 6's target port held its results, the
+       rewritten header of a result waiting for the target guard changed
+       when the abort cleared its record, and an abort answer could take
+       the path from a header already offered, so the header changed under
+       a stalled handshake.
+     - major
+     - A result is decided in the cycle its header arrives and offered from
+       a register, and an answer starts only between packets that have not
+       been offered.
+     - ``red_abort`` on 4x4, ``test-cdc-red``
+   * - 124
+     - The engine's output buffer held two packets in flops, 4,608 bits at
+       256-bit flits, over the limit of flops of the RAM wrapper, and
+       synthesis refused it.
+     - minor
+     - The data of the output buffer is held in a RAM FIFO.
+     - ``make synth``
+   * - 125
+     - Inputs of one group that arrive in every idle cycle of the forwarder
+       cut through each time, and a done slot of another group waits
+       without limit, against section 14.5 of the interface specification.
+     - major
+     - A cut-through is taken only while no done slot waits for the
+       forwarder.
+     - ``make formal`` (``reduce:bmc_prompt``), ``test-reduce``
+   * - 126
+     - The FP32 lane adder missed the network clock before repair by 315 ps
+       in normalisation and rounding and by 287 ps in alignment and add.
+     - major
+     - The adder takes five stages and the integer add two, so every lane
+       meets the clock before repair.
+     - ``make synth-unit UNIT=wn_red_alu``, ``make synth``
+   * - 127
+     - The router checker's bound on a lone packet failed for partials,
+       which wait for the engine's one-packet buffer at the local output's
+       VC 1.
+     - minor
+     - The bound leaves partials out, because their sink is the engine and
+       not the ejection buffer.
+     - ``red_window`` on 2x2
