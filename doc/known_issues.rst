@@ -268,3 +268,12 @@ features and no known data corruption, loss, duplication or hang.
        test was written; the register test reaches the case with an empty
        multicast entry only. Software enables groups after the network is
        up, as the initiator port's opening shows it.
+   * - 18
+     - The engine reads a done slot out only in cycles in which no input
+       reads the accumulator array, so while inputs arrive in every cycle a
+       sequence that could not cut through waits for them. The engine proof
+       with the output always ready (``reduce:bmc_prompt``) holds its bound
+       of 18 cycles to depth 24 and fails at depth 28 in a longer run.
+     - Absorbing an input never waits on injection, which the slot budget
+       needs. The inputs of a node are limited by the windows of its groups,
+       so the wait is bounded in operation, but no bound is stated.
