@@ -1832,6 +1832,136 @@ run.
      - flip-constant
      - ``mutants-equiv-M075``
 
+The fifth draw gave M076 to M097 over the lines that in-network reduction
+added or changed (``make mutants-draw CHANGED=3f9844f``), in two draws. The
+first took the engine, its lane adder, the role unit and the router's
+allocation and output ports, and the second the reduction half of the
+crossing, the group registers, the initiator port's windows and the target
+port. Both were committed ahead of their first run. M092 did not build (the
+operator turned a shift into ``>=>``) and M087's line was removed when the lane
+adder was split into five stages, so both rows left the table. The rows that
+remain, their tests and their outcomes are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 16 30 14
+
+   * - Row
+     - Line
+     - Operator
+     - Test
+     - Outcome
+   * - M076
+     - ``wn_reduce_fwd.sv:187``
+     - drop-term
+     - ``test-reduce``
+     - killed
+   * - M077
+     - ``wn_reduce.sv:467``
+     - off-by-one
+     - ``mutants-equiv-M077``
+     - equivalent
+   * - M078
+     - ``wn_reduce_fwd.sv:185``
+     - drop-term
+     - ``test-reduce``
+     - killed
+   * - M079
+     - ``wn_reduce.sv:631``
+     - flip-constant
+     - ``test-reduce``
+     - killed
+   * - M080
+     - ``wn_reduce_fwd.sv:118``
+     - flip-constant
+     - ``test-reduce``
+     - killed
+   * - M081
+     - ``wn_red_alu.sv:54``
+     - lt-le
+     - ``mutants-equiv-M081``
+     - equivalent
+   * - M082
+     - ``wn_reduce.sv:590``
+     - flip-constant
+     - ``test-reduce``
+     - killed
+   * - M083
+     - ``wn_reduce_fwd.sv:169``
+     - flip-constant
+     - ``test-reduce``
+     - killed
+   * - M084
+     - ``wn_reduce_out.sv:106``
+     - off-by-one
+     - ``mutants-equiv-M084``
+     - equivalent
+   * - M085
+     - ``wn_red_role.sv:233``
+     - flip-constant
+     - ``test-csr``
+     - killed
+   * - M086
+     - ``wn_red_role.sv:44``
+     - flip-constant
+     - ``test-csr``
+     - killed
+   * - M088
+     - ``wn_cdc_red.sv:470``
+     - invert-condition
+     - ``test-cdc-red``
+     - killed
+   * - M089
+     - ``wn_cdc_red.sv:402``
+     - eq-ne
+     - ``test-cdc-red``
+     - killed
+   * - M090
+     - ``wn_csr_red.sv:122``
+     - lt-le
+     - ``mutants-equiv-M090``
+     - equivalent
+   * - M091
+     - ``wn_cdc_red.sv:515``
+     - eq-ne
+     - ``test-cdc-red``
+     - killed
+   * - M093
+     - ``wn_ni_init_wr.sv:473``
+     - flip-constant
+     - ``test-rob``
+     - killed
+   * - M094
+     - ``wn_csr_red.sv:222``
+     - off-by-one
+     - ``mutants-equiv-M094``
+     - equivalent
+   * - M095
+     - ``wn_cdc_red_cross.sv:227``
+     - flip-constant
+     - ``mutants-equiv-M095``
+     - equivalent
+   * - M096
+     - ``wn_vcalloc.sv:172``
+     - drop-term
+     - ``test-router ROUTER_RUNS=single:red_partial:1:150``
+     - killed
+   * - M097
+     - ``wn_cdc_red.sv:507``
+     - flip-constant
+     - ``test-cdc-red``
+     - killed
+
+M078 survived ``test-reduce`` until the engine's testbench aborted a group
+in the cycle in which the forwarder decides to send its next copy, and M086
+survived ``test-csr`` until the register test wrote ``ENABLE`` on the edge
+where the network reset of the group registers ends (Known Issues, item 17).
+The proved rows widen a slice into a narrower signal (M077, M084, M094), run
+a loop one index past its end over state that does not exist (M081, M090),
+or change the reset value of the fault handshake's first-toggle flag, which
+is reloaded from the synchronizer's reset value on the first tile edge
+before any fault can be taken (M095).
+
 Each row names the shortest test found to catch it. A row of the router suite
 names the one run that kills it, as a ``ROUTER_RUNS`` setting beside
 ``test-router`` (M029 ``single:starve``, M031 and M032 ``single:random``). The
