@@ -3092,7 +3092,53 @@ reached a unicast packet ejected completely at the other enabled tile
 7, in 256 processor seconds. With the valid bit of the isolated flits left
 as the disabled tile drives it, ``net:bmc_harvest`` failed in step 1.
 
-7.4 Checkers in simulation
+7.4 Reduction engine
+--------------------
+
+``dv/formal/reduce.sby`` proves ``wn_reduce`` alone in a 2x2 array with
+128-bit flits, ``WN_FORMAL_DATA_FLITS`` set to 1 and ``red_slots`` 4, at tile
+(0,0). The group settings are free but constant from the first cycle and
+limited to legal roles, and the operation is the integer add. Partials
+follow the credit rule of the local output's VC 1, contributions arrive
+whole, and the output takes flits with free backpressure, every data flit
+of a header before the next header. One group and one sequence number are
+chosen freely and tracked. The properties are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Property
+     - Meaning
+   * - ``f_count``, ``f_count_max``
+     - every accepted input is counted exactly once in its slot, and a slot
+       never counts more inputs than the group expects
+   * - ``f_forward_full``
+     - a slot forwards, by cut-through or by the forwarder, only with
+       exactly the group's expected inputs
+   * - ``f_forward_once``, ``f_order``, ``f_out_order``
+     - each sequence is forwarded at most once, in sequence order per
+       group, and leaves the output as one partial or one set of result
+       copies, in order
+   * - ``f_part_fill``
+     - the partial buffer never holds more than ``max_pkt`` flits
+   * - ``f_prompt`` (``bmc_prompt`` only)
+     - with the output always ready, packets with data only and no input
+       dropped, the tracked group's oldest sequence with all its inputs in
+       starts within 18 cycles
+
+``reduce:bmc`` holds every property but ``f_prompt`` to depth 20,
+``reduce:bmc_prompt`` holds ``f_prompt`` to depth 24 with groups 0 and 1
+enabled off the root, and ``reduce:cover`` reaches a cut-through taken at
+the output, a forward that waited for output room, a cut-through held by
+the hazard rule and a forward of three inputs with data, within depth 20.
+The jobs are in ``make formal`` and not in ``make formal-ci``. The proof
+leaves out the sums and the FP32 adder, aborts, resets after the first
+cycle and packets of more than two flits. ``f_prompt`` found the starvation
+of row 125 of Waratah-NoC Design Review, and at depth 28 it fails behind a
+stream of inputs (Known Issues, item 18).
+
+7.5 Checkers in simulation
 --------------------------
 
 ``make formal-sim`` builds the input buffer testbench (section 5) with
