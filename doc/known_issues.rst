@@ -75,7 +75,7 @@ features and no known data corruption, loss, duplication or hang.
        Unbounded runs of abc pdr on the multicast input buffer did not close
        within 23 minutes. The same router properties run as assertions bound
        into every router test and every top-level build but 16x16 and
-       perf8x8 (Verification, section 7.4), where the lone-packet bound
+       perf8x8 (Verification, section 7.5), where the lone-packet bound
        checks rule 4 at every router.
    * - 3
      - Sustained multicast is limited by the write acks from one source and by

@@ -1352,7 +1352,7 @@ new random values in every network cycle. It checks that no flit of a
 disabled neighbour reaches a router input of an enabled tile, that no credit
 of one reaches the link credit inputs, and that the ports of ``wn_noc`` for
 a disabled tile hold the values of the interface specification, section
-3.1.2. The router checkers of section 7.4 take the harvest map and check
+3.1.2. The router checkers of section 7.5 take the harvest map and check
 routes in lines. The harvested tests are added to the builds of section 3.1
 and run in ``make test-top``. They are listed below.
 
