@@ -1,18 +1,6 @@
 // ============================================================================
-// red_model.cpp : reference model of in-network reduction (interface spec. 14)
+// red_model.cpp : reference model of in-network reduction
 // ============================================================================
-//
-// The model works at the ports. Each tile's groups hold what its registers
-// were given; an instance is one all-reduce of a group number and a root,
-// whose members are the set of the root's multicast entry at the enable. The
-// k-th admitted packet of a member is its input to sequence k. A sequence
-// resolves once every member has given its input, and then owes each member
-// one write of the sum at its own contribution's address, before that
-// contribution's B. Whatever a test leaves to timing (an abort, a reset, a
-// tile programmed differently, an admission that depends on when a result
-// arrives) makes the instance uncertain: its contributions may then end OKAY
-// or SLVERR, and their results may land, with any data of their range, or
-// not at all.
 
 #include "red_model.h"
 

@@ -1,12 +1,6 @@
 // ============================================================================
 // tb_red_alu.sv : lane adder of the reduction engine against the C reference
 // ============================================================================
-//
-// Written from Waratah-NoC Interface Specification section 14.1 and
-// Architecture section 10.6. Each flit width has its own adder. Directed
-// FP32 and integer vectors, then random ones, are offered with random gaps,
-// and every result is expected exactly WnRedLatency cycles after its input,
-// lane by lane from red_ref.c.
 
 module tb_red_alu;
   import wn_pkg::*;

@@ -1,47 +1,6 @@
 // ============================================================================
-// tb_reduce.sv : reduction engine against a reference model, in the network
-// clock alone
+// tb_reduce.sv : reduction engine against a reference model
 // ============================================================================
-//
-// Written from Waratah-NoC Interface Specification section 14 and
-// Architecture sections 3.10, 8.1, 8.2 and 10. Each configuration (flit
-// width, red_slots, torus size, own tile) has its own engine and harness:
-//
-// - group_i is driven with four roles: 0 a root with five inputs (integer),
-//   1 a trunk member with four (FP32), 2 a branch member with two (integer),
-//   3 a trunk tile that is no member, with three (FP32)
-// - partials arrive on part_flit_i on VC 1 as the router's local output
-//   sends them, with gaps between flits, never more than max_pkt flits
-//   outstanding, the credits of part_credit_o counted back
-// - contributions arrive on loc_* as whole packets, valid held through the
-//   packet, one group's contributions in sequence order
-// - out_hdr and out_data are taken with random backpressure and stalls
-//
-// The model knows, per group and sequence, every input in the order the
-// engine takes it (inputs that must be taken first are sent alone), and from
-// them the lane sums (integer exact, FP32 from small integers so that every
-// order of additions is exact, with NaNs, infinities, subnormals and zeros
-// only where the sum does not depend on the order), status, first input's
-// address, byte count and length, and for the root the set its copies must
-// cover. It expects each group's packets in sequence order, and an event
-// for every input that must be dropped or is mismatched, and no other.
-//
-// Phases: each group alone, then interleaved streams with backpressure and
-// inputs to be dropped mixed in; packets of one data flit back to back; an
-// output stalled until every slot is full; a sequence that lacks an input
-// while the other groups go on; the drops (generation, root, window, too
-// many inputs, disabled group); mismatched offset, byte count and length,
-// and SLVERR inputs; aborts with slots partly filled, with sequences
-// complete behind a stalled output, and in the cycle that the forwarder
-// takes a copy from the split; nodes of one input; a network reset;
-// a final stream past sequence 255. +tb_red_seed=N changes the seeds and
-// +tb_red_trace prints every input sent alone, packet taken and event.
-//
-// The window is checked against the sequences the model has made inputs
-// for, not against the packets taken: a slot whose packet went into the
-// engine's output buffer may be free already (Architecture 10.5), so
-// s + red_slots can lie inside the engine's window while the packet of s
-// waits at the output.
 
 `include "wn_typedef.svh"
 

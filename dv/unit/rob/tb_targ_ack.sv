@@ -1,13 +1,7 @@
 // ============================================================================
-// tb_targ_ack.sv : write ack status of the target port, request status
-//                  against the SRAM's B
+// tb_targ_ack.sv : write ack status of the target port
 // ============================================================================
 
-// A write request that arrives with SLVERR (a reduction result of that
-// status, or an answer to a dropped contribution) completes with SLVERR
-// whatever its B, and one that arrives with OKAY completes with its B. Every
-// pair of request status and B is sent, then random writes with several
-// outstanding and B returned in any order, with reads between them.
 module tb_targ_ack;
   import wn_pkg::*;
   import wn_build_pkg::*;
