@@ -1078,3 +1078,46 @@ reads only at the lowest cursor of its branches (Microarchitecture, section
 No other wait was found at the sources. The reorder slots, the hazard check and
 the crossing held no source in either window, and the multicast queue credit
 only follows the local regions.
+
+5. In-network reduction
+=======================
+
+With the reduction engine, its half of the crossing, the group registers and
+the router's local VC 1, ``make synth`` gives the tile below, on the final
+RTL. The first synthesis of the change refused the engine's output buffer,
+two packets in flops over the wrapper's limit, which now sits in a RAM. The
+next met the network clock on the layout estimate by 4 ps, but its per-path
+report before repair had the FP32 lane adder's normalise-and-round stage
+315 ps short and its align-and-add stage 287 ps short. The adder now takes
+five stages and the integer add two (``make synth-unit UNIT=wn_red_alu``
+alone: +234 ps on the estimate, worst path before repair +202 ps, no
+negative slack).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Unit (``make synth``)
+     - Cells
+     - Area (um2)
+     - Registers
+   * - reduction engine, with its 17 macros
+     - 44,287
+     - 9,788
+     - 9,972
+   * - reduction half of the crossings
+     - 17,614
+     - 2,714
+     - 4,653
+   * - tile, with 150 macros
+     - 520,537
+     - 100,949
+     - 98,203
+
+The tile meets the network clock on the layout estimate by 4 ps. In its
+per-path report before repair the worst network clock paths are the output
+ports' admit flags of the request router, 250 ps short (Known Issues, item
+1), and no reduction path is among the ten worst. A tile clock path from the
+initiator's write burst state (``u_wr.size_q``) to the pick register of the
+reorder buffer's write list is 338 ps short there, which the run before the
+adder split did not list among its ten worst (Known Issues, item 19).
