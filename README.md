@@ -128,6 +128,22 @@ every tile broadcasting each gets 1.01 per 1,000 cycles, with 0.58 flits per
 tile per cycle reaching the target ports, limited by one packet per multicast
 VC at a time (known issue 3).
 
+In-network reduction has no target in the requirements. Its figures below
+are those of `make perf` on the `perf8x8` build (8x8, `tile_sync` set,
+`red_slots` 8, integer sums of 256-byte blocks, every tile a member).
+
+| Measure | Measured | Make target |
+|---|---|---|
+| one all-reduce at zero load, last W handshake of the last contribution to the last B | 336 cycles | `make perf` (`perf_red_latency`) |
+| one group streaming, blocks completed per 1,000 cycles | 9.25 | `make perf` (`perf_red_stream`) |
+| four groups with different roots streaming together, blocks per 1,000 cycles | 22.77 | `make perf` (`perf_red_stream`) |
+
+One group is limited by its window of V = 4 blocks over a round trip of
+about 400 cycles. The engine of one tile (`make synth`) has 44,287 cells,
+9,788 um2 and 17 register-file macros, and the reduction half of the
+crossings 17,614 cells and 2,714 um2. The tile grows from 438,495 to 520,537
+cells in synthesis.
+
 With the default asynchronous tile clock (300 MHz against 450 MHz), `make
 perf` also runs `perf_latency` on the `8x8` build, as a figure without a
 target. On the current RTL (seed 19, 192 transactions in 14,443 network
