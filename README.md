@@ -176,10 +176,11 @@ Verification gives the runs behind them.
 | Check | Figure | Make target |
 |---|---|---|
 | line and branch coverage of `rtl/` (unit, router and 1x1 top-level builds) | 99.9 % of lines, 98.6 % of branches, every cover point of the test plan hit | `make coverage` |
-| mutants (69 deliberate one-line faults) | 54 killed, 13 proved equivalent, 2 waived survivors | `make mutants`, `make mutants-equiv` |
+| mutants (89 deliberate one-line faults) | 68 killed, 19 proved equivalent, 2 waived survivors | `make mutants`, `make mutants-equiv` |
 | input buffer proofs | unbounded for the stage-2 valid, head flag and credit properties (`make formal-ci`), bounded to depth 12 for the rest (`make formal`) and to depth 8 with a multicast pair (`make formal-ci`) | `make formal-ci`, `make formal` |
 | router proofs with a multicast pair, reduced configuration (no loss or duplication, release after every branch, lone-packet delivery bound) | credit rules unbounded (k-induction), the rest bounded to depth 6 and not proved unbounded | `make formal-ci` |
 | 2x2 network proofs, reduced configuration | link credit rule unbounded by k-induction (`make formal-ci`). Every property bounded to depth 7, where no packet reaches another tile. Lone-packet order, release and delivery bound to depth 11 with lone packets only, and to depth 12 with lone packets from one tile, which covers the delivery bound at the tile two links away (`make formal`) | `make formal-ci`, `make formal` |
+| reduction engine proof, 2x2, 128-bit flits, 4 slots, integer sums (every input counted once, forwarding only with all inputs, nothing forwarded twice, order per group) | bounded to depth 20, and the forwarding bound of 18 cycles with the output ready to depth 24 | `make formal` |
 | routed tile netlist against its RTL, register-file macros at their pins | equal, 20,419 compare points (3,659 outputs and 16,760 internal), none open or skipped | `make eq` |
 | routed tile netlist from unknown values, alone | pass, no unknown control output in 228 network and 152 tile cycles | `make gate` (`gate-reset`) |
 | 8x8 array with the routed tile netlist, random initial values, seeds 1 to 3 | pass, 840 transactions each, no difference from the RTL tile | `make gate` (`gate-top`) |
