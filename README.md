@@ -155,7 +155,7 @@ network cycles at H = 0 and 3H + 14 beyond for reads. One-word writes take
 ## 4. Release 1.0
 
 The repository holds release 1.0 of the block and the support for harvested
-dies that follows it. The release holds the RTL of the
+dies and the in-network reduction that follow it. The release holds the RTL of the
 tile and the array (`rtl/`, with its `.f` file lists), the interface
 specification, microarchitecture, implementation, verification plan, design
 review and known issues (`doc/`), the register header (`sw/`), the testbench
@@ -193,5 +193,8 @@ per-path report before repair (the routed tile meets it), the router and
 network proofs are bounded except for the credit rules, the 2x2 proof of a
 harvested die is bounded, and high priority gains less than the stated margin
 at saturation. A broadcast on the measured harvested die takes up to 54
-cycles (`make test`, `perf_harvest_broadcast`), for which no target is set. The run time of CI on two cores is given
+cycles (`make test`, `perf_harvest_broadcast`), for which no target is set. In-network
+reduction has a 2-bit generation that a result held across four aborts
+would alias, one output queue in the engine for every group, and an engine
+proof that is bounded. The run time of CI on two cores is given
 in Waratah-NoC Verification, section 9.
