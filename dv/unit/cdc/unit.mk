@@ -94,6 +94,7 @@ CDC_RED_BUILD := $(BUILD)/unit/cdc_red
 
 .PHONY: test-cdc-red
 test-cdc-red:
+	mkdir -p $(CDC_RED_BUILD)/red $(CDC_RED_BUILD)/cross
 	$(call unit_verilate,cdc_red) --binary $(VFLAGS) --top-module tb_cdc_red --Mdir $(CDC_RED_BUILD)/red \
 	  -o Vtb_cdc_red -f $(ROOT)/rtl/sim_models.f $(ROOT)/rtl/common/wn_pkg.sv \
 	  $(ROOT)/rtl/ni/wn_cdc_red.sv $(ROOT)/dv/unit/cdc/tb_cdc_red.sv
