@@ -36,8 +36,13 @@ COV_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # so that build keeps -O1
 COV_OPT_mctree_cov := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
+# The reduction engine's run took over 8 processor minutes without
+# optimization, so it keeps -O1 too. The crossing's reduction benches were
+# written for the team simulator and run there, without counters.
+COV_OPT_reduce := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+
 COV_UNIT_BUILDS := ram link qos csr_cov mctree_cov cdc_reset targ targ_netrst \
-                   red_alu reduce cdc_red cdc_red_cross \
+                   red_alu reduce \
                    $(addprefix rob_,$(COV_ROB_CONFIGS)) $(addprefix router_,$(COV_ROUTER_CONFIGS))
 
 # ----------------------------------------------------------------------------
@@ -72,7 +77,7 @@ COV_UNIT_TESTS := test-ram test-link test-qos test-csr-cov test-mctree-cov test-
                   test-router test-red-alu test-reduce test-cdc-red
 
 COV_UNIT_DATA := ram link qos csr_cov mctree_cov cdc_reset cdc_reset_cut targ targ_netrst_sync0 \
-                 targ_netrst_sync1 red_alu reduce cdc_red cdc_red_cross \
+                 targ_netrst_sync1 red_alu reduce \
                  $(foreach config,$(COV_ROB_CONFIGS),rob_$(config) rob_$(config)_perf) \
                  $(foreach run,$(ROUTER_RUNS),$(if $(filter $(word 1,$(subst :, ,$(run))), \
                    $(COV_ROUTER_CONFIGS)),router_$(subst :,_,$(run))))

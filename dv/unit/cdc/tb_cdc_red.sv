@@ -194,8 +194,7 @@ module tb_cdc_red;
     in_last  <= last;
     in_be    <= be;
     in_data  <= data;
-    @(posedge clk);
-    while (!in_ready) @(posedge clk);
+    @(posedge clk iff in_ready);
     in_valid <= 1'b0;
   endtask
 
