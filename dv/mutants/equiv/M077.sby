@@ -15,7 +15,7 @@ abc pdr
 # and the FIFO stores are mapped to flops. Every register is then cut into a
 # shared input and a compared output, so next states and outputs must agree
 # from any state.
-read_slang --keep-hierarchy -Iinclude -DSYNTHESIS fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_fifo.sv wn_ram_1r1w.sv wn_red_fadd.sv wn_red_alu.sv wn_reduce_in.sv wn_reduce_out.sv wn_route.sv wn_mc_route.sv wn_mc_split.sv wn_reduce_fwd.sv gold/wn_reduce.sv equiv_reduce.sv --top equiv_reduce
+read_slang --keep-hierarchy -Iinclude -DSYNTHESIS fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_fifo.sv wn_ram_1r1w.sv wn_red_fadd.sv wn_red_alu.sv wn_reduce_in.sv wn_cdc_ramfifo.sv wn_reduce_out.sv wn_route.sv wn_mc_route.sv wn_mc_split.sv wn_reduce_fwd.sv gold/wn_reduce.sv equiv_reduce.sv --top equiv_reduce
 hierarchy -top equiv_reduce
 setattr -mod -set keep_hierarchy 1 *.u_acc
 flatten
@@ -34,7 +34,7 @@ hierarchy -top equiv_reduce
 rename equiv_reduce gold
 design -stash gold
 
-read_slang --keep-hierarchy -Iinclude -DSYNTHESIS fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_fifo.sv wn_ram_1r1w.sv wn_red_fadd.sv wn_red_alu.sv wn_reduce_in.sv wn_reduce_out.sv wn_route.sv wn_mc_route.sv wn_mc_split.sv wn_reduce_fwd.sv gate/wn_reduce.sv equiv_reduce.sv --top equiv_reduce
+read_slang --keep-hierarchy -Iinclude -DSYNTHESIS fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv wn_pkg.sv wn_fifo.sv wn_ram_1r1w.sv wn_red_fadd.sv wn_red_alu.sv wn_reduce_in.sv wn_cdc_ramfifo.sv wn_reduce_out.sv wn_route.sv wn_mc_route.sv wn_mc_split.sv wn_reduce_fwd.sv gate/wn_reduce.sv equiv_reduce.sv --top equiv_reduce
 hierarchy -top equiv_reduce
 setattr -mod -set keep_hierarchy 1 *.u_acc
 flatten
@@ -142,6 +142,7 @@ wn_ram_1r1w.sv rtl/common/wn_ram_1r1w.sv
 wn_red_fadd.sv rtl/red/wn_red_fadd.sv
 wn_red_alu.sv rtl/red/wn_red_alu.sv
 wn_reduce_in.sv rtl/red/wn_reduce_in.sv
+wn_cdc_ramfifo.sv rtl/ni/wn_cdc_ramfifo.sv
 wn_reduce_out.sv rtl/red/wn_reduce_out.sv
 wn_route.sv rtl/router/wn_route.sv
 wn_mc_route.sv rtl/router/wn_mc_route.sv
