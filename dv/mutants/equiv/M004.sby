@@ -16,7 +16,7 @@ abc &get; &scorr; &put; pdr
 # register that holds a copy of the tail flag or decides whether that copy is
 # read: the pending reads, the stage-1 view valid flags (named read_safe after
 # the cut), the front and second valid flags, and the tail bits of the front
-# and second elements. Bits 20, 49, 78 and 107 are those tail bits for the
+# and second elements. Bits 21, 51, 81 and 111 are those tail bits for the
 # four unicast VCs of the default configuration. Every other register is cut
 # into a shared input and a compared output.
 #
@@ -36,7 +36,7 @@ splitcells
 splitnets -driver
 opt_clean
 autoname
-expose -evert-dff equiv_inbuf/t:$dff c:first_* c:u_dut.in_valid_q* c:u_dut.in_tail_q* c:u_dut.pend_q* c:u_dut.read_safe* c:u_dut.front_valid_q* c:u_dut.second_valid_q* c:u_dut.front_q?20?_* c:u_dut.front_q?49?_* c:u_dut.front_q?78?_* c:u_dut.front_q?107?_* c:u_dut.second_q?20?_* c:u_dut.second_q?49?_* c:u_dut.second_q?78?_* c:u_dut.second_q?107?_* %u %u %u %u %u %u %u %u %u %u %u %u %u %u %d
+expose -evert-dff equiv_inbuf/t:$dff c:first_* c:u_dut.in_valid_q* c:u_dut.in_tail_q* c:u_dut.pend_q* c:u_dut.read_safe* c:u_dut.front_valid_q* c:u_dut.second_valid_q* c:u_dut.front_q?21?_* c:u_dut.front_q?51?_* c:u_dut.front_q?81?_* c:u_dut.front_q?111?_* c:u_dut.second_q?21?_* c:u_dut.second_q?51?_* c:u_dut.second_q?81?_* c:u_dut.second_q?111?_* %u %u %u %u %u %u %u %u %u %u %u %u %u %u %d
 opt_clean
 hierarchy -top equiv_inbuf
 rename equiv_inbuf gold
@@ -53,7 +53,7 @@ splitcells
 splitnets -driver
 opt_clean
 autoname
-expose -evert-dff equiv_inbuf/t:$dff c:first_* c:u_dut.in_valid_q* c:u_dut.in_tail_q* c:u_dut.pend_q* c:u_dut.read_safe* c:u_dut.front_valid_q* c:u_dut.second_valid_q* c:u_dut.front_q?20?_* c:u_dut.front_q?49?_* c:u_dut.front_q?78?_* c:u_dut.front_q?107?_* c:u_dut.second_q?20?_* c:u_dut.second_q?49?_* c:u_dut.second_q?78?_* c:u_dut.second_q?107?_* %u %u %u %u %u %u %u %u %u %u %u %u %u %u %d
+expose -evert-dff equiv_inbuf/t:$dff c:first_* c:u_dut.in_valid_q* c:u_dut.in_tail_q* c:u_dut.pend_q* c:u_dut.read_safe* c:u_dut.front_valid_q* c:u_dut.second_valid_q* c:u_dut.front_q?21?_* c:u_dut.front_q?51?_* c:u_dut.front_q?81?_* c:u_dut.front_q?111?_* c:u_dut.second_q?21?_* c:u_dut.second_q?51?_* c:u_dut.second_q?81?_* c:u_dut.second_q?111?_* %u %u %u %u %u %u %u %u %u %u %u %u %u %u %d
 opt_clean
 hierarchy -top equiv_inbuf
 rename equiv_inbuf gate

@@ -1191,7 +1191,10 @@ module tb_csr;
     bit            noc_enable_seen[WnRedGroups];
     int            group_checks = 0;
     int            rise_checks = 0;
+    bit            group_reset_seen = 0;
 
+    // The flag is this block's own, so that the order of the two checkers on
+    // one edge does not matter
     always @(negedge clk_noc) begin
       if (checking) begin
         for (int g = 0; g < WnRedGroups; g++) begin
@@ -1200,7 +1203,7 @@ module tb_csr;
           if (want != last_group[g]) group_still[g] = 0;
           else if (rst_noc_n) group_still[g]++;
           last_group[g] = want;
-          if (group_still[g] >= 7 || (!rst_noc_n && noc_reset_seen)) begin
+          if (group_still[g] >= 7 || (!rst_noc_n && group_reset_seen)) begin
             check(role_masked(red_group_noc[g], g) === role_masked(want, g), $sformatf(
                   "cfg %0d: network group %0d %h, expected %h", c, g, red_group_noc[g], want));
             group_checks++;
@@ -1216,6 +1219,7 @@ module tb_csr;
           end
           noc_enable_seen[g] = red_group_noc[g].enable;
         end
+        group_reset_seen = !rst_noc_n;
       end
     end
 
