@@ -95,13 +95,15 @@ below are those of `make test` in the two-core CI run. Timing is measured by
 | accepted throughput, transpose 256-byte writes (flits per tile per cycle) | 0.45 | 0.515 | `make test` (`perf_transpose`) |
 | 256-byte broadcast from every tile, links crossed | 63 | 63 | `make test` (`perf_broadcast`) |
 | 256-byte broadcast, last W handshake at the source to last W beat at the last tile | 48 cycles | 48 cycles | `make test` (`perf_broadcast`) |
-| tile synthesis, 450 MHz and 300 MHz, slow corner | met | 450 MHz met by 11 ps on the layout estimate (per-path report before repair -269 ps), 300 MHz met after layout (`make pnr`) | `make synth` |
-| whole-tile layout, routed with no DRC and no negative slack at WC and BC | met | met, with 0 DRC violations, setup at WC +255.0 ps (450 MHz) and +565.3 ps (300 MHz), and hold at BC +10.3 ps and +17.0 ps | `make pnr` |
+| tile synthesis, 450 MHz and 300 MHz, slow corner | met | 450 MHz met by 4 ps on the layout estimate (per-path report before repair -250 ps on the network clock and -338 ps on the tile clock), both met after layout (`make pnr`) | `make synth` |
+| whole-tile layout, routed with no DRC and no negative slack at WC and BC | met | met, with 0 DRC violations, setup at WC +214.4 ps (450 MHz) and +370.1 ps (300 MHz), and hold at BC +12.2 ps and +15.9 ps | `make pnr` |
 
-The layout of the tile (`make pnr`, four threads on a machine shared with
-other jobs) has 501,535 cells with 133 macros, 92,799 um2 of cell area at
-50.2 % core utilization on a 440 um by 440 um die, and 5.55 m of wire. The
-whole `make pnr` took 22.0 minutes. The whole `make pnr` of release 1.0 took 87.6
+The layout of the tile with in-network reduction (`make pnr`, four threads
+on a machine shared with other jobs) has 597,978 cells with 150 macros,
+109,380 um2 of cell area at 59.2 % core utilization on a 440 um by 440 um
+die, and 5.93 m of wire. The whole `make pnr` took about 21 minutes. Before
+reduction the tile had 501,535 cells with 133 macros and 92,799 um2 at
+50.2 %. The whole `make pnr` of release 1.0 took 87.6
 minutes with five threads on a busier machine. Waratah-NoC Implementation,
 section 3, gives the rest.
 
