@@ -19,13 +19,16 @@ features and no known data corruption, loss, duplication or hang.
      - Reason or state
    * - 1
      - Router stage 1 misses the 450 MHz network clock at the slow corner in
-       the per-path report before repair. On the current RTL the tile
-       (``make synth``) meets its layout estimate by 11 ps on the network
-       clock, and its worst path before repair is 269 ps short, from the
-       charge register of output port 4 of the request router
-       (``u_req_router.g_out[4].u_outport.charged_q``) to ``can_one_q``.
+       the per-path report before repair. On the current RTL, with
+       in-network reduction, the tile (``make synth``) meets its layout
+       estimate by 4 ps on the network clock, and its worst network path
+       before repair is 250 ps short, from the charge register of output
+       port 3 of the request router
+       (``u_req_router.g_out[3].u_outport.charged_q``) to ``can_max_q``.
        After routing (``make pnr``) the same RTL meets the network clock at
-       WC with 255.0 ps to spare. Release 1.0 met the estimate by 8 ps, with
+       WC with 214.4 ps to spare. Before reduction the tile met its estimate
+       by 11 ps, with the worst path 269 ps short, and met the network clock
+       after routing with 255.0 ps to spare. Release 1.0 met the estimate by 8 ps, with
        paths up to 222 ps short and 130 ns of total negative slack before
        repair. On the current RTL the router alone
        (``make synth-unit UNIT=wn_router``) meets its estimate by 10 ps with
@@ -277,3 +280,15 @@ features and no known data corruption, loss, duplication or hang.
      - Absorbing an input never waits on injection, which the slot budget
        needs. The inputs of a node are limited by the windows of its groups,
        so the wait is bounded in operation, but no bound is stated.
+   * - 19
+     - In the tile's per-path report before repair (``make synth``, with
+       in-network reduction) a tile clock path from the initiator's burst
+       size register (``u_ini.u_wr.size_q``) to the pick register of the
+       reorder buffer's write list (``u_ini.u_rob.u_wr.u_list.pick_q``) is
+       338 ps short of the 3,333 ps cycle. The layout estimate meets both
+       clocks, and the routed tile (``make pnr``) meets the tile clock at
+       WC with 370.1 ps to spare.
+     - The synthesis run before the lane adder was split into five stages
+       did not list the path among its ten worst, and the RTL between the
+       two runs differs only in the engine. The path was not traced, and no
+       RTL change was tried for it.
