@@ -1121,3 +1121,54 @@ ports' admit flags of the request router, 250 ps short (Known Issues, item
 initiator's write burst state (``u_wr.size_q``) to the pick register of the
 reorder buffer's write list is 338 ps short there, which the run before the
 adder split did not list among its ten worst (Known Issues, item 19).
+
+The layout of the tile on the final RTL (``make pnr``, four threads on a
+machine shared with other jobs, about 21 minutes) passed every check of
+section 3.2. Its figures are listed below beside those of the tile before
+reduction (section 3.3).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Figure (``make pnr``)
+     - Before reduction
+     - With reduction
+   * - die
+     - 440 um x 440 um
+     - 440 um x 440 um
+   * - cells, without fill and tap cells
+     - 501,535, of which 133 macros
+     - 597,978, of which 150 macros
+   * - cell area, macros included
+     - 92,799 um2
+     - 109,380 um2
+   * - core utilization
+     - 50.2 %
+     - 59.2 %
+   * - clk_noc and clk_tile setup at WC, worst slack
+     - +255.0 ps, +565.3 ps
+     - +214.4 ps, +370.1 ps
+   * - hold at BC, worst slack (clk_noc, clk_tile)
+     - +10.3 ps, +17.0 ps
+     - +12.2 ps, +15.9 ps
+   * - clock tree delay, clk_noc at WC and BC
+     - 446.8 to 501.1 ps, 270.5 to 318.9 ps
+     - 459.7 to 520.4 ps, 291.0 to 334.0 ps
+   * - clock tree delay, clk_tile at WC and BC
+     - 353.5 to 415.8 ps, 214.1 to 253.3 ps
+     - 315.9 to 358.7 ps, 193.5 to 224.7 ps
+   * - detailed router violations, unrouted nets
+     - 0, 0
+     - 0, 0
+   * - wire length
+     - 5,550,796 um
+     - 5,929,209 um
+
+A trial layout of the RTL with the three-stage adder, on the same die, also
+passed (setup at WC +245.9 ps and +350.5 ps, hold at BC +14.8 ps and
++16.3 ps, 587,959 cells, 58.4 %), so the die was kept. ``make gate`` on the
+final routed netlist passed: the tile alone left reset with no unknown
+control output in 228 network and 152 tile cycles, and the 8x8 array with
+tile 36 as the netlist ran 840 transactions on each of seeds 1 to 3 with no
+difference from the RTL tile.
