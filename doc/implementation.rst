@@ -1172,3 +1172,8 @@ final routed netlist passed: the tile alone left reset with no unknown
 control output in 228 network and 152 tile cycles, and the 8x8 array with
 tile 36 as the netlist ran 840 transactions on each of seeds 1 to 3 with no
 difference from the RTL tile.
+
+``make eq`` on that routed netlist ended undecided (exit 2) at its wall
+budget of 30 minutes, with a peak of about 15 GB. It found no difference,
+but it paired no relation for 8,968 registers, so the netlist is not proved
+equal to its RTL (Known Issues, item 20).

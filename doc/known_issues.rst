@@ -292,3 +292,13 @@ features and no known data corruption, loss, duplication or hang.
        did not list the path among its ten worst, and the RTL between the
        two runs differs only in the engine. The path was not traced, and no
        RTL change was tried for it.
+   * - 20
+     - ``make eq`` on the routed tile with in-network reduction (597,978
+       cells) ended undecided at its 30-minute wall budget: the checker
+       found no difference, but it paired no relation for 8,968 registers,
+       so the routed netlist is not proved equal to its RTL.
+     - It was run once, on the final RTL. The check of the tile before
+       reduction passed on 20,419 compare points in 23.2 minutes with the
+       same budget. A run with a larger budget, and the tracing of the
+       unpaired registers, were not made. An undecided check counts as a
+       failure.
