@@ -164,9 +164,12 @@ review and known issues (`doc/`), the register header (`sw/`), the testbench
 with its C++ reference model, the unit and router testbenches, the proof
 harnesses and the mutant table (`dv/`), and the synthesis and layout set-up
 (`syn/`).
-Every feature of the requirements is built, and the tile is laid out whole,
-proved equal to its RTL and run at gate level. Every target in the tables of
-section 3 is met. One target of the requirements is missed, the priority
+Every feature of the requirements is built except three items of their
+later work (ECC and link CRC, a third dimension, performance counters and
+trace). The tile with in-network reduction is laid out whole and run at gate
+level, and the check of its routed netlist against the RTL ended undecided
+(Waratah-NoC Known Issues, item 20). Every target in the tables of section 3
+is met. One target of the requirements is missed, the priority
 margin at saturation (Waratah-NoC Known Issues, item 6). The open items are those of the known issues, none of
 which is a known data corruption, loss, duplication or hang.
 
