@@ -4456,6 +4456,14 @@ lines that are no longer in the sources and have left the table (section 6). The
 rows of these modules, the formal jobs, the other 4x4 tests and the other
 top-level builds were not run again for this step.
 
+With in-network reduction both makes of ``.ci/run`` were run the same way on
+a clean clone of main (at the commit that shortened the band test), with an
+empty home folder and eight jobs on a machine that ran no other job. Every
+check passed, ``qos_priority_load`` on 4x4 failing as listed (Known Issues,
+item 6). It took 24.3 minutes and 166.3 processor minutes. Coverage gave
+99.5 % of lines and 97.0 % of branches, and the mutants 68 killed, 19
+proved equivalent and 2 waived survivors.
+
 9.4 Two-core run
 ----------------
 
@@ -4464,6 +4472,13 @@ cuts, with an empty home folder and nothing but the environment's path and
 the PDK and flow folders set::
 
    env -i PATH=... HOME=$(mktemp -d) taskset -c 0,1 ./.ci/run
+
+The two-core run was not repeated with in-network reduction. From the
+ratio of the last two-core run to the six-core measurement beside it (106.1
+against 128.1 processor minutes, 54.2 minutes of wall time), the 166.3
+processor minutes of the eight-core run above give an estimate of about 70
+minutes on two cores, and at most 85 minutes if no processor time is saved
+on two cores. That run is described below.
 
 Every check passed. The run took 54.2 minutes and 106.1 processor minutes,
 with a peak of 9.1 GB (the 16x16 build), within the 90 minutes that a

@@ -180,7 +180,7 @@ Verification gives the runs behind them.
 
 | Check | Figure | Make target |
 |---|---|---|
-| line and branch coverage of `rtl/` (unit, router and 1x1 top-level builds) | 99.9 % of lines, 98.6 % of branches, every cover point of the test plan hit | `make coverage` |
+| line and branch coverage of `rtl/` (unit, router and 1x1 top-level builds) | 99.5 % of lines, 97.0 % of branches, every cover point of the test plan hit | `make coverage` |
 | mutants (89 deliberate one-line faults) | 68 killed, 19 proved equivalent, 2 waived survivors | `make mutants`, `make mutants-equiv` |
 | input buffer proofs | unbounded for the stage-2 valid, head flag and credit properties (`make formal-ci`), bounded to depth 12 for the rest (`make formal`) and to depth 8 with a multicast pair (`make formal-ci`) | `make formal-ci`, `make formal` |
 | router proofs with a multicast pair, reduced configuration (no loss or duplication, release after every branch, lone-packet delivery bound) | credit rules unbounded (k-induction), the rest bounded to depth 6 and not proved unbounded | `make formal-ci` |
