@@ -573,6 +573,15 @@ A write to a window whose set is empty returns SLVERR and sends no packet. A
 set may hold the writing tile itself. The translation adds no cycle to a
 multicast write.
 
+Every build has the multicast table and the reduction group registers and
+decodes their windows as above, but a build without multicast VCs
+(``vc_mcast`` 0) sends no multicast packet, and a build without a reduction
+engine (``red_slots`` 0, which every build without multicast VCs is) takes no
+contribution. There, a write burst to a multicast window, or to the window of
+an enabled reduction group, is answered as a write to a window whose set is
+empty: one B with SLVERR and no packet sent. Reads of either window return
+SLVERR as in every build.
+
 The window and its set are taken when the burst is decoded, and a later change
 to the table does not affect it. A burst decoded in the cycle of a register
 write to its entry sees the entry either before or after that write. Each APB
@@ -700,7 +709,9 @@ in ID order.
      - SLVERR
      - none sent
      - MCAST_READ
-   * - write to a multicast window whose set is empty
+   * - write to a multicast window whose set is empty, to a multicast
+       window of a build without multicast VCs, or to a reduction window of
+       a build without a reduction engine (section 5)
      - SLVERR
      - none sent
      - MCAST_READ
@@ -1250,7 +1261,8 @@ The map is given below.
      - ``ERR_STATUS``
      - W1C
      - [0] DECODE (DECERR at the decode, section 6.3), [1] MCAST_READ (read of
-       a multicast window, or write to a window whose set is empty), [2] RESP
+       a multicast or reduction window, or a write to a window that section
+       6.3 answers with MCAST_READ), [2] RESP
        (error response from a target), [3] NET_RESET (transactions ended by a
        network reset), [4] MAP_INVALID (read-only, the harvest map is
        invalid), [5] RED (read-only, ``RED_STATUS`` is nonzero)
@@ -1437,7 +1449,10 @@ enable, within 8 network cycles and 8 tile cycles of the write, and after an
 abort once the tile's counts of section 14.6 have returned to zero. ``ACTIVE``
 reads 0 while ``ENABLE`` is 0. Software must see ``ACTIVE`` before it
 contributes, and a burst to a group whose ``ENABLE`` is 1 and ``ACTIVE`` 0 is
-refused (section 14.3). A write to the window of a disabled group is not a
+refused (section 14.3). In a build without a reduction engine ``ACTIVE``
+never reads 1, and a write to an enabled group's window is not a
+contribution. It is answered as section 5 gives and changes no reduction
+register. A write to the window of a disabled group is not a
 contribution, and it is decoded by the other rows of section 5.
 
 ``GEN`` advances at every write of ``ENABLE`` from 1 to 0, and only the
