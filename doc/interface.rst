@@ -250,10 +250,11 @@ must form at most one run, contiguous around the torus (a run may hold both
 the last index and index 0), and at least one index must stay enabled.
 A map that breaks either rule is invalid. The tiles that the straps name are
 disabled whether the map is valid or not. Every enabled tile then sets
-``MAP_INVALID`` and answers every burst to a network or multicast window
-address with DECERR and no packet, and its register port works as usual
-(sections 5 and 12). A map that disables every index of a dimension
-disables every tile, so every port drives the values of the table below.
+``MAP_INVALID`` and answers every burst to a network, multicast window or
+reduction window address with DECERR and no packet, and its register port
+works as usual (sections 5 and 12). A map that disables every index of a
+dimension disables every tile, so every port drives the values of the table
+below.
 
 ``wn_noc`` holds a disabled tile in both resets and forces its outputs to
 the values below, whatever the tile itself drives. The outputs of a disabled tile
@@ -471,7 +472,11 @@ The outcome of each reset is given in the table below.
        every packet still owed a response ends with SLVERR and zero read
        data. Each target port finishes any burst it has started (missing W
        beats are sent with zero strobes), discards the responses, and accepts
-       no new request until those bursts are complete.
+       no new request until those bursts are complete. A request already in
+       the target port's queues (at most two reads and two writes) counts as
+       started and is still issued after the assertion, once the SRAM
+       accepts it. With AWREADY and ARREADY high, the last of them is issued
+       by the second tile clock edge after the assertion.
        The registers keep their values. The network domain's copy of the QoS
        settings takes its reset values during the reset and the register
        values again two network cycles after the reset ends.
@@ -491,7 +496,8 @@ The outcome of each reset is given in the table below.
        request behind it, until every request of an older reset epoch has
        been answered. It stays closed longer while responses of four resets
        earlier are still owed. The tile's registers, the error capture
-       included, return to their reset values.
+       included, return to their reset values, except those that section
+       14.8 keeps.
    * - any reset of a disabled tile
      - None. A disabled tile is held in both resets for as long as the
        straps disable it, so its ``rst_tile_ni`` has no effect. No enabled
@@ -512,7 +518,10 @@ check:
   the target memory before or after an old write of that tile lands.
 - A request that reaches a tile in reset, or that finds the tile in reset
   when it takes its place at the target, is answered with SLVERR and never
-  reaches the target memory.
+  reaches the target memory. With ``tile_sync`` clear the network half sees
+  the end of a tile reset through a synchronizer, so a request that takes
+  its place up to 5 network cycles after the reset ends is still answered
+  this way. With ``tile_sync`` set this ends with the reset.
 - The write data of one packet is never joined to the header of another,
   whichever reset cuts it.
 
@@ -552,8 +561,8 @@ the table below.
 
 A network address whose X field is at or above ``ex`` or whose Y field is at
 or above ``ey`` also returns DECERR. A tile may address itself. While the
-harvest map is invalid (section 3.1.2), every network address and every
-multicast window address returns DECERR and sends no packet. An address in
+harvest map is invalid (section 3.1.2), every network, multicast window and
+reduction window address returns DECERR and sends no packet. An address in
 no region returns DECERR whether the map is valid or not.
 
 The set of an entry is taken on the logical grid. The set of a bitmap entry
@@ -1123,12 +1132,14 @@ network domain two to three network cycles after the write.
 
 Registers are accessed as whole words at addresses that are multiples of 4.
 Any other address, and offsets 0x18 and 0x1C within a multicast entry
-(0x418 + 0x40 n and 0x41C + 0x40 n), complete with PSLVERR. Writes honour PSTRB byte by byte in RW and W1C registers. A
-write to a read-only register is ignored and completes without error. PPROT
-is ignored. The port inserts no wait states once it has left reset (section
-4). ``MC_BASE`` and ``MC_MASK`` hold the address bits below
-``axi_addr_width``, and ``MC_MAP`` holds the bits of existing tiles. The other
-bits are reserved. ``CONFIG`` reports the request network's configuration.
+(0x418 + 0x40 n and 0x41C + 0x40 n), complete with PSLVERR. Writes honour
+PSTRB byte by byte in RW and W1C registers. A write to a read-only register
+is ignored and completes without error. PPROT is ignored. The port inserts
+no wait states once it has left reset (section 4). ``MC_BASE``, ``MC_MASK``,
+``RED_BASE`` and ``RED_MASK`` hold the address bits below
+``axi_addr_width``, and ``MC_MAP`` holds the bits of existing tiles. The
+other bits are reserved. ``CONFIG`` reports the request network's
+configuration.
 
 Each error sets its kind in ``ERR_STATUS``. The error is also captured into
 ``ERR_ADDR_LO``, ``ERR_ADDR_HI`` and ``ERR_INFO`` when bits 3:0 of
@@ -1158,7 +1169,8 @@ Errors are reported at the following points:
   response is returned.
 - RESP, once for every read response packet and every write ack whose status
   is not OKAY, when it reaches the port. A multicast write reports each
-  failing ack.
+  failing ack. So does every contribution (section 14.3) whose answer is not
+  OKAY, captured as an ack of a multicast write from this tile.
 - NET_RESET, once per network reset that ends a transaction (section 6.5).
 
 When several errors are reported in one cycle, all their kinds are set and
@@ -1307,14 +1319,15 @@ The map is given below.
      - ``RED_CAPTURE``
      - RO
      - first fault after ``RED_STATUS`` was last all zero: [1:0] group, [4:2]
-       fault bit number, [15:8] sequence, [19:16] logical X and [23:20]
-       logical Y of the tile that sent the input (this tile for a
-       contribution, a refused burst or a result), [31] valid (reset 0)
+       fault bit number, [15:8] sequence (free for a fault that takes no
+       sequence), [19:16] logical X and [23:20] logical Y of the tile that
+       sent the input (this tile for a contribution, a refused burst or a
+       result), [31] valid (reset 0)
    * - 0x058
      - ``RED_DROPS``
      - RO
      - [15:0] inputs and results dropped by the network domain, wrapping
-       (reset 0 by the network reset)
+       (reset 0 by the network reset only)
    * - 0x080 + 0x20 g
      - ``RED_CTRL``
      - RW
@@ -1453,7 +1466,10 @@ refused (section 14.3). In a build without a reduction engine ``ACTIVE``
 never reads 1, and a write to an enabled group's window is not a
 contribution. It is answered as section 5 gives and changes no reduction
 register. A write to the window of a disabled group is not a
-contribution, and it is decoded by the other rows of section 5.
+contribution, and it is decoded by the other rows of section 5. While the
+harvest map is invalid, ``ACTIVE`` and ``RED_ROLE`` have no meaning, and a
+write to the window of an enabled group is answered with DECERR and no
+packet (section 5).
 
 ``GEN`` advances at every write of ``ENABLE`` from 1 to 0, and only the
 network reset returns it to zero. A group that was enabled in some tiles
@@ -1527,10 +1543,13 @@ A burst is admitted whole or refused whole. It is admitted when the group's
 every packet of it. The room is V less the contributions of the group whose
 results have not yet arrived at this tile, counted from the tile domain's
 view of the network half, and it counts every contribution from the oldest
-one whose result has not yet arrived. A refused burst takes one reorder slot, has its W
-beats taken and dropped, sends nothing, returns one B with SLVERR, sets
-``RED_STATUS.REFUSED`` and counts in ``RED_COUNT.REFUSED``. The AXI write
-channel never waits on a window.
+one whose result has not yet arrived. A contribution that the tile drops
+before it takes a sequence number (section 14.5) keeps its room until the
+group is aborted, so a tile that is not a member drops its first V
+contributions and refuses every later one. A refused burst takes one
+reorder slot, has its W beats taken and dropped, sends nothing, returns one
+B with SLVERR, sets ``RED_STATUS.REFUSED`` and counts in
+``RED_COUNT.REFUSED``. The AXI write channel never waits on a window.
 
 A packet with a lane whose strobes are partly set is still sent, marked
 SLVERR, and its data takes no part in the sum. It sets ``RED_STATUS.LANE``.
@@ -1581,8 +1600,8 @@ address and byte count of its own contribution of that sequence, with the
 byte enables of the lanes present in the result. A result whose status is
 SLVERR is written with no byte enabled. The member's B then returns with the
 result's status: OKAY, or SLVERR when any input of the sequence at any node
-was SLVERR or mismatched. A member's SRAM is written by results only, never
-by another member's contribution.
+was SLVERR or mismatched. A member's SRAM takes data from results only, never
+from another member's contribution.
 
 The inputs of one sequence must agree in local address, byte count and
 length. An input that does not agree with the first input of its sequence at
@@ -1592,7 +1611,9 @@ a node is counted with its data ignored, and the result is SLVERR. It sets
 Every node checks each input against its group. An input is dropped, sets a
 status bit and counts in ``RED_DROPS`` in the cases listed below. Every
 contribution is answered exactly once: by its result, by an SLVERR B at once
-when the tile drops it before it takes a sequence number, or by an abort. A
+when the tile drops it before it takes a sequence number, or by an abort.
+Before that SLVERR B the tile issues a write burst of the contribution's
+shape at its own local address, with no byte enabled, on its target port. A
 contribution dropped after it took its sequence number is answered only when
 the group is aborted.
 
@@ -1639,7 +1660,9 @@ result has arrived.
 Writing ``RED_CTRL.ENABLE`` from 1 to 0 aborts the group in that tile. The
 tile drops every partial sum of the group that it holds, clears its sequence
 count and window, and answers every outstanding contribution of the group
-with an SLVERR B. Packets of the group that are already queued for injection
+with an SLVERR B. Before each such B the tile issues a write burst of the
+contribution's shape at its own local address, with no byte enabled, on its
+target port. Packets of the group that are already queued for injection
 still leave, and every tile drops them by their generation.
 ``RED_CTRL.GEN`` advances by one at that write. Every
 contribution, partial and result carries the generation, and anything of a
@@ -1653,10 +1676,10 @@ current.
 14.8 Resets
 -----------
 
-The group registers (``RED_CTRL``, ``RED_ROOT``, ``RED_BASE``, ``RED_MASK``)
-and the group's taken set and role are reset by the network reset only, so
-that a tile reset alone leaves the tree running. ``RED_STATUS`` and
-``RED_COUNT.REFUSED`` are reset by the tile reset.
+The group registers (``RED_CTRL``, ``RED_ROOT``, ``RED_BASE``, ``RED_MASK``),
+``RED_DROPS`` and the group's taken set and role are reset by the network
+reset only, so that a tile reset alone leaves the tree running.
+``RED_STATUS`` and ``RED_COUNT.REFUSED`` are reset by the tile reset.
 
 A network reset loses every partial and result, clears every sequence count
 and window, and the reorder buffer completes every outstanding contribution
@@ -1667,13 +1690,13 @@ running. A contribution whose header has entered the network domain
 is completed there, and is SLVERR when the tile reset cut it. One still in
 the crossing is lost and was never counted. The results of contributions
 made before the reset are still written into the SRAM, unless they arrive
-while the tile is in reset, and their acks are
-discarded by the epoch rule (section 7.2 of Waratah-NoC Architecture). Note that writes after a tile reset wait
-until every contribution made before it has completed (section 4), so a
-group that cannot complete must be aborted. ``RED_COUNT.SEQ`` tells software
-how many of its contributions the group took before the reset. A reduction
-fault in flight at a tile reset is lost. While the network reset holds the
-group registers, they read as zero and ignore writes.
+while the tile is in reset, and their acks are discarded by the epoch rule
+(Waratah-NoC Microarchitecture, section 7.2). Note that writes after a tile
+reset wait until every contribution made before it has completed (section
+4), so a group that cannot complete must be aborted. ``RED_COUNT.SEQ`` tells
+software how many of its contributions the group took before the reset. A
+reduction fault in flight at a tile reset is lost. While the network reset
+holds the group registers, they read as zero and ignore writes.
 
 A disabled tile is held in both resets. Its clocks may be stopped, because
 its resets hold every register and every enabled neighbour ignores its links
