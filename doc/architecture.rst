@@ -1549,8 +1549,12 @@ branches in X, a branch never turns, and each direction has a dateline pair,
 so the multicast channel graph is acyclic. Every multicast VC has a region for
 a whole packet that no other VC can take, and ejection is a sink. A branch
 that is never admitted keeps its packet in one region, and later copies that
-need that same multicast VC wait, but no other VC and no unicast traffic is
-held.
+need that same multicast VC wait behind it and fill the multicast VCs back
+along their path. No adaptive or escape VC is held. Once the source's
+multicast credits are spent (section 3.9), its next copy waits in the packet
+buffer, and the write packets behind it wait too, unicast ones included,
+because the port sends its packet buffers in order (section 3.8.1). The
+source's reads go on.
 
 A multicast VC carries at most one packet per region lifetime, about
 ``max_pkt`` plus the credit loop cycles per packet per VC. This is a throughput

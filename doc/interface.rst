@@ -850,6 +850,19 @@ given in the table below.
    * - multicast writes from different sources
      - each destination receives both, in an order that may differ between
        destinations
+   * - a copy held by a destination that accepts nothing, and later
+       multicast packets
+     - every other tile of the held packet's set receives it. A later
+       multicast packet that needs a multicast VC filled by a waiting packet
+       on its way to the held tile waits there for the tiles beyond that
+       point, and reaches the others. Once the path to the held tile is
+       full back to the source, the next such packet waits at the source for
+       every tile of its set, and the source's later write packets wait
+       behind it in burst order (section 10), while its reads go on. When
+       the held tile has nothing queued as it stops accepting and nothing
+       else is sent to it, at least the first five multicast packets to
+       include it reach every other tile of their set. Nothing is lost, and
+       every waiting packet is delivered once the tile accepts.
    * - beats of one FIXED write burst to one address
      - performed in beat order, so the last beat's strobed bytes remain
    * - same initiator, same ID, a multicast write and another write to the

@@ -34,8 +34,8 @@ registers) at the default configuration.
 - Asynchronous or synchronous tile clock, AXI widths of 64 to 512 bits.
 - Tree multicast and broadcast to any set of tiles through 16 programmable
   address windows (bitmaps or wrapping rectangles), with asynchronous
-  replication, so a branch held by one busy tile never stalls its siblings,
-  and one B per burst after an ack from every destination.
+  replication, so a busy tile never stalls the other destinations of the
+  same packet, and one B per burst after an ack from every destination.
 - Reset of either clock domain alone, with reset epochs on every request,
   error responses for requests that meet a tile in reset, and SLVERR
   completion of every outstanding transaction after a network reset.
