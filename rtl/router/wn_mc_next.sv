@@ -139,8 +139,10 @@ module wn_mc_next
     else $fatal(1, "wn_mc_next: torus size out of range");
   end
 
+  // A column map that is invalid, with no enabled column or two disabled
+  // runs, has no line to end in, and no multicast copy is sent on it
   always_comb begin
-    if ({1'b0, cur_x_i} < SpanX) begin
+    if (harvest_i.x.valid && {1'b0, cur_x_i} < SpanX) begin
       a_ends_in_torus : assert final ({1'b0, east_end} < SpanX && {1'b0, west_end} < SpanX);
     end
   end
