@@ -144,7 +144,15 @@ module wn_mc_route
                     (east_side & west_side) == '0);
       a_cols_cover : assert final ((own_col | east_side | west_side | off_cols) == '1);
     end
-    a_mc_vc_on_cand : assert final ((route_o.mc_vc & ~route_o.cand[WnNumPorts-1:1]) == '0);
+
+    // Checked per output under an if, because a header register that was
+    // never written, as in a tile held in reset, is unknown in a four-state
+    // simulation
+    for (int port = 1; port < WnNumPorts; port++) begin
+      if (route_o.mc_vc[port]) begin
+        a_mc_vc_on_cand : assert final (route_o.cand[port]);
+      end
+    end
   end
 `endif
 

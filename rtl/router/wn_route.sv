@@ -166,10 +166,20 @@ module wn_route
   logic line_one_x;
   logic line_one_y;
 
-  assign line_one_x = !(harvest_i.x.line && on_x) ||
-      ((cur_x_i == dst_x_i) ? !route_x.plus && !route_x.minus : route_x.plus != route_x.minus);
-  assign line_one_y = !(harvest_i.y.line && on_y) ||
-      ((cur_y_i == dst_y_i) ? !route_y.plus && !route_y.minus : route_y.plus != route_y.minus);
+  // Checked under an if, because a destination register that was never
+  // written, as in a tile held in reset, is unknown in a four-state simulation
+  always_comb begin
+    line_one_x = 1'b1;
+    line_one_y = 1'b1;
+    if (harvest_i.x.line && on_x) begin
+      line_one_x = (cur_x_i == dst_x_i) ? !route_x.plus && !route_x.minus :
+          route_x.plus != route_x.minus;
+    end
+    if (harvest_i.y.line && on_y) begin
+      line_one_y = (cur_y_i == dst_y_i) ? !route_y.plus && !route_y.minus :
+          route_y.plus != route_y.minus;
+    end
+  end
 
   // Coordinates outside the torus are filtered at the interfaces, and no
   // route leads to or from a disabled index
