@@ -14,6 +14,9 @@ TOP_TESTS_4x4   += $(MCAST_TESTS) mcast_broadcast mcast_hold
 TOP_TESTS_8x8   += mcast_random_short mcast_broadcast mcast_hold_short
 TOP_TESTS_16x16 += mcast_random_wide
 
+# Windows of a build without multicast VCs
+TOP_TESTS_5x1   += mcast_no_vc
+
 # Link monitor
 TOP_SV += $(ROOT)/dv/tb/tb_link_monitor.sv
 

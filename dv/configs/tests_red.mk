@@ -21,6 +21,9 @@ TOP_TESTS_1x1    += red_single red_regs
 TOP_TESTS_3x5    += red_odd
 TOP_TESTS_16x16n += red_bands
 
+# Groups of a build without a reduction engine
+TOP_TESTS_5x1    += red_no_engine
+
 # Figures only, for make perf
 RED_PERF := $(foreach test,perf_red_latency perf_red_stream,$(TOP_DIR)/$(PERF_CONFIG)/$(test).result)
 

@@ -99,7 +99,8 @@ void McastModel::decode(Txn& txn) const {
     txn.decerr = false;
     txn.local  = txn.addr & ((1ull << env.cfg.local_addr_width) - 1);
     txn.dests  = set_of(entry);
-    if (!txn.write || txn.dests.empty()) {
+    // A build without multicast VCs answers every window write as an empty set
+    if (!txn.write || txn.dests.empty() || env.cfg.vc_mcast == 0) {
       txn.refused = kSlverr;
       txn.dests.clear();
     }
@@ -110,7 +111,8 @@ void McastModel::decode(Txn& txn) const {
 void McastModel::refuse(const Txn& txn) {
   uint32_t info = (txn.id & 0xffffu) | (txn.write ? 1u << 16 : 0) | uint32_t(kSlverr) << 18;
   model.error_event(txn.src, kErrMcastRead, RefModel::ErrCapture{{txn.addr}, {info}, true});
-  env.cover(txn.write ? "mcast_empty_set_slverr" : "mcast_read_slverr");
+  if (txn.write && env.cfg.vc_mcast == 0) env.cover("mcast_no_vc_slverr");
+  else env.cover(txn.write ? "mcast_empty_set_slverr" : "mcast_read_slverr");
 }
 
 // ----------------------------------------------------------------------------

@@ -125,7 +125,7 @@ void TestCase::mcast_command(const Command& command) {
 }
 
 // ----------------------------------------------------------------------------
-// mc_window TILES ENTRY SPEC [over=TILE]
+// mc_window TILES ENTRY SPEC [over=TILE] [base=ADDR mask=ADDR]
 // ----------------------------------------------------------------------------
 
 void TestCase::mcast_window(const Command& command) {
@@ -134,6 +134,8 @@ void TestCase::mcast_window(const Command& command) {
   int           entry = int(value_of(words[2])) % kMcEntries;
   std::string   spec  = words[3];
   std::string   over  = option(words, 4, "over", "");
+  std::string   base  = option(words, 4, "base", "");
+  std::string   mask  = option(words, 4, "mask", "");
 
   for (int tile : source_list(words[1])) {
     McEntry value;
@@ -144,6 +146,8 @@ void TestCase::mcast_window(const Command& command) {
     if (!over.empty()) {
       value.base = cfg.tile_addr(dest_tile(over, tile), 0);
     }
+    if (!base.empty()) value.base = value_of(base);
+    if (!mask.empty()) value.mask = value_of(mask);
 
     // Register bits above the address width and map bits of missing tiles
     // are written as noise, because the registers must drop them

@@ -234,8 +234,10 @@ bool RedModel::decode(Txn& txn) const {
     if (!cfg.map_valid()) {
       txn.decerr = true;
       txn.dests.clear();
-    } else if (!txn.write || txn.burst == kFixed) {
-      // Reads return SLVERR, and a FIXED contribution is refused whole
+    } else if (!txn.write || txn.burst == kFixed || !engine()) {
+      // Reads return SLVERR, and a FIXED contribution is refused whole.
+      // Without an engine a write is no contribution, and is answered as a
+      // multicast write to an empty set.
       txn.refused = kSlverr;
       txn.dests.clear();
     }
@@ -362,6 +364,11 @@ void RedModel::refused(const Txn& txn) {
   if (txn.red_read) {
     mcast.refuse(txn);
     env.cover("red_read_slverr");
+    return;
+  }
+  if (!engine()) {
+    mcast.refuse(txn);
+    env.cover("red_no_engine_slverr");
     return;
   }
   status[txn.src] |= kRedRefused;
@@ -639,7 +646,8 @@ void RedModel::disable(int tile, int group) {
 uint32_t RedModel::ctrl_value(int tile, int group) const {
   const RedTile& rt = tiles[tile][group];
   return uint32_t(rt.enable) | uint32_t(rt.op) << 1 | uint32_t(rt.prio) << 2 |
-         uint32_t(rt.mc_index) << 4 | uint32_t(rt.gen) << 8 | (rt.enable ? kRedCtrlActive : 0);
+         uint32_t(rt.mc_index) << 4 | uint32_t(rt.gen) << 8 |
+         (rt.enable && engine() ? kRedCtrlActive : 0);
 }
 
 bool RedModel::count_known(int tile, int group) const {

@@ -139,6 +139,7 @@ class RedModel {
 
   int  slots  = 8;
   int  window() const { return slots / 2; }
+  bool engine() const { return env.cfg.red_slots != 0; }
   bool used   = false;
 
   // Addresses

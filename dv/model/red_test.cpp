@@ -61,9 +61,20 @@ void queue_program(int tile, int group) {
   uint32_t root = uint32_t(env.cfg.logical_x(rt.root)) | uint32_t(env.cfg.logical_y(rt.root)) << 8;
   queue(tile, ApbOp::kWrite, red_reg(group, kRedRoot), root, group_name("RED_ROOT", group));
   queue(tile, ApbOp::kWrite, red_reg(group, kRedCtrl), ctrl & kRedCtrlMask, group_name("RED_CTRL", group));
-  ApbOp& poll = queue(tile, ApbOp::kPoll, red_reg(group, kRedCtrl), kRedCtrlActive,
-                      group_name("RED_CTRL.ACTIVE", group));
-  poll.mask   = kRedCtrlActive;
+  if (red.engine()) {
+    ApbOp& poll = queue(tile, ApbOp::kPoll, red_reg(group, kRedCtrl), kRedCtrlActive,
+                        group_name("RED_CTRL.ACTIVE", group));
+    poll.mask   = kRedCtrlActive;
+  } else {
+    // Without an engine ACTIVE stays 0, read here well past its settling time
+    for (uint32_t wait : {0u, 8u, 32u}) {
+      if (wait) queue(tile, ApbOp::kDelay, 0, wait, "delay");
+      ApbOp& idle = queue(tile, ApbOp::kRead, red_reg(group, kRedCtrl), 0,
+                          group_name("RED_CTRL.ACTIVE", group));
+      idle.mask   = kRedCtrlActive;
+    }
+    env.cover("red_no_engine_inactive");
+  }
   ApbOp& full = queue(tile, ApbOp::kRead, red_reg(group, kRedCtrl), ctrl, group_name("RED_CTRL", group));
   full.mask   = kRedCtrlMask | kRedCtrlGen | kRedCtrlActive;
   queue(tile, ApbOp::kRead, red_reg(group, kRedRoot), root, group_name("RED_ROOT", group));

@@ -79,6 +79,7 @@ struct Config {
   int      targ_outstanding = 16;
   uint64_t net_base         = 0;
   bool     tile_sync        = false;
+  int      red_slots        = 8;
 
   int tiles() const { return num_x * num_y; }
   int data_bytes() const { return axi_data_width / 8; }

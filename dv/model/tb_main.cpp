@@ -128,7 +128,7 @@ void put_bits(const Bytes& bits, svBitVecVal* words) {
 void tb_init(int num_x, int num_y, int flit_width, int vc_adaptive, int vc_escape, int vc_mcast,
              int buf_packets, int link_stages, int axi_data_width, int axi_id_width,
              int axi_addr_width, int local_addr_width, int targ_outstanding, long long net_base,
-             int tile_sync) {
+             int tile_sync, int red_slots) {
   Config& cfg          = env.cfg;
   cfg.num_x            = num_x;
   cfg.num_y            = num_y;
@@ -145,6 +145,8 @@ void tb_init(int num_x, int num_y, int flit_width, int vc_adaptive, int vc_escap
   cfg.targ_outstanding = targ_outstanding;
   cfg.net_base         = uint64_t(net_base);
   cfg.tile_sync        = tile_sync != 0;
+  cfg.red_slots        = red_slots;
+  if (red_slots) red.slots = red_slots;
   cfg.set_map(0, 0);
   env.configured       = true;
 }

@@ -19,7 +19,8 @@ package tb_dpi_pkg;
     input int     local_addr_width,
     input int     targ_outstanding,
     input longint net_base,
-    input int     tile_sync
+    input int     tile_sync,
+    input int     red_slots
   );
 
   import "DPI-C" function void tb_check_fail(input string message);

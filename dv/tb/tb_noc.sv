@@ -158,7 +158,7 @@ module tb_noc (
     tb_init(Cfg.num_x, Cfg.num_y, Cfg.flit_width, Cfg.vc_adaptive, Cfg.vc_escape, Cfg.vc_mcast,
             Cfg.buf_packets, Cfg.link_stages, Cfg.axi_data_width, Cfg.axi_id_width,
             Cfg.axi_addr_width, Cfg.local_addr_width, Cfg.targ_outstanding, Cfg.net_base,
-            32'(Cfg.tile_sync));
+            32'(Cfg.tile_sync), Cfg.red_slots);
   end
 
   // A tile is disabled when its column or its row is
