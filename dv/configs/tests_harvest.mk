@@ -8,6 +8,11 @@ TOP_TESTS_3x5 += harvest_narrow
 TOP_TESTS_1x7 += harvest_line harvest_all_off
 TOP_TESTS_2x2 += harvest_all_off
 
+# Straps changed while every reset is asserted, to every tile disabled and to
+# one column, then back to zero, and every column disabled from time zero
+TOP_TESTS_2x2 += harvest_straps harvest_straps_line harvest_all_off_x
+TOP_TESTS_5x1 += harvest_straps harvest_straps_line harvest_all_off harvest_all_off_x
+
 # Zero-load latency and broadcast link counts on the throughput build are
 # checked, and its uniform throughput is a figure only
 HARVEST_PERF := $(foreach test,perf_harvest_latency perf_harvest_broadcast perf_harvest_uniform, \

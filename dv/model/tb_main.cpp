@@ -709,7 +709,7 @@ int main(int argc, char** argv) {
 
   enum Stage { kStartup, kRun, kInReset, kFinal, kDrain, kDone } stage = kStartup;
   size_t   phase = 0, group = 0;
-  uint64_t phase_start = 0, reset_end = 0, drain_end = 0, first_error_cycle = 0;
+  uint64_t phase_start = 0, reset_end = 0, strap_at = 0, drain_end = 0, first_error_cycle = 0;
   uint64_t group_txns = 0, group_done = 0;
   uint64_t next_noc = noc_half, next_tile = tile_half;
 
@@ -837,6 +837,7 @@ int main(int argc, char** argv) {
         for (auto& manager : bench.managers) manager->reset();
         for (auto& sram : bench.srams) sram->reset();
         reset_end = env.noc_cycle + current.reset_len;
+        strap_at  = test.phases[phase + 1].straps ? env.noc_cycle + current.reset_len / 2 : 0;
         stage     = kInReset;
       } else if (bench.traffic_idle() && apb_idle() && reset_plan.idle()) {
         if (group + 1 < current.groups.size()) {
@@ -849,6 +850,22 @@ int main(int argc, char** argv) {
       }
     } else if (stage == kInReset) {
       env.progress();
+      if (strap_at && env.noc_cycle >= strap_at) {
+        // Every reset is asserted here, so the straps may change
+        const Phase& next = test.phases[phase + 1];
+        top->disabled_x_i = next.disabled_x;
+        top->disabled_y_i = next.disabled_y;
+        top->eval();
+        env.cfg.harvested = true;
+        env.cfg.set_map(next.disabled_x, next.disabled_y);
+        env.note("MAP    network cycle %llu: disabled columns 0x%x rows 0x%x, %s, %d by %d "
+                 "enabled tiles",
+                 (unsigned long long)env.noc_cycle, cfg.map_x.disabled, cfg.map_y.disabled,
+                 cfg.map_valid() ? "valid" : "invalid", cfg.map_x.count, cfg.map_y.count);
+        env.cover("harvest_straps_changed");
+        if (!cfg.enabled_tiles()) env.cover("harvest_straps_all_off");
+        strap_at = 0;
+      }
       if (env.noc_cycle >= reset_end) {
         top->rst_noc_ni  = 1;
         top->rst_tile_ni = 1;

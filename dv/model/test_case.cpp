@@ -109,13 +109,25 @@ bool TestCase::parse_line(const std::vector<std::string>& words, int line) {
   } else if (verb == "tile_period" && words.size() == 2) {
     tile_period_ps = number(words[1]);
   } else if (verb == "harvest" && words.size() >= 2) {
-    // harvest x=LIST y=LIST, before any command that names a tile
+    // harvest x=LIST y=LIST, before any command that names a tile. After a
+    // reset it gives the straps of the next phase, and a dimension it does
+    // not name is zero there.
+    bool     later = phases.size() > 1;
+    uint32_t x = later ? 0 : disabled_x, y = later ? 0 : disabled_y;
     for (size_t index = 1; index < words.size(); ++index) {
       const std::string& word = words[index];
       if (word.size() < 3 || word[1] != '=' || (word[0] != 'x' && word[0] != 'y')) return false;
-      if (word[0] == 'x') disabled_x = index_bits(word.substr(2), env.cfg.num_x);
-      if (word[0] == 'y') disabled_y = index_bits(word.substr(2), env.cfg.num_y);
+      if (word[0] == 'x') x = index_bits(word.substr(2), env.cfg.num_x);
+      if (word[0] == 'y') y = index_bits(word.substr(2), env.cfg.num_y);
     }
+    if (later) {
+      phases.back().straps     = true;
+      phases.back().disabled_x = x;
+      phases.back().disabled_y = y;
+      return true;
+    }
+    disabled_x = x;
+    disabled_y = y;
     env.cfg.harvested = true;
     env.cfg.set_map(disabled_x, disabled_y);
   } else if (verb == "known_miss" && words.size() == 2) {

@@ -43,6 +43,11 @@ struct Phase {
   uint64_t                          reset_after = 0;
   uint64_t                          reset_len   = 0;
   int                               reset_share = 0;
+
+  // Straps driven from the middle of the reset that starts this phase
+  bool                              straps     = false;
+  uint32_t                          disabled_x = 0;
+  uint32_t                          disabled_y = 0;
 };
 
 struct Throughput {

@@ -532,9 +532,10 @@ module tb_noc (
       end
     end
 
-    initial begin
-      wait (harvest_forced);
-      if (!tile_on[i]) begin
+    // A test may change the straps while every reset is asserted, so the
+    // noise follows the map and is released when the tile is enabled again
+    always @(harvest_forced or tile_on[i]) begin
+      if (harvest_forced && !tile_on[i]) begin
         force u_dut.g_tile[i].raw_ini_resp = noise_q[0+:IniBits];
         force u_dut.g_tile[i].raw_targ_req = noise_q[AtTarg+:TargBits];
         force u_dut.g_tile[i].raw_apb_resp = noise_q[AtApb+:ApbBits];
@@ -543,6 +544,15 @@ module tb_noc (
         force u_dut.req_in_credit[i] = noise_q[AtReqCredit+:CreditsBits];
         force u_dut.rsp_out_flit[i] = noise_q[AtRspFlit+:FlitsBits];
         force u_dut.rsp_in_credit[i] = noise_q[AtRspCredit+:CreditsBits];
+      end else begin
+        release u_dut.g_tile[i].raw_ini_resp;
+        release u_dut.g_tile[i].raw_targ_req;
+        release u_dut.g_tile[i].raw_apb_resp;
+        release u_dut.g_tile[i].raw_irq;
+        release u_dut.req_out_flit[i];
+        release u_dut.req_in_credit[i];
+        release u_dut.rsp_out_flit[i];
+        release u_dut.rsp_in_credit[i];
       end
     end
 
