@@ -158,7 +158,7 @@ module tb_noc (
     tb_init(Cfg.num_x, Cfg.num_y, Cfg.flit_width, Cfg.vc_adaptive, Cfg.vc_escape, Cfg.vc_mcast,
             Cfg.buf_packets, Cfg.link_stages, Cfg.axi_data_width, Cfg.axi_id_width,
             Cfg.axi_addr_width, Cfg.local_addr_width, Cfg.targ_outstanding, Cfg.net_base,
-            32'(Cfg.tile_sync));
+            32'(Cfg.tile_sync), Cfg.red_slots);
   end
 
   // A tile is disabled when its column or its row is
@@ -532,9 +532,10 @@ module tb_noc (
       end
     end
 
-    initial begin
-      wait (harvest_forced);
-      if (!tile_on[i]) begin
+    // A test may change the straps while every reset is asserted, so the
+    // noise follows the map and is released when the tile is enabled again
+    always @(harvest_forced or tile_on[i]) begin
+      if (harvest_forced && !tile_on[i]) begin
         force u_dut.g_tile[i].raw_ini_resp = noise_q[0+:IniBits];
         force u_dut.g_tile[i].raw_targ_req = noise_q[AtTarg+:TargBits];
         force u_dut.g_tile[i].raw_apb_resp = noise_q[AtApb+:ApbBits];
@@ -543,6 +544,15 @@ module tb_noc (
         force u_dut.req_in_credit[i] = noise_q[AtReqCredit+:CreditsBits];
         force u_dut.rsp_out_flit[i] = noise_q[AtRspFlit+:FlitsBits];
         force u_dut.rsp_in_credit[i] = noise_q[AtRspCredit+:CreditsBits];
+      end else begin
+        release u_dut.g_tile[i].raw_ini_resp;
+        release u_dut.g_tile[i].raw_targ_req;
+        release u_dut.g_tile[i].raw_apb_resp;
+        release u_dut.g_tile[i].raw_irq;
+        release u_dut.req_out_flit[i];
+        release u_dut.req_in_credit[i];
+        release u_dut.rsp_out_flit[i];
+        release u_dut.rsp_in_credit[i];
       end
     end
 
