@@ -58,6 +58,7 @@ module wn_csr_red
   localparam int unsigned McIndexBits = $clog2(WnMcEntries);
   localparam int unsigned GroupBits = WnRedGroupBits;
   localparam int unsigned GenBits = WnRedGenBits;
+  localparam bit HasRed = (Cfg.red_slots != 0);
 
   function automatic logic [63:0] write_dword(input logic [63:0] old_value, input logic upper,
                                               input word_t new_value);
@@ -246,14 +247,16 @@ module wn_csr_red
   // --------------------------------------------------------------------------
 
   // ACTIVE once the network half has reported the enable and generation for
-  // two cycles in a row
+  // two cycles in a row. A build without an engine has no network half to
+  // report, and ACTIVE stays 0 there.
   logic [WnRedGroups-1:0] state_match;
   logic [WnRedGroups-1:0] state_match_q;
   logic [WnRedGroups-1:0] red_active_q;
 
   always_comb begin
     for (int g = 0; g < WnRedGroups; g++) begin
-      state_match[g] = red_enable_q[g] && (red_state_i[g] == {red_enable_q[g], red_gen_q[g]});
+      state_match[g] = HasRed && red_enable_q[g] &&
+          (red_state_i[g] == {red_enable_q[g], red_gen_q[g]});
     end
   end
 
@@ -383,6 +386,10 @@ module wn_csr_red
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (!red_event_i.valid || red_event_i.kind != '0) &&
                    (!red_port_event_i.valid || red_port_event_i.kind != '0));
+
+  a_no_engine :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   HasRed || (red_active_q == '0 && red_status_q == '0));
 `endif
 
 endmodule

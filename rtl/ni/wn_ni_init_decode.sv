@@ -9,26 +9,27 @@ module wn_ni_init_decode
     localparam int unsigned AddrBits  = Cfg.axi_addr_width,
     localparam int unsigned LocalBits = Cfg.local_addr_width
 ) (
-    input  logic         [   AddrBits-1:0] addr_i,
-    input  wn_harvest_t                    harvest_i,
-    input  wn_mc_entry_t [WnMcEntries-1:0] mc_table_i,
+    input  logic           [   AddrBits-1:0] addr_i,
+    input  wn_harvest_t                      harvest_i,
+    input  wn_mc_entry_t   [WnMcEntries-1:0] mc_table_i,
     // Only the enable and the window take part in the decode
     /* verilator lint_off UNUSEDSIGNAL */
     input  wn_red_window_t [WnRedGroups-1:0] red_window_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                           red_o,
-    output logic         [WnRedGroups-1:0] red_first_o,
-    output logic                           mcast_o,
-    output logic         [ WnMaxTiles-1:0] set_o,
-    output logic                           empty_o,
-    output logic                           error_o,
-    output logic         [WnCoordBits-1:0] x_o,
-    output logic         [WnCoordBits-1:0] y_o,
-    output logic         [  LocalBits-1:0] local_o
+    output logic                             red_o,
+    output logic           [WnRedGroups-1:0] red_first_o,
+    output logic                             mcast_o,
+    output logic           [ WnMaxTiles-1:0] set_o,
+    output logic                             empty_o,
+    output logic                             error_o,
+    output logic           [WnCoordBits-1:0] x_o,
+    output logic           [WnCoordBits-1:0] y_o,
+    output logic           [  LocalBits-1:0] local_o
 );
 
   localparam int unsigned TileTop = LocalBits + 2 * WnCoordBits;
   localparam int unsigned SpanBits = WnCoordBits + 1;
+  localparam bit HasMcast = (Cfg.vc_mcast != 0);
 
   // --------------------------------------------------------------------------
   // Multicast windows
@@ -50,7 +51,9 @@ module wn_ni_init_decode
 
   // The lowest window that matches gives the set, selected one-hot. Whether
   // a set is empty is known per entry ahead of the address compare, which
-  // keeps the wide set multiplexer off the path from the AXI port.
+  // keeps the wide set multiplexer off the path from the AXI port. A request
+  // network without multicast VCs cannot carry the write, so there every set
+  // counts as empty.
   logic [WnMcEntries-1:0] window_first;
   logic [WnMcEntries-1:0] window_filled;
 
@@ -60,7 +63,7 @@ module wn_ni_init_decode
     for (int n = 0; n < WnMcEntries; n++) window_filled[n] = |mc_table_i[n].map;
   end
 
-  assign empty_o = mcast_o && ((window_first & window_filled) == '0);
+  assign empty_o = mcast_o && (!HasMcast || ((window_first & window_filled) == '0));
 
   always_comb begin
     set_o = '0;

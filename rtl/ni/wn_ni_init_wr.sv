@@ -69,6 +69,8 @@ module wn_ni_init_wr
   localparam int unsigned CopyBits = $clog2(WnMaxDim + 1);
   localparam int unsigned SizeX = Cfg.num_x;
   localparam int unsigned SizeY = Cfg.num_y;
+  localparam bit HasMcast = (Cfg.vc_mcast != 0);
+  localparam bit HasRed = (Cfg.red_slots != 0);
 
   function automatic logic [DataBits-1:0] rotate_data(input logic [DataBits-1:0] word,
                                                       input logic [LaneBits-1:0] lanes);
@@ -170,6 +172,15 @@ module wn_ni_init_wr
       .y_o         (decode_y),
       .local_o     (decode_local)
   );
+
+  // A build without an engine answers a write to a reduction window as a
+  // write to an empty multicast set, which is also how the decoder reports
+  // every multicast window of a build without multicast VCs
+  logic decode_contrib;
+  logic decode_void;
+
+  assign decode_contrib = HasRed && decode_red;
+  assign decode_void    = (decode_empty && !decode_red) || (!HasRed && decode_red);
 
   // --------------------------------------------------------------------------
   // Burst in progress
@@ -582,9 +593,9 @@ module wn_ni_init_wr
 
   // An address refused by the decoder, or a burst queued across a network
   // reset, is neither admitted nor refused by a window
-  assign red_admit  = aw_load && decode_red && !decode_error && !kill && red_shape_ok &&
+  assign red_admit  = aw_load && decode_contrib && !decode_error && !kill && red_shape_ok &&
       ((decode_red_first & red_fits) != '0);
-  assign red_refuse = aw_load && decode_red && !decode_error && !kill && !red_admit;
+  assign red_refuse = aw_load && decode_contrib && !decode_error && !kill && !red_admit;
 
   always_comb begin
     red_group     = '0;
@@ -630,9 +641,9 @@ module wn_ni_init_wr
         active_q     <= 1'b1;
         // A reduction window comes before the multicast windows, and a
         // refused burst is answered as a write to an empty set
-        local_q      <= decode_error || (decode_empty && !decode_red) || kill || red_refuse;
-        mcast_q      <= decode_mcast && !decode_red;
-        red_q        <= decode_red;
+        local_q      <= decode_error || decode_void || kill || red_refuse;
+        mcast_q      <= HasMcast && decode_mcast && !decode_red;
+        red_q        <= decode_contrib;
         left_q       <= {1'b0, aw_next.len} + 9'd1;
         beat_count_q <= '0;
       end else if (w_fire && beat_last) begin
@@ -656,8 +667,8 @@ module wn_ni_init_wr
       set_q         <= NumTiles'(decode_set);
       id_q          <= aw_next.id;
       // A contribution is held against writes to this tile's own address
-      x_q           <= decode_red ? tile_x_i : decode_x;
-      y_q           <= decode_red ? tile_y_i : decode_y;
+      x_q           <= decode_contrib ? tile_x_i : decode_x;
+      y_q           <= decode_contrib ? tile_y_i : decode_y;
       red_group_q   <= red_group;
       red_gen_q     <= red_gen;
       red_seq_q     <= red_seq_first;
@@ -921,7 +932,7 @@ module wn_ni_init_wr
     if (!rst_ni) begin
       event_o <= '0;
     end else begin
-      event_o.valid <= aw_load && (decode_error || (decode_empty && !decode_red));
+      event_o.valid <= aw_load && (decode_error || decode_void);
       event_o.kind  <= WnErrBits'(1) << (decode_error ? WnErrDecode : WnErrMcastRead);
       event_o.addr  <= 64'(aw_next.addr);
       event_o.id    <= 16'(aw_next.id);
@@ -1059,6 +1070,12 @@ module wn_ni_init_wr
                    (!(pkt_valid_o && send_red) || (full_q[send_buf_q] &&
                     hdr_o.ptype == WnPktRedContrib && hdr_o.route == '0 && hdr_o.mc == '0)) &&
                    (!(pkt_valid_o && send_red) || (!send_mcast && !send_early)));
+
+  // Nothing that the build has no VC or engine for leaves the port
+  a_build_kinds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (HasMcast || (!mcast_q && !split_busy)) &&
+                   (HasRed || (!red_q && !(pkt_valid_o && send_red) && !red_event_o.valid)));
 
   // The translated set keeps every tile and holds enabled tiles only
   int unsigned logical_count;
