@@ -533,7 +533,10 @@ burst holds a slot, and hands on its most severe status. The last slot sends
 the B. A burst decoded as DECERR, a read of a multicast window and a write to
 a window whose set is empty take one slot for the whole burst and send no
 packet. A write drains its W beats first, and a read returns full beats of
-zero data with the error status.
+zero data with the error status. In a build without multicast VCs the decoder
+takes the set of every multicast window as empty, and in a build without a
+reduction engine a write to a reduction window takes the same path, so such a
+build never starts ``wn_mc_split`` or counts a contribution.
 
 3.8.1 Multicast writes
 ----------------------
@@ -2072,6 +2075,7 @@ that port.
 ``ENABLE`` is set and the enable and generation that the network half
 reports back equal the register's for two tile cycles in a row. The network
 half reports them only once the group's counts have reached the tile clock.
+A tile built without the engine holds ``ACTIVE`` at 0.
 
 10.3 Contributions and window in the tile domain
 ------------------------------------------------
