@@ -586,9 +586,10 @@ Every build has the multicast table and the reduction group registers and
 decodes their windows as above, but a build without multicast VCs
 (``vc_mcast`` 0) sends no multicast packet, and a build without a reduction
 engine (``red_slots`` 0, which every build without multicast VCs is) takes no
-contribution. There, a write burst to a multicast window, or to the window of
-an enabled reduction group, is answered as a write to a window whose set is
-empty: one B with SLVERR and no packet sent. Reads of either window return
+contribution. In a build without multicast VCs a write burst to a multicast
+window, and in a build without a reduction engine a write burst to the
+window of an enabled reduction group, is answered as a write to a window
+whose set is empty: one B with SLVERR and no packet sent. Reads of either window return
 SLVERR as in every build.
 
 The window and its set are taken when the burst is decoded, and a later change
@@ -719,8 +720,9 @@ in ID order.
      - none sent
      - MCAST_READ
    * - write to a multicast window whose set is empty, to a multicast
-       window of a build without multicast VCs, or to a reduction window of
-       a build without a reduction engine (section 5)
+       window of a build without multicast VCs, or to the window of an
+       enabled reduction group in a build without a reduction engine
+       (section 5)
      - SLVERR
      - none sent
      - MCAST_READ
