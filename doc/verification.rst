@@ -139,10 +139,10 @@ port check of ``power_on`` starts at the second edge.
 
 The parameter range is covered by the builds below, each a set of defines in
 ``dv/configs``. The table gives each build's own test list. The allocation,
-multicast, reset and harvest lists of sections 3.6 to 3.8 and 3.10 add
-their tests to several builds, which brings 2x2 to 43 CI tests, 4x4 to 34,
-1x7 to 30 and 3x5 to 20. Every value of the configuration fields of the requirements
-appears in at least one build, except those listed in section 3.9, and each AXI width meets each flit width in an
+multicast, reset, harvest and reduction lists of sections 3.6 to 3.8, 3.10
+and 3.11 add their tests to several builds, which brings 2x2 to 48 CI tests,
+4x4 to 44, 1x7 to 31, 3x5 to 21 and 5x1 to 13. Every value of the
+configuration fields of the requirements appears in at least one build, except those listed in section 3.9, and each AXI width meets each flit width in an
 asynchronous build. The tile clock of an asynchronous build runs at the period
 given (``+tile_period_ps``, or ``tile_period`` in a test file) against the
 2222 ps network clock, so tile clocks slower than, faster than and in no simple
@@ -333,7 +333,9 @@ ratio to the network clock are all run.
 The 2x2 build sets ``targ_outstanding`` to 4 and 1x1 to 32, the others keep
 16. ID widths run from 2 to 16 bits, address widths from 32 to 64 bits and
 local widths from 16 to 32 bits, and 1x1 and 1x7 place the network region at
-a non-zero ``net_base``. The perf8x8 build leaves the design's assertions out,
+a non-zero ``net_base``. The 5x1 and 3x1 builds have no multicast VC and
+therefore no reduction engine (``red_slots`` 0), and every other build keeps
+8 sequences per group. The perf8x8 build leaves the design's assertions out,
 because the simulator runs them on a far slower engine.
 
 3.2 Quality of service
@@ -1022,8 +1024,9 @@ Tests program each window over APB (``MC_BASE``, ``MC_MASK``, ``MC_RECT``,
 ``MC_MAP`` and then ``MC_CTRL``) and read every register back. Address bits
 above ``axi_addr_width`` and map bits of missing tiles are written as noise
 and must read as zero. Window *n* sits outside the network region with *n* in
-its X field, or over the network region of one tile to check that a window
-takes precedence.
+its X field, over the network region of one tile to check that a window
+takes precedence, or at a base and mask given in the test file (``base=``
+and ``mask=`` of ``mc_window``).
 
 A link monitor (``tb_link_monitor``) on each ``req_out_flit_o`` port of every
 tile reports each multicast header flit to the model. The model derives the
@@ -1033,6 +1036,12 @@ column and the east and west row branches), and fails the test when a
 multicast header crosses a link that no open copy of it needs, or when a B
 returns while a copy still owes a link. An isolated broadcast on X by Y tiles
 with one copy per half crosses X * Y - 1 links, so 63 on the default 8x8.
+
+A build without multicast VCs keeps the window table and decodes its windows,
+but sends no multicast packet (interface specification, section 5). The model
+answers every write to an enabled window of such a build as a write to an
+empty set and counts it as ``mcast_no_vc_slverr``. Reads of a window are
+answered as in every build.
 
 The multicast tests are listed below.
 
@@ -1060,6 +1069,11 @@ The multicast tests are listed below.
    * - mcast_storm
      - every tile of one column, then every tile, broadcasting at once, under
        the watchdog
+   * - mcast_no_vc
+     - on a build without multicast VCs, one-word, multi-packet, FIXED and
+       WRAP writes and a read through windows of each shape, then window
+       accesses mixed into random unicast traffic of every tile. A read-back
+       at every tile must find none of their bytes written
    * - mcast_broadcast
      - 256-byte broadcasts from the four corners and the middle tile at
        once, with the link count of each checked
@@ -1092,6 +1106,8 @@ the 4x3 build has three rows, so its halves hold two rows and one, with
      - mcast_random_short, mcast_broadcast and mcast_hold_short
    * - 16x16
      - mcast_random_wide
+   * - 5x1
+     - mcast_no_vc
    * - perf8x8
      - perf_broadcast
 
@@ -1314,8 +1330,10 @@ The statements below are checked, but by a looser rule than the one stated.
 3.10 Harvested dies
 -------------------
 
-A test file selects a harvested die with a ``harvest`` line, which must come
-before any command that names a tile. Its forms are listed below.
+A test file selects a harvested die with a ``harvest`` line, and the first
+such line must come before any command that names a tile. A later
+``harvest`` line follows a ``reset`` line and gives the straps of the phase
+that this reset starts. Its forms are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1325,7 +1343,8 @@ before any command that names a tile. Its forms are listed below.
      - Meaning
    * - ``harvest x=LIST y=LIST``
      - disable the columns of the X list and the rows of the Y list. Either
-       part may be left out, and a part given twice takes the later list.
+       part may be left out, and a part given twice takes the later list. A
+       part left out of a later line enables the whole dimension.
    * - ``LIST`` of indices and ranges
      - indices separated by commas, each a single index or a range
        ``first-last`` (``2``, ``3,0``, ``2-4``). Each index is taken modulo
@@ -1334,9 +1353,9 @@ before any command that names a tile. Its forms are listed below.
      - no index, or every index of the dimension
 
 The testbench drives the lists to ``disabled_x_i`` and ``disabled_y_i``
-before the first reset is asserted and holds them for the whole test. With a
-``harvest`` line the tile tokens of the file (``0``, ``last``, ``mid``) count
-the enabled tiles in logical order, the directions (``east``, ``far`` and the
+before the first reset is asserted and holds them until a later ``harvest``
+line. With a ``harvest`` line the tile tokens of the file (``0``, ``last``,
+``mid``) count the enabled tiles in logical order, the directions (``east``, ``far`` and the
 rest) step on the logical grid, and ``xy:X,Y`` gives logical coordinates,
 also past the grid, where the access must end in DECERR (Waratah-NoC
 Interface Specification, section 5). The register checks then also read ``HARVEST``
@@ -1344,11 +1363,20 @@ and ``LOGICAL``, expect ``IRQ_EN`` to reset with ``MAP_INVALID`` enabled, and
 expect ``MAP_INVALID`` and ``irq_o`` set while the map is invalid and clear
 otherwise. A disabled tile must answer every APB access at once with PSLVERR
 and hold ``irq_o`` low. A ``harvest`` line with nothing disabled still adds
-these register checks. The log gives the map on its ``MAP`` line.
+these register checks. The log gives each map on a ``MAP`` line.
+
+The straps of a later ``harvest`` line are driven halfway through the reset
+before it, while the network reset and the tile reset of every tile are
+asserted, as the interface specification, section 3.1.2, allows. The model
+takes the new map in the same network cycle, and the register checks at the
+start of the next phase read it. A tile that changes from enabled to
+disabled must then hold the values of a disabled tile, and one that changes
+back must leave reset as an enabled tile does.
 
 From the first reset on, the testbench forces every output of each disabled
 tile (its AXI, APB and interrupt outputs and its link flits and credits) to
-new random values in every network cycle. It checks that no flit of a
+new random values in every network cycle. The forces follow the straps, and
+a tile that is enabled again is released. It checks that no flit of a
 disabled neighbour reaches a router input of an enabled tile, that no credit
 of one reaches the link credit inputs, and that the ports of ``wn_noc`` for
 a disabled tile hold the values of the interface specification, section
@@ -1405,10 +1433,26 @@ and run in ``make test-top``. They are listed below.
      - rows 2 to 4
      - a line in a single column, unicast and multicast, a reset of each
        domain in mid-traffic
-   * - 1x7, 2x2
+   * - 1x7, 2x2, 5x1
      - ``harvest_all_off``
      - every row
      - no enabled tile, PSLVERR for every APB access and no interrupt
+   * - 2x2, 5x1
+     - ``harvest_all_off_x``
+     - every column
+     - the same as ``harvest_all_off``
+   * - 2x2, 5x1
+     - ``harvest_straps``
+     - none, then every column, every row, both and none, each set under
+       reset
+     - the ports and registers of a die without an enabled tile after each
+       change, and unicast traffic over the whole array before the first
+       change and after the last
+   * - 2x2, 5x1
+     - ``harvest_straps_line``
+     - none, then column 1, column 0 and none, each set under reset
+     - unicast traffic over the enabled tiles and the register checks of
+       each new map
 
 All of them pass. The perf8x8 build runs three performance tests with
 column 2 and row 5 disabled, which leaves a 7 by 7 logical grid, in ``make
@@ -1464,6 +1508,15 @@ status, in AXI ID order. Outcomes that depend on timing, around an abort or
 a reset or with a tile programmed differently, are left open: such a B may be
 OKAY or SLVERR, and such a result may or may not land.
 
+A build without a reduction engine (``red_slots`` 0) keeps the group
+registers and decodes the group windows (interface specification, sections
+6.3 and 14.1). There the model expects ``RED_CTRL.ACTIVE`` to read 0 after a
+group is enabled, where a build with an engine polls it for 1. It reads the
+bit three times, the last more than 40 tile cycles after the write. A write
+to the window of an enabled group is no contribution. It is answered as a
+multicast write to an empty set (section 3.7), and no reduction register
+changes.
+
 The test file commands are listed below. ``TILES`` takes the tile lists of
 section 3.7.
 
@@ -1493,7 +1546,7 @@ section 3.7.
    * - ``red_sram TILES``
      - compare the SRAM image with the model byte for byte
    * - ``red_slots N``
-     - ``red_slots`` of the build (8 unless given)
+     - ``red_slots`` of the model in place of the build's value
 
 The tests are listed below. Each runs in ``make test``, and the two
 performance runs in ``make perf`` only.
@@ -1554,6 +1607,11 @@ performance runs in ``make perf`` only.
      - 16x16n
      - a column group on 16x16 with 128-bit flits, whose result leaves the
        root in one band per row
+   * - ``red_no_engine``
+     - 5x1
+     - two groups on a build without an engine, with single and multiple
+       blocks, FIXED and WRAP bursts and a read of a window, then the group
+       registers, the error capture and an unchanged SRAM at every tile
    * - ``perf_red_latency``, ``perf_red_stream``
      - perf8x8
      - the zero-load time of one 256-byte all-reduce of every tile, and the
@@ -3381,11 +3439,12 @@ listed in ``dv/coverage/cover_points.txt``, each with the builds that must hit
 it, and counted per build over the CI tests of the builds 1x7, 2x2, 2x1, 4x3,
 4x4 and 7x1, which ``make test`` runs in any case. The burst types must be hit
 in 1x7, 2x2, 2x1 and 4x4, whose AXI widths are 64, 128, 256 and 512 bits, the
-one-wide points in 1x7, 2x1 and 7x1, and the two halves of a multicast in
-4x3, whose halves hold two rows and one. Every other point must be hit in at
-least one of the six builds. A failed run counts no point. The 2x1, 4x3 and
-7x1 runs were made after the input buffer change was merged, and the 1x7, 2x2
-and 4x4 runs before it. The table below gives, for each point, the test
+one-wide points in 1x7, 2x1 and 7x1, the two halves of a multicast in 4x3,
+whose halves hold two rows and one, and the strap changes in 2x2. Every other
+point must be hit in at least one of the six builds. A failed run counts no
+point. The 2x1, 4x3 and 7x1 runs were made after the input buffer change was
+merged, and the 1x7, 2x2 and 4x4 runs before it. The two strap points were
+read from the 2x2 runs made after the strap tests were added. The table below gives, for each point, the test
 that hits it most often in each build that must hit it, or in the first build
 that hits it where any build may.
 
@@ -3552,12 +3611,24 @@ that hits it where any build may.
    * - ``hold_others_complete``
      - any
      - 4x4/mcast_hold
+   * - ``harvest_straps_changed``
+     - 2x2
+     - 2x2/harvest_straps
+   * - ``harvest_straps_all_off``
+     - 2x2
+     - 2x2/harvest_straps
 
 A half sent as several bands needs 128-bit flits and a half longer than the
 band limit, which no CI build has. The harness counts it
 (``mcast_half_several_bands``), but the plan does not require it at the top
 level, and the split of such halves is checked by ``test-mctree`` and by the
 bands configuration of ``test-rob``.
+
+The 5x1 build also counts ``mcast_no_vc_slverr``, ``red_no_engine_slverr`` and
+``red_no_engine_inactive``, but it is not one of the six builds, and no
+build of the six lacks multicast VCs. The plan therefore does not list these
+points. ``mcast_no_vc`` and ``red_no_engine`` require them through their own
+minimum counts (section 2).
 
 8.5 Processor time
 ------------------
