@@ -4,9 +4,11 @@
 
 set ::summary  [open $::env(REPORTS_DIR)/6_signoff.txt w]
 set ::failures {}
+set ::recorded [dict create]
 
 proc record {label value} {
   puts $::summary [format "%-22s %s" $label $value]
+  dict set ::recorded $label 1
 }
 
 proc refuse {reason} {
@@ -20,15 +22,15 @@ proc refuse {reason} {
 
 # Setup is signed off at the slow corner and hold at the fast one. Each
 # clock is its own path group, and a group without paths is refused.
-proc clock_slack {clock corner kind} {
+proc clock_slack {group corner kind} {
   set limit [expr {$kind eq "max" ? "-path_delay max" : "-path_delay min"}]
-  set worst [find_timing_paths -path_group $clock -corner $corner {*}$limit \
+  set worst [find_timing_paths -path_group $group -corner $corner {*}$limit \
                -group_path_count 1 -endpoint_path_count 1]
   if {![llength $worst]} {
     return {}
   }
   set total 0.0
-  foreach path [find_timing_paths -path_group $clock -corner $corner {*}$limit \
+  foreach path [find_timing_paths -path_group $group -corner $corner {*}$limit \
                   -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0] {
     set total [expr {$total + [get_property $path slack]}]
   }
@@ -43,24 +45,40 @@ if {![llength $groups]} {
   refuse "no clocks"
 }
 
+# Paths between the two clocks carry the crossing bounds of the constraints
+# and form a group of their own, checked for setup at both corners
+set crossing [expr {[llength [get_clocks -quiet clk_noc]] && [llength [get_clocks -quiet clk_tile]]}]
+if {$crossing} {
+  group_path -name crossing -from [get_clocks clk_noc]  -to [get_clocks clk_tile]
+  group_path -name crossing -from [get_clocks clk_tile] -to [get_clocks clk_noc]
+}
+
 # Recovery and removal checks form a group of their own
 if {[llength [all_registers -async_pins]]} {
   lappend groups asynchronous
 }
 
+set checks {}
 foreach {corner kind} {WC max BC min} {
   foreach clock $groups {
-    set figures [clock_slack $clock $corner $kind]
-    if {![llength $figures]} {
-      refuse "no $kind paths of $clock at $corner"
-      continue
-    }
-    lassign $figures worst total
-    record "${kind}_wns_${clock}_$corner" [format "%.1f ps" $worst]
-    record "${kind}_tns_${clock}_$corner" [format "%.1f ps" $total]
-    if {$worst < 0} {
-      refuse "$kind slack of $clock at $corner"
-    }
+    lappend checks $corner $kind $clock
+  }
+}
+if {$crossing} {
+  lappend checks WC max crossing BC max crossing
+}
+
+foreach {corner kind group} $checks {
+  set figures [clock_slack $group $corner $kind]
+  if {![llength $figures]} {
+    refuse "no $kind paths of $group at $corner"
+    continue
+  }
+  lassign $figures worst total
+  record "${kind}_wns_${group}_$corner" [format "%.1f ps" $worst]
+  record "${kind}_tns_${group}_$corner" [format "%.1f ps" $total]
+  if {$worst < 0} {
+    refuse "$kind slack of $group at $corner"
   }
 }
 
@@ -85,6 +103,153 @@ foreach clock [all_clocks] {
     }
     record "tree_${name}_$corner" [format "%.1f to %.1f ps" $early $late]
   }
+}
+
+# ----------------------------------------------------------------------------
+# Crossing paths
+# ----------------------------------------------------------------------------
+
+# Arrival at the endpoint of a path, from the launching clock's edge at its
+# source, with the clock tree of the launching register
+proc end_arrival {path} {
+  return [get_property [lindex [get_property $path points] end] arrival]
+}
+
+proc crossing_paths {corner} {
+  set paths {}
+  foreach {from to} {clk_noc clk_tile clk_tile clk_noc} {
+    lappend paths {*}[find_timing_paths -from [get_clocks $from] -to [get_clocks $to] \
+                        -corner $corner -path_delay max \
+                        -group_path_count 1000000 -endpoint_path_count 1]
+  }
+  return $paths
+}
+
+# The bits of one Gray code, at the first stage of its synchronizer. A
+# pointer or credit synchronizer carries one code. The count synchronizer of
+# the reduction crossing carries three (sequence, done and drop counts, each
+# taken over all groups at once) beside the group states, which are no Gray
+# code.
+proc gray_code {endpoint startpoint} {
+  if {[regexp {^(.*\.u_(wr_ptr|rd_ptr|mc_returned)_sync)\.chain_q\[0\]} $endpoint -> sync]} {
+    return $sync
+  }
+  if {[regexp {^(.*\.u_count_sync)\.chain_q\[0\]} $endpoint -> sync]
+      && [regexp {\.(seq|done|drops)_[^.]*$} $startpoint -> count]} {
+    return "$sync $count"
+  }
+  return {}
+}
+
+# Gray code bits must reach their first stage within the shorter of the two
+# periods of each other, so that two steps of the code never overlap. The
+# skew of the capturing registers' clocks is not included.
+if {$crossing} {
+  set skew_limit [expr {min([get_property [get_clocks clk_noc] period],
+                            [get_property [get_clocks clk_tile] period])}]
+  set skew_report [open $::env(REPORTS_DIR)/6_gray_skew.rpt w]
+  foreach corner {WC BC} {
+    set first_stages 0
+    set clears       0
+    set qualified    0
+    set earliest [dict create]
+    set latest   [dict create]
+    foreach path [crossing_paths $corner] {
+      set endpoint   [get_full_name [get_property $path endpoint]]
+      set startpoint [get_full_name [get_property $path startpoint]]
+      set startpoint [regsub {/[^/]*$} $startpoint {}]
+      if {[regexp {\.chain_q\[0\].*/D$} $endpoint]} {
+        incr first_stages
+      } elseif {[regexp {\.chain_q\[\d+\].*/(RESETN|SETN)$} $endpoint]} {
+        incr clears
+      } else {
+        incr qualified
+      }
+      set code [gray_code $endpoint $startpoint]
+      if {$code eq ""} {
+        continue
+      }
+      set delay [end_arrival $path]
+      if {![dict exists $earliest $code] || $delay < [dict get $earliest $code]} {
+        dict set earliest $code $delay
+      }
+      if {![dict exists $latest $code] || $delay > [dict get $latest $code]} {
+        dict set latest $code $delay
+      }
+    }
+    record "crossing_ends_$corner" \
+      "$first_stages first stages, $clears synchronizer clears, $qualified qualified"
+
+    set worst      -1.0
+    set worst_code ""
+    foreach code [lsort [dict keys $latest]] {
+      set spread [expr {[dict get $latest $code] - [dict get $earliest $code]}]
+      puts $skew_report [format "%-3s %8.1f ps  %s" $corner $spread $code]
+      if {$spread > $worst} {
+        set worst      $spread
+        set worst_code $code
+      }
+    }
+    set codes [dict size $latest]
+    if {!$codes} {
+      refuse "no Gray code paths at $corner"
+      continue
+    }
+    record "gray_skew_$corner" [format "%.1f ps of %.1f ps over %d codes, worst %s" \
+                                  $worst $skew_limit $codes [lindex [split $worst_code .] end]]
+    if {$worst > $skew_limit} {
+      refuse "Gray code skew at $corner"
+    }
+  }
+  close $skew_report
+}
+
+# ----------------------------------------------------------------------------
+# Port loads and drives
+# ----------------------------------------------------------------------------
+
+# Every output must carry a load and every input a driving cell or an input
+# slew. They are read back from the constraints as written by the timer.
+set port_sdc $::env(REPORTS_DIR)/6_signoff_ports.sdc
+write_sdc $port_sdc
+set channel [open $port_sdc r]
+set loaded [dict create]
+set driven [dict create]
+foreach line [split [read $channel] "\n"] {
+  if {![regexp {^(set_load|set_driving_cell|set_input_transition)\M} $line -> command]
+      || !([regexp {\[get_ports \{([^\}]*)\}\]} $line -> names]
+           || [regexp {\[get_ports ([^\]\s]*)\]} $line -> names])} {
+    continue
+  }
+  foreach name $names {
+    if {$command eq "set_load"} {
+      dict set loaded $name 1
+    } else {
+      dict set driven $name 1
+    }
+  }
+}
+close $channel
+
+set unloaded 0
+foreach port [all_outputs] {
+  if {![dict exists $loaded [get_name $port]]} {
+    incr unloaded
+  }
+}
+set undriven 0
+foreach port [all_inputs] {
+  if {![dict exists $driven [get_name $port]]} {
+    incr undriven
+  }
+}
+record ports_unloaded $unloaded
+record ports_undriven $undriven
+if {$unloaded != 0} {
+  refuse "outputs without a load"
+}
+if {$undriven != 0} {
+  refuse "inputs without a driving cell or slew"
 }
 
 # ----------------------------------------------------------------------------
@@ -141,6 +306,52 @@ if {$unrouted != 0} {
 }
 
 # ----------------------------------------------------------------------------
+# Link wire
+# ----------------------------------------------------------------------------
+
+# A link runs unrepeated over two tile pitches to the neighbour's port
+# buffer (BUFx2_ASAP7_75t_R), on M4 to the east and west and on M5 to the
+# north and south. Its delay is the Elmore delay of the distributed line
+# into that pin, r*l*(c*l/2 + C), from the platform's layer RC in kilohm and
+# fF per um. The driver's charge
+# of the whole load is in the timed output path, so the wire alone must fit
+# the 20 % of the network period left between the two ports' shares.
+proc layer_rc {layer} {
+  set channel [open $::env(SET_RC_TCL) r]
+  set text [read $channel]
+  close $channel
+  if {![regexp -line "^set_layer_rc -layer $layer -resistance (\\S+) -capacitance (\\S+)" \
+          $text -> resistance capacitance]} {
+    return {}
+  }
+  return [list $resistance $capacitance]
+}
+
+if {[llength [get_ports -quiet req_in_flit_i*]]} {
+  set wire_budget [expr {0.2 * [get_property [get_clocks clk_noc] period]}]
+  set pin_cap 0.0
+  foreach lib_pin [get_lib_pins -quiet */BUFx2_ASAP7_75t_R/A] {
+    set pin_cap [expr {max($pin_cap, [get_property $lib_pin capacitance])}]
+  }
+  foreach {layer edges pitch} [list M4 east_west [ord::dbu_to_microns [$die dx]] \
+                                    M5 north_south [ord::dbu_to_microns [$die dy]]] {
+    set rc [layer_rc $layer]
+    if {![llength $rc]} {
+      refuse "no RC of $layer"
+      continue
+    }
+    lassign $rc resistance capacitance
+    set length [expr {2 * $pitch}]
+    set delay  [expr {$resistance * $length * ($capacitance * $length / 2 + $pin_cap)}]
+    record "link_wire_$edges" [format "%.1f ps over %.0f um of %s, budget %.1f ps" \
+                                 $delay $length $layer $wire_budget]
+    if {$delay > $wire_budget} {
+      refuse "link wire delay on $layer"
+    }
+  }
+}
+
+# ----------------------------------------------------------------------------
 # Router DRC report
 # ----------------------------------------------------------------------------
 
@@ -170,6 +381,28 @@ if {[file exists $drc_file]} {
   }
 } else {
   refuse "no router DRC report"
+}
+
+# ----------------------------------------------------------------------------
+# Sections
+# ----------------------------------------------------------------------------
+
+# A figure that a section failed to write is refused, as is its section
+set required {cells utilization unrouted_nets drc_violations ports_unloaded ports_undriven}
+foreach clock [all_clocks] {
+  set name [get_name $clock]
+  lappend required max_wns_${name}_WC min_wns_${name}_BC
+}
+if {$crossing} {
+  lappend required max_wns_crossing_WC max_wns_crossing_BC gray_skew_WC gray_skew_BC
+}
+if {[llength [get_ports -quiet req_in_flit_i*]]} {
+  lappend required link_wire_east_west link_wire_north_south
+}
+foreach label $required {
+  if {![dict exists $::recorded $label]} {
+    refuse "no $label in the summary"
+  }
 }
 
 # The verdict line stays unpadded, for the check of make pnr

@@ -63,9 +63,26 @@ if {$whole_tile} {
   set tile_reference [reference_pin {u_tile.u_tile_rst_sync.chain_q?1?*/CLK}]
 }
 
-# The crossings carry gray-coded pointers and packet-mode data only
+# ----------------------------------------------------------------------------
+# Clock crossings
+# ----------------------------------------------------------------------------
+
+# Every path between the clocks ends at a synchronizer, at its first stage
+# or at the clear of its stages, or at a register or RAM that takes its
+# value only after a qualifier has crossed through one (FIFO slots, fault
+# fields). Each path is held to one period of its destination clock without
+# clock latency, so the bits of a Gray code arrive within a period of each
+# other and data is in place before its qualifier. The clocks have no phase
+# relation, so hold is not checked. A first stage may take either value of
+# a changing bit, a cleared chain holds its reset value in every later
+# stage, and every other crossing register samples data that is stable from
+# before its qualifier leaves until after it is used. The skew of each Gray
+# code is checked at sign-off.
 if {[llength $tile_clock_port]} {
-  set_clock_groups -asynchronous -group {clk_noc} -group {clk_tile}
+  set_max_delay $tile_period -ignore_clock_latency -from [get_clocks clk_noc] -to [get_clocks clk_tile]
+  set_max_delay $noc_period  -ignore_clock_latency -from [get_clocks clk_tile] -to [get_clocks clk_noc]
+  set_false_path -hold -from [get_clocks clk_noc]  -to [get_clocks clk_tile]
+  set_false_path -hold -from [get_clocks clk_tile] -to [get_clocks clk_noc]
 }
 
 # ----------------------------------------------------------------------------
@@ -155,6 +172,63 @@ if {$whole_tile} {
   output_budget $unit_out $unit_clock 0.25
   input_budget  $noc_in   clk_noc     0.25
   output_budget $noc_out  clk_noc     0.25
+}
+
+# ----------------------------------------------------------------------------
+# Port loads and drives
+# ----------------------------------------------------------------------------
+
+# Loads in fF. Cells are named without their library, so that each corner
+# takes its own.
+set link_length    880.0
+set m4_cap_per_um  0.189434
+set m5_cap_per_um  0.171593
+set buffer_in_cap  0.51
+set register_d_cap 0.52
+
+# A link output drives two tile pitches of wire and the port buffer of the
+# neighbour (BUFx2_ASAP7_75t_R, 0.51 fF at SS). East and west links run on
+# M4 and north and south links on M5, the pin layers of their edges, at the
+# platform's RC of 0.189 and 0.172 fF/um. Every link output takes the M4
+# wire, the larger (166.7 fF).
+set link_wire_load [expr {$link_length * $m4_cap_per_um}]
+
+# The tile side is taken to register each output close to the bottom edge,
+# on up to 50 um of M5 and four register inputs (DFFHQNx1_ASAP7_75t_R D,
+# 0.52 fF at SS), and on at least one register input with no wire.
+set side_wire_load [expr {50.0 * $m5_cap_per_um}]
+set side_pin_load  [expr {4 * $register_d_cap}]
+
+proc side_load {ports} {
+  if {![llength $ports]} {
+    return
+  }
+  set_load -max -wire_load $::side_wire_load $ports
+  set_load -max -pin_load  $::side_pin_load  $ports
+  set_load -min -wire_load 0.0               $ports
+  set_load -min -pin_load  $::register_d_cap $ports
+}
+
+# A link input is driven by the neighbour's output buffer, the smallest
+# whose capacitance limit (184 fF) covers the link load. Tile-side inputs,
+# resets and straps are driven by the platform's default driver cell, and
+# each clock by the last buffer of the chip's clock tree.
+if {$whole_tile} {
+  set_load -wire_load $link_wire_load $noc_out
+  set_load -pin_load  $buffer_in_cap  $noc_out
+  side_load $tile_out
+
+  set_driving_cell -lib_cell BUFx4f_ASAP7_75t_R  -pin Y $noc_in
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R   -pin Y [ports_except [all_inputs -no_clocks] \
+    {req_in_flit_i* req_out_credit_i* rsp_in_flit_i* rsp_out_credit_i*}]
+} else {
+  side_load [all_outputs]
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R   -pin Y [all_inputs -no_clocks]
+}
+
+set clock_ports [concat $noc_clock_port $tile_clock_port]
+if {[llength $clock_ports]} {
+  set_driving_cell -lib_cell BUFx16f_ASAP7_75t_R -pin Y $clock_ports
 }
 
 # ----------------------------------------------------------------------------
