@@ -41,7 +41,16 @@ synth_run = mkdir -p $(3) && \
               $(addprefix -lib ,$(ASAP7_WC_LIBS) $(ASAP7_MACRO_LIBS)) \
               $(foreach pattern,$(ASAP7_DONT_USE),-dont_use '$(pattern)') \
               $(4) > $(3)/synth.log 2>&1 \
-            || { tail -20 $(3)/synth.log; exit 1; }
+            || { tail -20 $(3)/synth.log; exit 1; }; \
+            $(call synth_sdc_check,$(3))
+
+# gatesyn warns with SDC-002 and goes on where it cannot run a constraint
+# line, so any such warning fails the run and takes the netlist away. The
+# note that it reads -reference_pin as the clock at that pin is the one
+# exception: the line is run, and synthesis has ideal clocks.
+synth_sdc_check = ! grep 'SDC-002' $(1)/synth.log \
+                    | grep -v -e '-reference_pin is read as the clock at that pin' \
+                  || { echo "synthesis skipped a constraint line"; rm -f $(1)/netlist.v; exit 1; }
 
 # $(1) top, $(2) defines, include paths and files. A four-state run of a
 # netlist with the kit's cell models, without their timing.
