@@ -210,22 +210,26 @@ if {$crossing} {
 
 # Every output must carry a load and every input a driving cell or an input
 # slew. They are read back from the constraints as written by the timer.
+# Slews are the larger of the two corners.
 set port_sdc $::env(REPORTS_DIR)/6_signoff_ports.sdc
 write_sdc $port_sdc
 set channel [open $port_sdc r]
-set loaded [dict create]
-set driven [dict create]
+set loaded  [dict create]
+set driven  [dict create]
+set limited [dict create]
 foreach line [split [read $channel] "\n"] {
-  if {![regexp {^(set_load|set_driving_cell|set_input_transition)\M} $line -> command]
+  if {![regexp {^(set_load|set_driving_cell|set_input_transition|set_max_transition)\M} \
+          $line -> command]
       || !([regexp {\[get_ports \{([^\}]*)\}\]} $line -> names]
            || [regexp {\[get_ports ([^\]\s]*)\]} $line -> names])} {
     continue
   }
   foreach name $names {
-    if {$command eq "set_load"} {
-      dict set loaded $name 1
-    } else {
-      dict set driven $name 1
+    switch $command {
+      set_load           { dict set loaded $name 1 }
+      set_max_transition { regexp {^set_max_transition\s+(\S+)} $line -> limit
+                           dict set limited $name $limit }
+      default            { dict set driven $name 1 }
     }
   }
 }
@@ -250,6 +254,55 @@ if {$unloaded != 0} {
 }
 if {$undriven != 0} {
   refuse "inputs without a driving cell or slew"
+}
+
+# Every output has a slew limit, and every output that a tie cell does not
+# hold constant meets it at WC
+proc tied {port} {
+  set bterm [[ord::get_db_block] findBTerm [get_name $port]]
+  if {$bterm eq "NULL" || [$bterm getNet] eq "NULL"} {
+    return 0
+  }
+  foreach iterm [[$bterm getNet] getITerms] {
+    if {[$iterm isOutputSignal] && [string match TIE* [[[$iterm getInst] getMaster] getName]]} {
+      return 1
+    }
+  }
+  return 0
+}
+
+set unlimited  0
+set over_limit 0
+set worst_slew 0.0
+set worst_port ""
+foreach port [all_outputs] {
+  set name [get_name $port]
+  if {![dict exists $limited $name]} {
+    incr unlimited
+    continue
+  }
+  if {[tied $port]} {
+    continue
+  }
+  set slew 0.0
+  foreach rise_fall {rise fall} {
+    set slew [expr {max($slew, [get_property $port slew_max_$rise_fall])}]
+  }
+  if {$slew > [dict get $limited $name]} {
+    incr over_limit
+  }
+  if {$slew > $worst_slew} {
+    set worst_slew $slew
+    set worst_port $name
+  }
+}
+record output_slew [format "%.1f ps at %s, %d over the limit, %d without one" \
+                      $worst_slew $worst_port $over_limit $unlimited]
+if {$unlimited != 0} {
+  refuse "outputs without a slew limit"
+}
+if {$over_limit != 0} {
+  refuse "outputs over their slew limit"
 }
 
 # ----------------------------------------------------------------------------
@@ -388,7 +441,8 @@ if {[file exists $drc_file]} {
 # ----------------------------------------------------------------------------
 
 # A figure that a section failed to write is refused, as is its section
-set required {cells utilization unrouted_nets drc_violations ports_unloaded ports_undriven}
+set required {cells utilization unrouted_nets drc_violations ports_unloaded ports_undriven
+              output_slew}
 foreach clock [all_clocks] {
   set name [get_name $clock]
   lappend required max_wns_${name}_WC min_wns_${name}_BC

@@ -209,22 +209,30 @@ proc side_load {ports} {
   set_load -min -pin_load  $::register_d_cap $ports
 }
 
-# A link input is driven by the neighbour's output buffer, the smallest
-# whose capacitance limit (184 fF) covers the link load. Tile-side inputs,
-# resets and straps are driven by the platform's default driver cell, and
-# each clock by the last buffer of the chip's clock tree.
+# A link input is driven by the neighbour's output driver, which the layout
+# sizes for the link load. Setup takes the smallest buffer whose capacitance
+# limit (184 fF) covers that load, and hold the largest inverter that the
+# layout puts there. Tile-side inputs, resets and straps are driven by the
+# platform's default driver cell, and each clock by the last buffer of the
+# chip's clock tree.
 if {$whole_tile} {
   set_load -wire_load $link_wire_load $noc_out
   set_load -pin_load  $buffer_in_cap  $noc_out
   side_load $tile_out
 
-  set_driving_cell -lib_cell BUFx4f_ASAP7_75t_R  -pin Y $noc_in
-  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R   -pin Y [ports_except [all_inputs -no_clocks] \
+  set_driving_cell -max -lib_cell BUFx4f_ASAP7_75t_R     -pin Y $noc_in
+  set_driving_cell -min -lib_cell CKINVDCx20_ASAP7_75t_R -pin Y $noc_in
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [ports_except [all_inputs -no_clocks] \
     {req_in_flit_i* req_out_credit_i* rsp_in_flit_i* rsp_out_credit_i*}]
 } else {
   side_load [all_outputs]
-  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R   -pin Y [all_inputs -no_clocks]
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 }
+
+# Outputs are held to the cells' slew limit of 320 ps. Without it the link
+# load is charged through the wire from a driver placed inside the tile, and
+# the edge reaches the pin in up to 1.5 ns.
+set_max_transition 320 [all_outputs]
 
 set clock_ports [concat $noc_clock_port $tile_clock_port]
 if {[llength $clock_ports]} {
