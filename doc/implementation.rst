@@ -11,9 +11,12 @@ synth``). The same tile is laid out whole (``make pnr``) from the same
 configuration and constraints (``syn/wn_tile.sdc``, ``syn/config.mk``), and
 its routed netlist is compared with its RTL (``make eq``) and simulated
 (``make gate``). A tile link port has 60 % of its cycle on either side and a
-tile AXI or APB port half, and every port has minimum and maximum delays. A
-unit can still be synthesized or laid out alone (``make synth-unit``, ``make
-pnr-unit``), and its ports then have a quarter of the cycle on either side.
+tile AXI or APB port half, and every port has minimum and maximum delays.
+Every output carries the load and every input the drive that it meets in
+the array, and each path between the two clocks is held to one period of
+its destination clock (section 6). A unit can still be synthesized or laid
+out alone (``make synth-unit``, ``make pnr-unit``), and its ports then have
+a quarter of the cycle on either side.
 The tools that run each step are listed in ``tools/README.rst``.
 
 2. Synthesis
@@ -481,9 +484,10 @@ item 1.
 
 The tile (``wn_tile_top``) is laid out whole at the default configuration by
 ``make pnr``, in the stock OpenROAD flow, from ``syn/config.mk`` and
-``syn/wn_tile.sdc``. The network clock (2,222 ps) and the tile clock
-(3,333 ps) are in asynchronous groups, and every port has the minimum and
-maximum delays of section 1. The port delays are taken from the clock at the
+``syn/wn_tile.sdc``. The paths between the network clock (2,222 ps) and the
+tile clock (3,333 ps) carry the crossing bounds of section 6.1, and every
+port has the minimum and maximum delays of section 1 and the load or drive
+of section 6.2. The port delays are taken from the clock at the
 last register of each clock's reset synchronizer, so the far end of every
 port sees the same clock tree delay as the tile at each corner, as it does
 in the array. Setup is signed off at the slow corner (WC) and hold at the
@@ -551,9 +555,17 @@ The run fails on any of the following:
 - a negative worst setup slack of either clock at WC;
 - a negative worst hold slack of either clock at BC;
 - a negative recovery slack at WC or removal slack at BC;
-- a clock without timing paths at a corner;
+- a negative worst slack of the crossing paths, a path group of their own,
+  at WC or BC;
+- a clock, or the crossing group, without timing paths at a corner;
+- a Gray code whose bits reach their first synchronizer stage further apart
+  than the shorter clock period (section 6.1);
+- an output without a load, or an input without a driving cell or input
+  slew;
+- a link wire over 20 % of the network period (section 6.3);
 - any entry in the detailed router's DRC report, or a missing report;
-- a signal net of two or more pins without a wire.
+- a signal net of two or more pins without a wire;
+- a figure of any of these checks missing from the summary.
 
 3.3 Results
 -----------
@@ -1123,8 +1135,8 @@ reorder buffer's write list is 338 ps short there, which the run before the
 adder split did not list among its ten worst (Known Issues, item 19).
 
 The layout of the tile on the final RTL (``make pnr``, four threads on a
-machine shared with other jobs, about 21 minutes) passed every check of
-section 3.2. Its figures are listed below beside those of the tile before
+machine shared with other jobs, about 21 minutes) passed every check that
+sign-off then made. Its figures are listed below beside those of the tile before
 reduction (section 3.3).
 
 .. list-table::
@@ -1177,3 +1189,297 @@ difference from the RTL tile.
 budget of 30 minutes, with a peak of about 15 GB. It found no difference,
 but it paired no relation for 8,968 registers, so the netlist is not proved
 equal to its RTL (Known Issues, item 20).
+
+The synthesis and layout figures of this section were taken before the port
+loads and crossing bounds of section 6, and section 6.4 gives both with
+them.
+
+6. Port loads and clock crossings
+=================================
+
+The constraints bound every path between the two clocks and give each port
+of the tile the load or drive that it meets in the array. Synthesis reads
+every line of them, and a line that it skips fails ``make synth``. The
+layout and its sign-off time the same constraints. The register block
+synthesized alone has both clocks and takes the same crossing bounds, and
+every port of a unit alone takes the load and drive of a tile-side port.
+
+6.1 Clock crossings
+-------------------
+
+Each path from one clock to the other has a maximum delay of one period of
+its destination clock, 3,333 ps into the tile clock and 2,222 ps into the
+network clock, taken without the clock latency at either end
+(``set_max_delay -ignore_clock_latency``). Hold is not checked on these
+paths, because the clocks have no phase relation. The paths end at three
+kinds of register, counted by sign-off from the worst path to each endpoint
+(``make pnr``), as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Endpoint
+     - Count
+     - Crossing
+   * - first stage of a synchronizer
+     - 502
+     - Gray pointers of the four crossing FIFOs, the multicast credit
+       count, the reduction counts and group states, the fault toggle and
+       its acknowledge, the open and up flags of each side, and the reduction
+       group and QoS settings
+   * - clear of a synchronizer stage
+     - 9
+     - the reset of one clock domain clearing synchronizers in the other
+   * - register or RAM input
+     - 17,671
+     - FIFO slot data read in the destination domain, and the reduction
+       fault fields
+
+The bound and the missing hold check are sound for every row. A first stage
+can take either value of a bit that changes at its edge, and the
+synchronizer resolves it. A cleared chain holds its reset value in every
+later stage, so only its first stage can see a release near its edge. The
+registers and RAMs of the last row sample data that is stable from before
+its qualifier is sent until after it is used. One destination period is
+less than the two stages that the qualifier passes, so the data arrives
+first.
+
+The timer has no bus skew constraint, so sign-off checks the skew of each
+Gray code from the timed paths. It takes the arrival of every bit at its
+first stage, from the launching clock's edge at its source and through the
+clock tree of the launching register. The spread of these arrivals over the
+bits of one code must stay below 2,222 ps, the shorter of the two periods,
+so that two steps of the code never overlap. The skew of the capturing
+registers' clocks is not included. A pointer or credit synchronizer carries
+one code. The count synchronizer of the reduction crossing carries three,
+the sequence, done and drop counts, each taken over all four groups at once,
+beside the group states, which are no Gray code and are left out. That makes
+12 codes, and sign-off writes the spread of each to ``6_gray_skew.rpt``.
+
+6.2 Port loads and drives
+-------------------------
+
+The load of every output and the drive of every input are given in the
+table below. Wire figures come from the layer RC of the ASAP7 platform of
+the layout flow (``setRC.tcl``), 0.189434 fF and 20.3 ohm per um on M4 and
+0.171593 fF and 19.3 ohm per um on M5. Pin capacitances are those of the
+slow corner. The cells are named without their library, so that each corner
+takes its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 26 34
+
+   * - Ports
+     - Constraint
+     - Value
+     - Source
+   * - link outputs (``req_out_flit_o``, ``req_in_credit_o``,
+       ``rsp_out_flit_o``, ``rsp_in_credit_o``)
+     - load
+     - 166.7 fF of wire, 0.51 fF of pin
+     - two tile pitches (880 um) of M4, the larger of the two link layers,
+       and the input of the neighbour's port buffer (BUFx2_ASAP7_75t_R)
+   * - tile-side outputs (``ini_resp_o``, ``targ_req_o``, ``apb_resp_o``,
+       ``irq_o``)
+     - load
+     - max 8.6 fF of wire and 2.08 fF of pins, min 0.52 fF of pin
+     - tile-side logic taken to register each output near the south edge,
+       on up to 50 um of M5 with four DFFHQNx1_ASAP7_75t_R D inputs
+       (0.52 fF each), and on at least one such input
+   * - every output
+     - slew limit
+     - 320 ps
+     - the limit of the cells in the library
+   * - link inputs
+     - driving cell
+     - max BUFx4f_ASAP7_75t_R, min CKINVDCx20_ASAP7_75t_R
+     - the neighbour's output driver, taken for setup as the smallest buffer
+       whose capacitance limit (184 fF) covers the link load, and for hold as
+       the largest driver that the layout puts on a link output
+   * - tile-side inputs, resets and straps
+     - driving cell
+     - BUFx2_ASAP7_75t_R
+     - the platform's default driver cell
+   * - ``clk_noc_i``, ``clk_tile_i``
+     - driving cell
+     - BUFx16f_ASAP7_75t_R
+     - the last buffer of the chip's clock tree
+
+East and west links run on M4 and north and south links on M5, the pin
+layers of those edges, and every link output takes the M4 wire. The slew
+limit is set because the layout places link drivers inside the tile and
+charges the whole load through the wire to the pin. Without it the edge at
+the pin took up to 1,475 ps at WC, and 1,083 link outputs were over 320 ps
+(first layout of section 6.4).
+
+Sign-off reads the constraints back from the timer. It refuses an output
+without a load or a slew limit, an input without a driving cell or input
+slew, and an output over its slew limit unless a tie cell holds it constant.
+
+6.3 Link wire
+-------------
+
+The port budgets leave 20 % of the 2,222 ps network cycle (444.4 ps) to the
+wire between two tiles. A link runs unrepeated over two tile pitches (twice
+the die width, 880 um) to the neighbour's port buffer. Sign-off takes its
+delay as the Elmore delay of the distributed line into that pin,
+r l (c l / 2 + C), with r and c of the layer from the platform's RC and C the
+larger input capacitance of BUFx2_ASAP7_75t_R at the two corners
+(0.577 fF). The driver's charge of the whole load is already in the timed
+output path, within the 40 % of the cycle inside the tile. The results are
+given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 18 18 18 16
+
+   * - Links
+     - Layer
+     - Wire resistance
+     - Wire capacitance
+     - Delay (``make pnr``)
+     - Budget
+   * - east and west
+     - M4
+     - 17.9 kohm
+     - 166.7 fF
+     - 1,499.9 ps
+     - 444.4 ps
+   * - north and south
+     - M5
+     - 17.0 kohm
+     - 151.0 fF
+     - 1,292.1 ps
+     - 444.4 ps
+
+An unrepeated link wire misses its budget by a factor of 2.9 on M5 and 3.4
+on M4, and ``make pnr`` fails sign-off on it. The default build, with no
+link stages, therefore does not meet the network clock across the links of
+the array. Repeaters along the wire or link stages (0 to 2 in the build)
+are needed.
+
+6.4 Results
+-----------
+
+``make synth`` with these constraints (four threads, RTL of section 5) gives
+the figures below. The worst paths before repair are those of the per-path
+report, with ideal clocks and wire load by fan-out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure (``make synth``)
+     - Value
+   * - cells
+     - 519,938
+   * - registers
+     - 98,203
+   * - area
+     - 101,111 um2
+   * - clk_noc on the layout estimate
+     - missed by 57 ps
+   * - clk_tile on the layout estimate
+     - met by 7 ps
+   * - clk_noc worst path before repair
+     - -262 ps
+   * - clk_tile worst path before repair
+     - -315 ps
+   * - total negative slack before repair, both clocks
+     - -310.8 ns
+
+The estimate's worst path runs from an output register of the request
+router (``out_valid_q``) through one inverter to a link output, which the
+estimate drives with the smallest buffer into the 167 fF load. The layout
+sizes that driver and meets the path. The worst path of the estimate
+inside the tile misses the network clock by 28 ps, from a claim register of
+VC allocation to an output port's admit flag (Known Issues, item 1). Before
+repair the worst network clock path runs between two input buffers of the
+response router (``pkt_info_q``) and the worst tile clock path is that of
+Known Issues, item 19. The RTL was not changed for these paths.
+
+Two layouts were made with these constraints (``make pnr``, four threads on
+a machine shared with other jobs). The first had no slew limit on the
+outputs and one driving cell (BUFx4f_ASAP7_75t_R) on the link inputs. The
+second is the current layout. Its figures are listed below beside those of
+the layout of section 5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - Figure (``make pnr``)
+     - Section 5
+     - Current
+   * - die
+     - 440 um x 440 um
+     - 440 um x 440 um
+   * - cells, without fill and tap cells
+     - 597,978, of which 150 macros
+     - 612,647, of which 150 macros
+   * - cell area, macros included
+     - 109,380 um2
+     - 111,154 um2
+   * - core utilization
+     - 59.2 %
+     - 60.1 %
+   * - clk_noc and clk_tile setup at WC, worst slack
+     - +214.4 ps, +370.1 ps
+     - +92.6 ps, +302.1 ps
+   * - hold at BC, worst slack (clk_noc, clk_tile)
+     - +12.2 ps, +15.9 ps
+     - +11.3 ps, +17.9 ps
+   * - recovery at WC and removal at BC, worst slack
+     - not given
+     - +729.4 ps, +53.8 ps
+   * - crossing paths, worst slack at WC and BC
+     - not timed
+     - +374.4 ps, +1,334.7 ps
+   * - Gray code skew, worst at WC and BC (limit 2,222 ps)
+     - not checked
+     - 76.2 ps, 36.0 ps
+   * - link output slew at WC (limit 320 ps)
+     - not checked
+     - up to 1,206.0 ps, 833 outputs over the limit
+   * - link wire delay on M4 and M5 (budget 444.4 ps)
+     - not checked
+     - 1,499.9 ps, 1,292.1 ps
+   * - clock tree delay, clk_noc at WC and BC
+     - 459.7 to 520.4 ps, 291.0 to 334.0 ps
+     - 500.6 to 574.5 ps, 306.4 to 360.5 ps
+   * - clock tree delay, clk_tile at WC and BC
+     - 315.9 to 358.7 ps, 193.5 to 224.7 ps
+     - 356.2 to 404.0 ps, 206.9 to 246.3 ps
+   * - detailed router violations, unrouted nets
+     - 0, 0
+     - 0, 0
+   * - wire length
+     - 5,929,209 um
+     - 5,778,717 um
+   * - sign-off
+     - pass
+     - fail (link wire, output slew)
+
+Every timing check of section 3.2 is met at its corner, and detailed
+routing ended with no violation. The worst network clock setup path runs
+from an output register of the request router to a link output, and the
+worst crossing path from a slot of the request injection FIFO
+(``u_req_inj_fifo``) to the injection port's output state. The widest
+Gray code is the done count of the reduction crossing.
+
+Sign-off fails on two checks. The link wire misses its budget (section
+6.3), and 833 link outputs are over the 320 ps slew limit at WC, 584 on the
+south edge, 229 on the west and 20 on the east (1,083 in the first layout).
+Their drivers sit up to 88 um from their pins, and the lumped link load
+is charged through that wire. After global routing the repair reported the
+limit still missed at 988 drivers. The whole ``make pnr`` took 16.3
+minutes, with its synthesis.
+
+``make gate`` on the current routed netlist passed. The tile alone left
+reset with no unknown control output in 228 network and 152 tile cycles,
+and the 8x8 array with tile 36 as the netlist ran 840 transactions in 1,542
+network cycles on each of seeds 1 to 3 with no difference from the RTL tile.
+The first layout passed the same tests. ``make eq`` has not been run on the
+current netlist.
