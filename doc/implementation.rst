@@ -1357,8 +1357,9 @@ given in the table below.
 An unrepeated link wire misses its budget by a factor of 2.9 on M5 and 3.4
 on M4, and ``make pnr`` fails sign-off on it. The default build, with no
 link stages, therefore does not meet the network clock across the links of
-the array. Repeaters along the wire or link stages (0 to 2 in the build)
-are needed.
+the array. The wire needs repeaters, which the tile the link passes over does
+not provide. Link stages sit inside the sending tile, so they do not shorten
+the wire.
 
 6.4 Results
 -----------
