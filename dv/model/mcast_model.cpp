@@ -346,7 +346,7 @@ void McastModel::report() {
   const Config& cfg    = env.cfg;
   // The time target holds for the full 8x8 torus, so a harvested die gives
   // its broadcast times as figures and has only its link counts checked
-  bool judged = cfg.num_x == 8 && cfg.num_y == 8 && cfg.tile_sync && cfg.link_stages == 0 &&
+  bool judged = judge && cfg.num_x == 8 && cfg.num_y == 8 && cfg.link_stages == 0 &&
                 cfg.enabled_tiles() == cfg.tiles();
   double        period = double(env.noc_period_ps);
   env.note("");
@@ -362,7 +362,8 @@ void McastModel::report() {
     tree *= int(txn->packets.size() / txn->dests.size());
     int    links   = links_of_[txn->serial];
     double last_w  = double(txn->last_w_ps - txn->accept_ps) / period;
-    double last_aw = double(txn->last_aw_ps - txn->accept_ps) / period - 1.0;
+    double last_aw =
+        (double(txn->last_aw_ps) - double(txn->accept_ps) - double(env.tile_period_ps)) / period;
     int    ys      = cfg.tile_y(txn->src);
     size_t longest = std::max(half_rows(ys, 0).size(), half_rows(ys, 1).size());
     bool   whole   = txn->dests.size() == size_t(cfg.enabled_tiles()) &&

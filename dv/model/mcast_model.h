@@ -64,7 +64,8 @@ class McastModel {
   void hold_end(int tile);
   void report();
 
-  // The test lists the broadcast time as a known miss: print it, do not fail
+  // The test judges the broadcast time, or lists it as a known miss
+  bool judge      = false;
   bool late_known = false;
 
   std::vector<std::array<McEntry, kMcEntries>> tables;

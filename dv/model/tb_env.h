@@ -139,15 +139,16 @@ struct Config {
 class Env {
  public:
   Config      cfg;
-  uint64_t    seed          = 1;
-  uint64_t    noc_cycle     = 0;
-  uint64_t    tile_cycle    = 0;
-  uint64_t    time_ps       = 0;
-  uint64_t    noc_period_ps = 2222;
-  uint64_t    last_progress = 0;
-  int         errors        = 0;
-  int         error_limit   = 30;
-  bool        configured    = false;
+  uint64_t    seed           = 1;
+  uint64_t    noc_cycle      = 0;
+  uint64_t    tile_cycle     = 0;
+  uint64_t    time_ps        = 0;
+  uint64_t    noc_period_ps  = 2222;
+  uint64_t    tile_period_ps = 2222;
+  uint64_t    last_progress  = 0;
+  int         errors         = 0;
+  int         error_limit    = 30;
+  bool        configured     = false;
   std::string test_name;
 
   std::mt19937_64                 rng{1};

@@ -50,7 +50,6 @@ struct Opening {
 };
 
 std::vector<Opening> openings;
-uint64_t             tile_period_ps = 2222;
 uint64_t             longest_port_ps = 0;
 uint64_t             longest_pready_ps = 0;
 
@@ -67,7 +66,7 @@ void note_release(int tile) {
 
 uint64_t port_bound_ps() {
   const uint64_t noc = env.noc_period_ps;
-  return env.cfg.tile_sync ? 4 * noc : 8 * noc + 7 * tile_period_ps;
+  return env.cfg.tile_sync ? 4 * noc : 8 * noc + 7 * env.tile_period_ps;
 }
 
 // The guard advances its epoch when the tile enters reset and starts again
@@ -268,7 +267,7 @@ void apb_step(int tile, svBit rst_n, svBit pready, int prdata, svBit pslverr, sv
       open.registers = false;
     } else if (apb.psel && apb.penable && pready) {
       uint64_t delay = env.time_ps - open.release_ps;
-      uint64_t bound = 4 * tile_period_ps;
+      uint64_t bound = 4 * env.tile_period_ps;
       longest_pready_ps = std::max(longest_pready_ps, delay);
       env.cover("pready_opening_measured");
       if (test.open_time && delay > bound)
@@ -466,9 +465,10 @@ void report_latency() {
   for (const auto& manager : bench.managers) {
     for (const TxnPtr& txn : manager->measured) {
       if (!txn->target_seen) continue;
-      // Valid is first sampled one edge after the edge that raised it, and the
-      // latency is counted to the raising edge
-      double cycles = double(txn->target_ps - txn->accept_ps) / double(env.noc_period_ps) - 1.0;
+      // Valid is first sampled one tile edge after the edge that raised it,
+      // and the latency is counted to the raising edge
+      double raised = double(txn->target_ps) - double(env.tile_period_ps);
+      double cycles = (raised - double(txn->accept_ps)) / double(env.noc_period_ps);
       Row&   row    = rows[cfg.hops(txn->src, txn->dests[0])];
       if (txn->write && txn->len > 0) {
         row.full++;
@@ -483,7 +483,7 @@ void report_latency() {
     }
   }
   // Full-size writes are judged apart, because the test may list them as a known miss
-  bool judged     = cfg.tile_sync && cfg.link_stages == 0;
+  bool judged     = test.judge_targets && cfg.link_stages == 0;
   bool full_known = std::count(test.known_miss.begin(), test.known_miss.end(), "full_write") > 0;
   bool any_full   = false;
   env.note("");
@@ -680,7 +680,7 @@ int main(int argc, char** argv) {
   const uint64_t noc_half  = env.noc_period_ps / 2;
   const uint64_t tile_half = cfg.tile_sync ? noc_half : std::max<uint64_t>(tile_period / 2, 100);
   reset_plan.tile_half_ps   = tile_half;
-  tile_period_ps            = 2 * tile_half;
+  env.tile_period_ps        = 2 * tile_half;
   openings.assign(cfg.tiles(), Opening{});
   reset_plan.run            = [](const std::vector<Command>& group) { test.run_group(group); };
   reset_plan.on_tile_release = [](int tile) {
@@ -895,6 +895,7 @@ int main(int argc, char** argv) {
   if (test.latency_run) report_latency();
   if (!test.throughput.empty()) report_throughput(true);
   qos_final();
+  mcast.judge      = test.judge_targets;
   mcast.late_known = std::count(test.known_miss.begin(), test.known_miss.end(), "broadcast") > 0;
   mcast.report();
   red.report();
@@ -910,7 +911,7 @@ int main(int argc, char** argv) {
   env.note("NOTE   longest opening after a reset: initiator port %llu ps (bound %llu), PREADY "
            "%llu ps (bound %llu)",
            (unsigned long long)longest_port_ps, (unsigned long long)port_bound_ps(),
-           (unsigned long long)longest_pready_ps, (unsigned long long)(4 * tile_period_ps));
+           (unsigned long long)longest_pready_ps, (unsigned long long)(4 * env.tile_period_ps));
   env.note("COVER  %s", test.name.c_str());
   for (const auto& entry : env.covers)
     env.note("  %-32s %llu", entry.first.c_str(), (unsigned long long)entry.second);

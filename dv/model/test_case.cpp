@@ -118,6 +118,8 @@ bool TestCase::parse_line(const std::vector<std::string>& words, int line) {
     }
     env.cfg.harvested = true;
     env.cfg.set_map(disabled_x, disabled_y);
+  } else if (verb == "targets" && words.size() == 1) {
+    judge_targets = true;
   } else if (verb == "known_miss" && words.size() == 2) {
     known_miss.push_back(words[1]);
   } else if (reg_verb(verb) || qos_verb(verb)) {

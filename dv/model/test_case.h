@@ -83,6 +83,7 @@ class TestCase {
   std::vector<std::pair<std::string, uint64_t>> cover_min;
   std::vector<Throughput>                       throughput;
   bool                                          latency_run  = false;
+  bool                                          judge_targets = false;
   bool                                          strict_reset = false;
   bool                                          open_time    = false;
   uint64_t                                      tile_period_ps = 0;
