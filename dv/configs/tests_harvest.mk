@@ -8,9 +8,11 @@ TOP_TESTS_3x5 += harvest_narrow
 TOP_TESTS_1x7 += harvest_line harvest_all_off
 TOP_TESTS_2x2 += harvest_all_off
 
-# Zero-load latency and broadcast link counts on the throughput build are
-# checked, and its uniform throughput is a figure only
-HARVEST_PERF := $(foreach test,perf_harvest_latency perf_harvest_broadcast perf_harvest_uniform, \
-                  $(TOP_DIR)/$(PERF_CONFIG)/$(test).result)
+# Zero-load latency and broadcast link counts on the throughput builds are
+# checked, and the uniform throughput is a figure only
+HARVEST_TESTS := perf_harvest_latency perf_harvest_broadcast perf_harvest_uniform
+HARVEST_PERF  := $(foreach test,$(HARVEST_TESTS),$(TOP_DIR)/$(PERF_CONFIG)/$(test).result)
+HARVEST_SYNC  := $(foreach test,$(HARVEST_TESTS),$(TOP_DIR)/$(PERF_SYNC)/$(test).result)
 
 test-top: $(HARVEST_PERF)
+perf: $(HARVEST_SYNC)

@@ -22,6 +22,6 @@ TOP_TESTS_3x5    += red_odd
 TOP_TESTS_16x16n += red_bands
 
 # Figures only, for make perf
-RED_PERF := $(foreach test,perf_red_latency perf_red_stream,$(TOP_DIR)/$(PERF_CONFIG)/$(test).result)
+RED_PERF := $(foreach test,perf_red_latency perf_red_stream,$(TOP_DIR)/$(PERF_SYNC)/$(test).result)
 
 perf: $(RED_PERF)
