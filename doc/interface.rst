@@ -1392,11 +1392,12 @@ taken as ``max_pkt``.
 ===============
 
 The performance targets are listed below. They apply to the default 8x8
-request network with no disabled row or column. On a harvested die the
-unicast latency target applies with H the number of links on the shortest
-path over enabled tiles (section 9.5), and H = 0 for a tile addressing
-itself. The throughput and broadcast targets do not apply to a harvested
-die.
+request network in the default configuration (section 2), so ``tile_sync`` is
+clear and there are no link stages and no disabled row or column. They hold
+with the network clock at 2,222 ps (450 MHz) and every tile clock at 3,333 ps
+(300 MHz), asynchronous to it. Cycles are network cycles. Where a count
+starts or ends on a tile clock edge, the time between the two edges is given
+in network cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1404,19 +1405,25 @@ die.
 
    * - Measure
      - Target
-   * - zero-load unicast latency, port to port, no link stages, ``tile_sync``
-     - at most 3 cycles per link plus 6, counted from the network clock edge
-       that completes the AR handshake (or the last W handshake) at the
-       source to the edge that raises AR or AW valid at the target
+   * - zero-load unicast latency, interface to interface, no link stages
+     - at most 3 cycles per hop plus 6, counted from the clock edge that
+       completes the AR handshake (or the last W handshake) at the source to
+       the edge that raises AR or AW valid at the target
    * - accepted throughput, uniform random 256-byte writes
-     - at least 0.6 flits per tile per cycle over 20,000 cycles after warm-up
+     - at least 0.6 flits per tile per cycle over 20,000 cycles after
+       warm-up, on fixed seeds
    * - accepted throughput, transpose 256-byte writes
-     - at least 0.45 flits per tile per cycle
-   * - 256-byte broadcast at zero load
+     - at least 0.45 flits per tile per cycle, measured in the same way
+   * - 256-byte broadcast from any tile at zero load
      - exactly 63 links crossed, last tile reached within 48 cycles, counted
-       from the edge that completes the last W handshake at the source to the
-       edge on which the last destination's target port accepts the last W
-       beat
+       from the edge that completes the last W handshake at the source to
+       the edge on which the last destination's target port accepts the
+       last W beat
+
+On a harvested die the unicast latency target applies with H the number of
+links on the shortest path over enabled tiles (section 9.5), and H = 0 for a
+tile addressing itself. The throughput and broadcast targets do not apply to
+a harvested die.
 
 14. In-network reduction
 ========================

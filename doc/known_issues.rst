@@ -302,3 +302,58 @@ features and no known data corruption, loss, duplication or hang.
        same budget. A run with a larger budget, and the tracing of the
        unpaired registers, were not made. An undecided check counts as a
        failure.
+   * - 21
+     - The zero-load latency target of 3H + 6 (interface specification,
+       section 13) is missed in the default configuration, with
+       asynchronous tile clocks at 3,334 ps (300 MHz) against the
+       2,222 ps network clock. ``perf_latency`` on the perf8x8async build (``make test``,
+       seed 19, from tile 0 to every tile) gives 12.0 cycles at H = 0 and
+       3H + 13.5 beyond for one-word reads, 3H + 12 for one-word writes
+       except 25.5 cycles at H = 4 (3H + 13.5), and 3H + 16.5 for full
+       256-byte writes except 24.0 cycles at H = 2 and 36.0 at H = 6
+       (3H + 18). On the harvested die of ``perf_harvest_latency`` (same
+       build and target, seed 99, column 2 and row 5 disabled) reads take
+       3H + 13.5 at every H from 0 to 12, and one-word writes 3H + 12
+       except 3H + 13.5 at H = 5 and 10. Both tests are listed in
+       ``TOP_KNOWN_FAIL``.
+     - The network's own path uses the whole budget (3H + 6 with
+       ``tile_sync`` set), and each crossing adds its synchronizer delay.
+       The crossing FIFOs pass their pointers through two-stage
+       synchronizers, so a request waits two to three network cycles into
+       the network at the source and two to three tile cycles (3 to 4.5
+       network cycles) out of it at the target, and the ports run on the
+       slower tile clock. A write's header enters the network only after
+       its last data word has crossed, which adds about 4.5 cycles for a
+       full 256-byte write. The ports and both crossings cannot fit in
+       the 6 fixed cycles with asynchronous clocks. Meeting the target
+       would need tile clocks derived from the network clock, with
+       crossings built for their fixed ratio in place of the synchronizers,
+       or the tile logic on the network clock (``tile_sync``, item 23).
+   * - 22
+     - The broadcast target of 48 cycles is missed in the default
+       configuration. ``perf_broadcast`` on the perf8x8async build
+       (``make test``, seed 72) sends a 256-byte broadcast from every tile
+       in turn. Each crosses exactly 63 links, as the target requires, and
+       reaches its last tile 69.0 cycles after the last W handshake at the
+       source (51.0 to 52.5 cycles to the last AW valid). The test is
+       listed in ``TOP_KNOWN_FAIL``.
+     - The source's crossing holds the copy's header until its last data
+       word is in the network domain, and at every destination the header
+       and each data word pass a synchronizer again and are taken on the
+       slower tile clock. With ``tile_sync`` set the same test gives 39.0
+       cycles to the last AW valid and 48.0 to the last W beat from every
+       tile, so the crossings add 12 to 13.5 cycles and 21 cycles. The
+       remedies of item 21 apply.
+   * - 23
+     - The ``tile_sync`` mode is not timed at 450 MHz. With ``tile_sync``
+       set, the initiator port, the reorder buffer, the target port and the
+       registers run on the 2,222 ps network clock, but the synthesis
+       constraints have one mode, with the tile logic at 3,333 ps, and no
+       synthesis or layout run builds or times that mode. Its figures
+       (``make perf`` on the perf8x8 build) are those of simulation only.
+     - The requirements set the tile clock near 300 MHz, and the released
+       tile is built for it. The routed tile meets the tile clock at WC
+       with 370.1 ps to spare (item 19), so its longest tile path is about
+       2.96 ns, well over a 2,222 ps cycle. A second constraint mode with
+       the tile logic at 2,222 ps, and the RTL work to close it, would be
+       needed before the mode is used at 450 MHz.

@@ -320,6 +320,15 @@ ratio to the network clock are all run.
      - 6
      - 2500
      - smoke, widths, random_mixed
+   * - perf8x8async
+     - 256
+     - 512
+     - 2/1/1
+     - 4
+     - 0
+     - 6
+     - 3334
+     - perf_latency, perf_uniform, perf_transpose, perf_broadcast
    * - perf8x8
      - 256
      - 512
@@ -328,13 +337,17 @@ ratio to the network clock are all run.
      - 0
      - 6
      - network
-     - perf_latency, perf_uniform, perf_transpose, perf_broadcast
+     - none (``make perf`` only)
 
 The 2x2 build sets ``targ_outstanding`` to 4 and 1x1 to 32, the others keep
 16. ID widths run from 2 to 16 bits, address widths from 32 to 64 bits and
 local widths from 16 to 32 bits, and 1x1 and 1x7 place the network region at
-a non-zero ``net_base``. The perf8x8 build leaves the design's assertions out,
-because the simulator runs them on a far slower engine.
+a non-zero ``net_base``. The two throughput builds, perf8x8async and
+perf8x8, leave the design's assertions out, because the simulator runs them
+on a far slower engine. The perf8x8async build has the default
+configuration, on which ``make test`` measures the targets. The perf8x8
+build sets ``tile_sync``, and its runs in ``make perf`` are figures of that
+mode.
 
 3.2 Quality of service
 ----------------------
@@ -412,19 +425,42 @@ value is unique. Capture when several errors report in one cycle and
 ----------------------
 
 The four performance tests of the default die, and the three of the harvested
-die (section 3.10), run in ``make test-top``, and the four run alone in
-``make perf``, which also runs ``perf_latency`` on the asynchronous 8x8 build,
-``perf_mcast_stream`` and ``perf_mixed`` as figures only. ``perf_mixed``
-(seed 23) has every tile read from the tile four hops away in X and in Y,
-in 48 rounds of two 256-byte reads and four one-word reads, so that
-nine-flit and two-flit responses share the response network. A met target is a check that fails the test: latency of
-reads, one-word and full 256-byte writes above 3H + 6, transpose throughput
-below 0.45, a broadcast crossing other than its tree's links, and a broadcast
-reaching its last tile after more than 48 cycles. Uniform throughput below
-0.6 fails ``perf_uniform`` in the same way. A test file can name a missed
-target with ``known_miss`` (``throughput``, ``full_write`` or ``broadcast``),
-which prints its figure as a known miss instead of failing. No test names one
-at present, because every target is met.
+die (section 3.10), run in ``make test-top`` on the perf8x8async build, which
+has the default configuration with asynchronous tile clocks. ``make perf``
+runs the four again, and runs them, the three of the harvested die,
+``perf_mcast_stream`` and ``perf_mixed`` on perf8x8 with ``tile_sync`` set,
+as figures of that mode. ``perf_mixed`` (seed 23) has every tile read from
+the tile four hops away in X and in Y, in 48 rounds of two 256-byte reads
+and four one-word reads, so that nine-flit and two-flit responses share the
+response network.
+
+The harness gives each clock a whole number of picoseconds per half period,
+so the tile clock of 3,333 ps in the interface specification, section 13,
+runs at 3,334 ps (``+tile_period_ps=3334``), on the slow side. The period is
+not a multiple of half the network period, so the phase between the two
+clocks drifts through every value over a run, as between asynchronous
+clocks. Latency is counted from the tile clock edge that completes the AR
+handshake, or the last W handshake, to the tile clock edge that raises AR
+or AW valid, and divided by the network period. The target port model
+first samples valid one tile edge after the raising edge, so one tile
+period is taken off. With ``tile_sync`` set that is one network cycle, as
+the count took off before, so the figures of perf8x8 are unchanged.
+
+A test file that names the zero-load targets with the line ``targets``
+(``perf_latency``, ``perf_broadcast`` and ``perf_harvest_latency``) fails
+on latency of reads, one-word or full 256-byte writes above 3H + 6 with no
+link stages, and on a broadcast of the full 8x8 die that reaches its last
+tile after more than 48 cycles. Without that line the times are printed as
+figures, as in ``mcast_broadcast``. Every test checks the link count of
+each broadcast against its tree, and uniform throughput below 0.6 or
+transpose throughput below 0.45 on a full torus fails its test. A test file
+can name a missed target with ``known_miss`` (``throughput``,
+``full_write`` or ``broadcast``), which prints its figure as a known miss
+instead of failing. No test names one. A missed target fails its test
+instead, and the run is listed in ``TOP_KNOWN_FAIL``. ``perf_latency``,
+``perf_broadcast`` and ``perf_harvest_latency`` fail in this way on
+perf8x8async (Waratah-NoC Known Issues, items 21 and 22) and pass on
+perf8x8.
 
 The two throughput tests warm up for 1,000 cycles before their 20,000-cycle
 window. The harness prints the rate of every 500 cycles of the warm-up. In a
@@ -671,8 +707,76 @@ and the figure that it prints is given beside it.
      - 130
      - 63 links and 48 cycles from every tile, unchanged
 
-The builds and their CI tests are listed below. Every build except perf8x8
-runs with the design's assertions.
+The performance runs of ``make test-top`` moved from perf8x8 to perf8x8async
+when the targets were first measured in the default configuration. The seven
+runs were timed on both builds with ``/usr/bin/time``, three at a time side
+by side, at load averages of 6 to 14. Every run gave the same log as its run
+in ``make test-top`` or ``make perf``. The times are processor seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 16 16 18
+
+   * - Run or build
+     - Network cycles, perf8x8 and perf8x8async
+     - perf8x8 (s)
+     - perf8x8async (s)
+     - Change
+   * - ``perf_uniform``
+     - 21,708 and 21,708
+     - 717.1
+     - 808.7
+     - +13 %
+   * - ``perf_transpose``
+     - 21,734 and 21,738
+     - 691.9
+     - 686.9
+     - -1 %
+   * - ``perf_latency``
+     - 9,827 and 14,443
+     - 114.6
+     - 152.2
+     - +33 %
+   * - ``perf_broadcast``
+     - 7,416 and 11,661
+     - 92.1
+     - 118.4
+     - +29 %
+   * - ``perf_harvest_latency``
+     - 6,122 and 8,190
+     - 66.7
+     - 78.8
+     - +18 %
+   * - ``perf_harvest_broadcast``
+     - 1,101 and 1,507
+     - 15.2
+     - 19.6
+     - +29 %
+   * - ``perf_harvest_uniform``
+     - 1,927 and 1,986
+     - 48.5
+     - 45.7
+     - -6 %
+   * - build (``top-build-perf8x8``, ``top-build-perf8x8async``), one after
+       the other
+     -
+     - 133.9
+     - 118.8
+     - -11 %
+   * - total
+     -
+     - 1,880.0
+     - 2,029.1
+     - +7.9 %
+
+An asynchronous run evaluates the model on the tile clock edges as well, and
+its zero-load tests take more network cycles, because every transaction
+waits for four crossings before the next starts. The perf8x8 build is no
+longer made by ``make test``, which offsets part of the growth. The seven
+runs on perf8x8 now run in ``make perf`` only.
+
+The builds and their CI tests are listed below. Every build except the two
+throughput builds runs with the design's assertions.
 
 .. list-table::
    :header-rows: 1
@@ -687,10 +791,14 @@ runs with the design's assertions.
    * - 16x16
      - 1
      - ``-O2``, synchronous tile clock, AXI width 256
-   * - perf8x8
+   * - perf8x8async
      - 7
-     - ``-O2``, fast X assignments, no assertions, the four performance tests
-       of section 3.4 and the three of the harvested die
+     - ``-O2``, fast X assignments, no assertions, asynchronous tile clock,
+       the four performance tests of section 3.4 and the three of the
+       harvested die
+   * - perf8x8
+     - 0
+     - as perf8x8async with ``tile_sync`` set, for ``make perf`` only
    * - 4x4, 1x7, 2x2
      - 34, 30, 43
      - none
@@ -760,7 +868,7 @@ section 9.2 gives the measured cycles and processor times.
   and address, so the link check is unchanged. The latencies that it prints
   under the heading of multicast latency are now those of five broadcasts
   at once. They are figures only on 4x4 and 8x8, and ``perf_broadcast``
-  measures and judges the isolated latency on perf8x8.
+  measures and judges the isolated latency on perf8x8async.
 - ``reset_long_hold`` holds tile 0 in reset for 5,000 cycles instead of
   20,000, and the other tiles send 90 transactions each instead of 350, so
   that their traffic still spans the reset at the same rate. Tile 3 answers
@@ -1071,7 +1179,8 @@ The multicast tests are listed below.
        arrived, and a transaction may still be open only if it, or an older
        one of its ID, goes to tile 1
    * - perf_broadcast
-     - a 256-byte broadcast from every tile in turn (``make perf``)
+     - a 256-byte broadcast from every tile in turn (``make test`` on
+       perf8x8async, ``make perf`` on both throughput builds)
 
 The configurations run the multicast tests listed below, in addition to the
 tests of section 3. The 7x1 build is a ring in X with one link stage, and
@@ -1092,15 +1201,16 @@ the 4x3 build has three rows, so its halves hold two rows and one, with
      - mcast_random_short, mcast_broadcast and mcast_hold_short
    * - 16x16
      - mcast_random_wide
-   * - perf8x8
+   * - perf8x8async, perf8x8
      - perf_broadcast
 
 ``perf_broadcast`` reports for every source the links crossed, the cycles from
-the network clock edge that completes the last W handshake at the source to
-the edge that completes the last W beat at the last destination's target
-port, and the cycles to the last AW valid. It judges the target of 63 links
-and 48 cycles on the default 8x8 with ``tile_sync`` and no link stages, and
-prints the figures only on other builds.
+the clock edge that completes the last W handshake at the source to the edge
+that completes the last W beat at the last destination's target port, and
+the cycles to the last AW valid. It judges the target of 63 links and 48
+cycles on the full 8x8 die with no link stages (section 3.4). On perf8x8async
+every broadcast crosses 63 links and takes 69.0 cycles, which misses the
+target (Waratah-NoC Known Issues, item 22). On perf8x8 each takes 48.0.
 
 3.8 Allocation under load
 -------------------------
@@ -1410,9 +1520,9 @@ and run in ``make test-top``. They are listed below.
      - every row
      - no enabled tile, PSLVERR for every APB access and no interrupt
 
-All of them pass. The perf8x8 build runs three performance tests with
-column 2 and row 5 disabled, which leaves a 7 by 7 logical grid, in ``make
-test-top`` only. They are listed below.
+All of them pass. Three performance tests run with column 2 and row 5
+disabled, which leaves a 7 by 7 logical grid, on perf8x8async in ``make
+test-top`` and on perf8x8 in ``make perf``. They are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1424,16 +1534,17 @@ test-top`` only. They are listed below.
    * - ``perf_harvest_latency``
      - zero-load latency of at most 3H + 6 at every distance H, counted
        over enabled tiles
-     - 3H + 6 at every H from 0 to 12
+     - missed on perf8x8async, 3H + 13.5 for reads at every H from 0 to 12
+       (Waratah-NoC Known Issues, item 21). 3H + 6 at every H on perf8x8
    * - ``perf_harvest_broadcast``
      - broadcasts from five sources, each crossing exactly one link per
        enabled tile other than the source. The time to the last tile is a
        figure.
-     - 48 links each, last W beat up to 54 cycles after the last W
-       handshake
+     - 48 links each, last W beat up to 75.0 cycles after the last W
+       handshake on perf8x8async and up to 54.0 on perf8x8
    * - ``perf_harvest_uniform``
      - uniform random 256-byte writes, a figure without a target
-     - 0.417 flits per tile per cycle
+     - 0.413 flits per tile per cycle on perf8x8async, 0.417 on perf8x8
 
 The units that route in lines are checked alone as well. ``make
 test-route`` checks every pair of enabled tiles and every escape walk of all
@@ -3729,7 +3840,7 @@ per core::
    make -k -j N ci-builds lint elab COVERAGE=1
    make -k -j N ci-first test coverage formal-ci mutants-equiv mutants MUTANT_JOBS=N
 
-``ci-builds`` names the perf8x8 and 16x16 builds, and ``ci-first`` their
+``ci-builds`` names the perf8x8async and 16x16 builds, and ``ci-first`` their
 runs in ``make test`` (the two throughput tests and the 16x16 test).
 make starts a target whose prerequisite is still being built only after it
 has started every other target it can. In a single make these runs therefore
@@ -3740,9 +3851,9 @@ suite and of ``test-rob`` start first. A failing check fails CI after both
 makes have run.
 
 Simulation models are built without the simulator's model optimisation,
-except the throughput build, which runs without assertions, and the 16x16
-build, which did not finish without it. Both keep ``-O2``, and the throughput
-build also gives X assignments their fastest value (section 3.5). The top-level
+except the throughput builds, which run without assertions, and the 16x16
+build, which did not finish without it. They keep ``-O2``, and the throughput
+builds also give X assignments their fastest value (section 3.5). The top-level
 builds share their compiled harness files through ccache, and the Verilator
 builds with coverage counters share the Verilator runtime through it.
 
@@ -3817,6 +3928,10 @@ groups.
    * - ``elab``, ``coverage`` report
      - elaboration check of every shipped build, the merge and report
      - 12
+
+The performance runs of ``make test`` have since moved from perf8x8 to
+perf8x8async, which adds about 149 processor seconds to the table above
+(section 3.5).
 
 9.2 Cuts
 --------

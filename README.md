@@ -80,21 +80,26 @@ The specification is in `doc/interface.rst`, the microarchitecture in
 
 ## 3. Measured results
 
-The figures below are on the default 8x8 request network with `tile_sync` set
-and no link stages, measured on fixed seeds. The four performance runs of
-the default die on the `perf8x8` build are part of both `make test` and
-`make perf`, and the figures
-below are those of `make test` in the two-core CI run. Timing is measured by
-`make synth` and `make pnr`. The targets are those of the requirements.
+The targets below are those of the requirements, on the default 8x8 request
+network in the default configuration. There `tile_sync` is clear, every tile
+clock runs asynchronously against the 2,222 ps network clock, and there are
+no link stages. The testbench runs the tile clocks at 3,334 ps (300 MHz),
+on the slow side of 3,333 ps, because it takes whole picoseconds per half
+period. The four performance runs on the `perf8x8async` build are part of
+both `make test` and `make perf`, on fixed seeds, and count network cycles
+as Waratah-NoC Interface Specification, section 13, gives. Timing is
+measured by `make synth` and `make pnr`. The latency and broadcast targets
+are missed (Waratah-NoC Known Issues, items 21 and 22).
 
 | Measure | Target | Measured | Make target |
 |---|---|---|---|
-| zero-load latency, reads, every distance H = 0 to 8 | 3H + 6 | 3H + 6 | `make test` (`perf_latency`) |
-| zero-load latency, one-word and full 256-byte writes, H = 0 to 8 | 3H + 6 | 3H + 6 | `make test` (`perf_latency`) |
+| zero-load latency, one-word reads, every distance H = 0 to 8 | 3H + 6 | **missed**, 3H + 13.5 (12.0 cycles at H = 0) | `make test` (`perf_latency`) |
+| zero-load latency, one-word writes, H = 0 to 8 | 3H + 6 | **missed**, 3H + 13.5 at H = 4, 3H + 12 at the others | `make test` (`perf_latency`) |
+| zero-load latency, full 256-byte writes, H = 0 to 8 | 3H + 6 | **missed**, 3H + 18 at H = 2 and 6, 3H + 16.5 at the others | `make test` (`perf_latency`) |
 | accepted throughput, uniform random 256-byte writes (flits per tile per cycle) | 0.6 | 0.678 | `make test` (`perf_uniform`) |
-| accepted throughput, transpose 256-byte writes (flits per tile per cycle) | 0.45 | 0.515 | `make test` (`perf_transpose`) |
+| accepted throughput, transpose 256-byte writes (flits per tile per cycle) | 0.45 | 0.514 | `make test` (`perf_transpose`) |
 | 256-byte broadcast from every tile, links crossed | 63 | 63 | `make test` (`perf_broadcast`) |
-| 256-byte broadcast, last W handshake at the source to last W beat at the last tile | 48 cycles | 48 cycles | `make test` (`perf_broadcast`) |
+| 256-byte broadcast, last W handshake at the source to last W beat at the last tile | 48 cycles | **missed**, 69.0 cycles from every tile | `make test` (`perf_broadcast`) |
 | tile synthesis, 450 MHz and 300 MHz, slow corner | met | 450 MHz met by 4 ps on the layout estimate (per-path report before repair -250 ps on the network clock and -338 ps on the tile clock), both met after layout (`make pnr`) | `make synth` |
 | whole-tile layout, routed with no DRC and no negative slack at WC and BC | met | met, with 0 DRC violations, setup at WC +214.4 ps (450 MHz) and +370.1 ps (300 MHz), and hold at BC +12.2 ps and +15.9 ps | `make pnr` |
 
@@ -107,23 +112,61 @@ reduction the tile had 501,535 cells with 133 macros and 92,799 um2 at
 minutes with five threads on a busier machine. Waratah-NoC Implementation,
 section 3, gives the rest.
 
-A harvested die was measured on the `perf8x8` build with column 2 and row 5
-disabled, which leaves a 7 by 7 logical grid of 49 tiles. The figures below
-are those of `make test`. The latency target applies with the distance H
-counted in links over enabled tiles, and the link count of a broadcast is
+The worst latency at each distance H, over the tiles at that distance from
+tile 0, is given below in network cycles (`make test`, `perf_latency`, seed
+19).
+
+| H | 0 | 1 | 2 | 3 | 4 | 5 | 6 | 7 | 8 |
+|---|---|---|---|---|---|---|---|---|---|
+| target 3H + 6 | 6 | 9 | 12 | 15 | 18 | 21 | 24 | 27 | 30 |
+| one-word reads | 12.0 | 16.5 | 19.5 | 22.5 | 25.5 | 28.5 | 31.5 | 34.5 | 37.5 |
+| one-word writes | 12.0 | 15.0 | 18.0 | 21.0 | 25.5 | 27.0 | 30.0 | 33.0 | 36.0 |
+| full 256-byte writes | 16.5 | 19.5 | 24.0 | 25.5 | 28.5 | 31.5 | 36.0 | 37.5 | 40.5 |
+
+Each crossing between the clock domains passes two-stage synchronizers, and
+the network's own path already takes the whole budget, so every figure above
+exceeds the target by the time of the two crossings and the slower port
+clock. A write's header enters the network only after the last data word of
+its packet has crossed, which costs a full 256-byte write about 4.5 cycles
+more.
+
+A harvested die was measured on the `perf8x8async` build with column 2 and
+row 5 disabled, which leaves a 7 by 7 logical grid of 49 tiles. The figures
+below are those of `make test`. The latency target applies with the distance
+H counted in links over enabled tiles, and the link count of a broadcast is
 one link per enabled tile other than the source. The requirements set no
 broadcast time or throughput target for a harvested die, so those are given
 as figures.
 
 | Measure | Target | Measured | Make target |
 |---|---|---|---|
-| zero-load latency, every distance H = 0 to 12 over enabled tiles | 3H + 6 | 3H + 6 | `make test` (`perf_harvest_latency`) |
+| zero-load latency, every distance H = 0 to 12 over enabled tiles | 3H + 6 | **missed**, 3H + 13.5 for reads, 3H + 12 for one-word writes except 3H + 13.5 at H = 5 and 10 | `make test` (`perf_harvest_latency`) |
 | 256-byte broadcast from five sources, links crossed | 48 | 48 | `make test` (`perf_harvest_broadcast`) |
-| 256-byte broadcast, last W handshake at the source to last W beat at the last tile | none | up to 54 cycles | `make test` (`perf_harvest_broadcast`) |
-| accepted throughput, uniform random 256-byte writes (flits per tile per cycle) | none | 0.417 | `make test` (`perf_harvest_uniform`) |
+| 256-byte broadcast, last W handshake at the source to last W beat at the last tile | none | up to 75.0 cycles | `make test` (`perf_harvest_broadcast`) |
+| accepted throughput, uniform random 256-byte writes (flits per tile per cycle) | none | 0.413 | `make test` (`perf_harvest_uniform`) |
 
-Sustained 256-byte broadcasts on the same network, from `make perf`
-(`perf_mcast_stream`), have no target. One tile streaming them gets 15.6
+### 3.1 Figures of the tile_sync mode
+
+With `tile_sync` set, every tile clock is the network clock. The tile_sync
+mode runs the initiator port, the reorder buffer, the target port and the
+registers on the network clock and is not timed at 450 MHz, because no
+constraint mode or layout run times it (Waratah-NoC Known Issues, item 23).
+The figures below are therefore figures of that mode in simulation only,
+from `make perf` on the `perf8x8` build (8x8, no link stages, the same seeds
+and counts as above).
+
+| Measure | Measured | Make target |
+|---|---|---|
+| zero-load latency, one-word reads, one-word and full 256-byte writes, H = 0 to 8 | 3H + 6 at every H | `make perf` (`perf_latency`) |
+| accepted throughput, uniform random 256-byte writes (flits per tile per cycle) | 0.678 | `make perf` (`perf_uniform`) |
+| accepted throughput, transpose 256-byte writes (flits per tile per cycle) | 0.515 | `make perf` (`perf_transpose`) |
+| 256-byte broadcast from every tile, links crossed and last W beat at the last tile | 63 links, 48.0 cycles | `make perf` (`perf_broadcast`) |
+| harvested die, zero-load latency, H = 0 to 12 over enabled tiles | 3H + 6 at every H | `make perf` (`perf_harvest_latency`) |
+| harvested die, 256-byte broadcast from five sources | 48 links, up to 54.0 cycles | `make perf` (`perf_harvest_broadcast`) |
+| harvested die, accepted throughput, uniform random 256-byte writes | 0.417 | `make perf` (`perf_harvest_uniform`) |
+
+Sustained 256-byte broadcasts in the tile_sync mode, from `make perf` on the
+`perf8x8` build (`perf_mcast_stream`), have no target. One tile streaming them gets 15.6
 broadcasts acknowledged per 1,000 cycles (11.4 delivered in the test's
 window), limited by its 64 write acks per broadcast at one per cycle. With
 every tile broadcasting each gets 1.01 per 1,000 cycles, with 0.58 flits per
@@ -146,14 +189,6 @@ about 400 cycles. The engine of one tile (`make synth`) has 44,287 cells,
 crossings 17,614 cells and 2,714 um2. The tile grows from 438,495 to 520,537
 cells in synthesis.
 
-With the default asynchronous tile clock (300 MHz against 450 MHz), `make
-perf` also runs `perf_latency` on the `8x8` build, as a figure without a
-target. On the current RTL (seed 19, 192 transactions in 14,443 network
-cycles) the largest latency over the tile pairs at each distance is 12.5
-network cycles at H = 0 and 3H + 14 beyond for reads. One-word writes take
-3H + 12.5, except 26.0 cycles at H = 4, and full 256-byte writes take
-3H + 17, except 24.5 cycles at H = 2 and 36.5 at H = 6.
-
 ## 4. Release 1.0
 
 The repository holds release 1.0 of the block and the support for harvested
@@ -168,10 +203,14 @@ Every feature of the requirements is built except three items of their
 later work (ECC and link CRC, a third dimension, performance counters and
 trace). The tile with in-network reduction is laid out whole and run at gate
 level, and the check of its routed netlist against the RTL ended undecided
-(Waratah-NoC Known Issues, item 20). Every target in the tables of section 3
-is met. One target of the requirements is missed, the priority
-margin at saturation (Waratah-NoC Known Issues, item 6). The open items are those of the known issues, none of
-which is a known data corruption, loss, duplication or hang.
+(Waratah-NoC Known Issues, item 20). In the default configuration, with
+asynchronous tile clocks, the zero-load latency target of section 3 is
+missed on the full and on the harvested die, and the broadcast time on the
+full die (Waratah-NoC Known Issues, items 21 and 22). The other targets of
+section 3 are met. The priority margin at saturation is missed as well
+(item 6). The tile_sync mode, which meets the latency and broadcast targets
+in simulation, is not timed at 450 MHz (item 23). The open items are those of the known issues,
+none of which is a known data corruption, loss, duplication or hang.
 
 ## 5. Verification
 
@@ -197,8 +236,13 @@ short, the network clock is missed by the router's stage-1 paths in the
 per-path report before repair (the routed tile meets it), the router and
 network proofs are bounded except for the credit rules, the 2x2 proof of a
 harvested die is bounded, and high priority gains less than the stated margin
-at saturation. A broadcast on the measured harvested die takes up to 54
-cycles (`make test`, `perf_harvest_broadcast`), for which no target is set. In-network
+at saturation. With asynchronous tile clocks each crossing adds its
+synchronizer delay, so the zero-load latency reaches 3H + 18 against 3H + 6
+and a broadcast reaches its last tile after 69.0 cycles against 48 (`make
+test`, `perf_latency` and `perf_broadcast`). The tile_sync mode, which meets
+both in simulation, is not timed at 450 MHz. A broadcast on the measured
+harvested die takes up to 75.0 cycles (`make test`,
+`perf_harvest_broadcast`), for which no target is set. In-network
 reduction has a 2-bit generation that a result held across four aborts
 would alias, one output queue in the engine for every group, and an engine
 proof that is bounded. The run time of CI on two cores is given
