@@ -20,13 +20,23 @@ features and no known data corruption, loss, duplication or hang.
    * - 1
      - Router stage 1 misses the 450 MHz network clock at the slow corner in
        the per-path report before repair. On the current RTL, with
-       in-network reduction, the tile (``make synth``) meets its layout
-       estimate by 4 ps on the network clock, and its worst network path
-       before repair is 250 ps short, from the charge register of output
+       in-network reduction and the port loads of Waratah-NoC
+       Implementation, section 6, the tile (``make synth``) misses its layout
+       estimate of the network clock by 57 ps on a link output path, from
+       an output valid register of the request router (``out_valid_q``)
+       through one inverter to ``req_out_flit_o``, which the estimate drives
+       into the 167 fF link load with its smallest buffer. Inside the tile
+       the estimate misses by 28 ps, from a claim register of VC allocation
+       to an output port's admit flag (``can_one_q``). The worst network
+       path before repair is 262 ps short, between two input buffers of the
+       response router (``pkt_info_q``). After routing (``make pnr``) the
+       same RTL meets the network clock at WC with 92.6 ps to spare. Without
+       the port loads the same RTL met its estimate by 4 ps, with the worst
+       path before repair 250 ps short, from the charge register of output
        port 3 of the request router
-       (``u_req_router.g_out[3].u_outport.charged_q``) to ``can_max_q``.
-       After routing (``make pnr``) the same RTL meets the network clock at
-       WC with 214.4 ps to spare. Before reduction the tile met its estimate
+       (``u_req_router.g_out[3].u_outport.charged_q``) to ``can_max_q``, and
+       met the network clock after routing with 214.4 ps to spare. Before
+       reduction the tile met its estimate
        by 11 ps, with the worst path 269 ps short, and met the network clock
        after routing with 255.0 ps to spare. Release 1.0 met the estimate by 8 ps, with
        paths up to 222 ps short and 130 ns of total negative slack before
@@ -282,12 +292,13 @@ features and no known data corruption, loss, duplication or hang.
        so the wait is bounded in operation, but no bound is stated.
    * - 19
      - In the tile's per-path report before repair (``make synth``, with
-       in-network reduction) a tile clock path from the initiator's burst
-       size register (``u_ini.u_wr.size_q``) to the pick register of the
-       reorder buffer's write list (``u_ini.u_rob.u_wr.u_list.pick_q``) is
-       338 ps short of the 3,333 ps cycle. The layout estimate meets both
-       clocks, and the routed tile (``make pnr``) meets the tile clock at
-       WC with 370.1 ps to spare.
+       in-network reduction and the port loads) a tile clock path from the
+       initiator's burst size register (``u_ini.u_wr.size_q``) to the pick
+       register of the reorder buffer's write list
+       (``u_ini.u_rob.u_wr.u_list.pick_q``) is 315 ps short of the 3,333 ps
+       cycle (338 ps without the port loads). The layout estimate meets the
+       tile clock by 7 ps, and the routed tile (``make pnr``) meets it at
+       WC with 302.1 ps to spare.
      - The synthesis run before the lane adder was split into five stages
        did not list the path among its ten worst, and the RTL between the
        two runs differs only in the engine. The path was not traced, and no
@@ -353,7 +364,34 @@ features and no known data corruption, loss, duplication or hang.
        (``make perf`` on the perf8x8 build) are those of simulation only.
      - The requirements set the tile clock near 300 MHz, and the released
        tile is built for it. The routed tile meets the tile clock at WC
-       with 370.1 ps to spare (item 19), so its longest tile path is about
-       2.96 ns, well over a 2,222 ps cycle. A second constraint mode with
+       with 302.1 ps to spare (item 19), so its longest tile path is about
+       3.03 ns, well over a 2,222 ps cycle. A second constraint mode with
        the tile logic at 2,222 ps, and the RTL work to close it, would be
        needed before the mode is used at 450 MHz.
+   * - 24
+     - A link wire misses its share of the network cycle. The port budgets
+       leave 20 % of the 2,222 ps cycle (444.4 ps) to the wire between two
+       tiles, which runs unrepeated over two tile pitches (880 um). Its
+       Elmore delay from the platform's layer RC is 1,499.9 ps on M4 (east
+       and west links) and 1,292.1 ps on M5 (north and south), and ``make
+       pnr`` fails sign-off on it (Waratah-NoC Implementation, section 6.3).
+       The tile's own paths meet both corners with the link loads.
+     - A wire of this length needs repeaters, and the tile that a folded
+       link passes over has no repeater sites or feedthrough ports for it.
+       Link stages sit inside the sending tile and do not shorten the wire.
+       Repeater sites on the link tracks of every tile, or a link stage
+       placed halfway along the wire, would be needed, and both change the
+       tile's floorplan and ports. The default die therefore does not meet
+       the network clock across its links. A wire on M6 or M7 would still
+       take 0.71 to 0.81 ns by the same estimate.
+   * - 25
+     - 833 link outputs of the routed tile are over the cells' slew limit
+       of 320 ps, the worst 1,206 ps at ``rsp_out_flit_o[992]`` (``make
+       pnr``, WC), and sign-off fails on them. 584 are on the south edge,
+       229 on the west and 20 on the east.
+     - Each link output drives the 167 fF of its unrepeated wire (item 24),
+       and the layout places many drivers up to 88 um from their pins,
+       because each edge carries the pins of four flit buses. The layout's
+       repair left 988 drivers over the limit after global routing. A first
+       layout without the limit reached 1,475 ps. Repeaters on the link wire
+       (item 24) would leave each output a short wire to drive.
