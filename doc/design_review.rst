@@ -1384,3 +1384,98 @@ severity, the fix and the test or run that covers it.
      - The bound leaves partials out, because their sink is the engine and
        not the ejection buffer.
      - ``red_window`` on 2x2
+
+14. Builds without multicast VCs, strap changes and port constraints
+====================================================================
+
+The faults below were found in the released design from its ports, its
+constraints and its measurements, after in-network reduction. Each row
+gives the failing case, its severity, the fix or the reason for none, and
+the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 27 26
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 128
+     - On 5x1, which has no multicast VC, a one-beat write from tile 0 to
+       an enabled multicast window became a multicast packet. A router
+       assertion failed, and with assertions off the B never came and tile
+       0's later write and read to tile 2 waited for ever.
+     - serious
+     - A build without multicast VCs answers a write to a multicast window
+       as a write to an empty set, with one SLVERR B and no packet
+       (Waratah-NoC Interface Specification, section 5).
+     - ``mcast_no_vc`` on 5x1
+   * - 129
+     - On 5x1, which has no reduction engine, a write to an enabled
+       group's window was refused as a contribution, setting
+       ``RED_STATUS.REFUSED`` and counting in ``RED_COUNT`` without
+       reporting MCAST_READ.
+     - minor
+     - Such a write is answered as a write to an empty multicast set and
+       changes no reduction register, and ``ACTIVE`` never reads 1 there.
+     - ``red_no_engine`` on 5x1
+   * - 130
+     - With every column disabled by the straps, set while every reset was
+       asserted or from time zero, the check that a multicast branch ends
+       inside the torus failed in every router, because the line ends of an
+       empty column map lie outside it.
+     - minor
+     - The check also needs a valid column map. The other assertions that
+       read the map were examined for an empty or invalid map, a strap
+       change under reset and straps set from time zero.
+     - ``harvest_straps`` on 2x2 and 5x1
+   * - 131
+     - In a four-state simulation, the line and multicast VC route checks
+       read the destination and header registers of a tile held in reset,
+       which are unknown, and failed at time zero and at a strap change.
+     - minor
+     - Each check is taken under an ``if`` on the values it checks, which
+       leaves it the same on known values.
+     - a four-state run of the 2x2 and 5x1 arrays with straps changed under
+       reset, made once and not part of ``make test``
+   * - 132
+     - The latency, throughput and broadcast targets were measured with
+       ``tile_sync`` set, which is not the default configuration and whose
+       tile logic no constraint times at 450 MHz. In the default
+       configuration the latency reaches 3H + 13.5 for reads and a
+       broadcast takes 69 cycles.
+     - major
+     - The targets are measured in ``make test`` on the default
+       configuration. The latency and broadcast misses and the untimed
+       mode are listed (Waratah-NoC Known Issues, items 21 to 23).
+     - ``perf_latency``, ``perf_broadcast``, ``perf_uniform`` and
+       ``perf_transpose`` on perf8x8async
+   * - 133
+     - The two clocks were asynchronous groups, which left every path
+       between them untimed, although Gray pointers need their bits within
+       a period of each other and crossing data must arrive before its
+       qualifier has passed its synchronizer.
+     - major
+     - Every crossing path has a maximum delay of one destination period
+       without clock latency, and sign-off reports the crossing paths as
+       a group and checks the skew of every Gray code.
+     - ``make pnr`` (sign-off)
+   * - 134
+     - No port had a load, a driving cell or an input slew, so link
+       outputs were timed into no load and their drivers sized for empty
+       nets.
+     - major
+     - Every output has the load it meets in the array and every input a
+       driving cell, and sign-off refuses a port without them.
+     - ``make synth``, ``make pnr`` (sign-off)
+   * - 135
+     - With the link load in place, the unrepeated link wire over two tile
+       pitches takes 1,499.9 ps on M4 against the 444.4 ps left to it, and
+       833 link outputs exceed the 320 ps slew limit.
+     - serious
+     - None in this release. The wire needs repeater sites or feedthrough
+       ports in the tile that it passes over, which changes the floorplan
+       and ports (Waratah-NoC Known Issues, items 24 and 25).
+     - ``make pnr`` (sign-off fails)
