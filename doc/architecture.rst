@@ -1184,8 +1184,9 @@ below. H is the number of links on the path.
 
 A write is counted from its last W handshake. Its header enters the network
 with the first data word of its packet (section 3.7), so a full 256-byte write
-has the same budget as a read. With ``tile_sync`` clear each crossing adds its
-synchronizer delay, and the figures are reported beside the target.
+has the same budget as a read. The budget holds with ``tile_sync`` set. With
+``tile_sync`` clear, the default, each crossing adds its synchronizer delay,
+and the target is missed (Waratah-NoC Known Issues, item 21).
 
 7. Resets
 =========

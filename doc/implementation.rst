@@ -788,9 +788,10 @@ takes under a minute.
 4. Throughput
 =============
 
-Accepted throughput is measured by ``make perf`` on the 8x8 request network of
-the perf8x8 build, which ties the tile clock to the network clock and leaves
-the design's assertions out. Every tile writes 256-byte packets (nine flits)
+Accepted throughput is measured by ``make test`` on the 8x8 request network
+of the perf8x8async build, the default configuration with asynchronous tile
+clocks, and by ``make perf`` also on the perf8x8 build, which ties the tile
+clock to the network clock. Both leave the design's assertions out. Every tile writes 256-byte packets (nine flits)
 for 1,000 warm-up cycles, and the packets that reach their targets in the next
 20,000 cycles are counted (``perf_uniform`` on seed 20, ``perf_transpose`` on
 seed 21). The targets are 0.6 flits per tile per cycle for uniform traffic
