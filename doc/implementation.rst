@@ -684,8 +684,39 @@ passes only on exit 0. Registers are compared without pairing them one to
 one, an x in the reference may take any value, and glitches on clocks and
 resets are not checked, because the tile has two clocks.
 
-On the current RTL it was run on the routed netlist of section 3.3 (501,535
-cells) against the reference of the same synthesis run and passed (exit 0).
+Both designs start from their resets, which synthesis also assumes when it
+removes registers that are constant or equal from the reset on. The check
+pairs such registers only through the stages of the synthesis run, which
+are copied with its netlist to the layout.
+
+The check is not decided on the tile with in-network reduction. Its
+synthesized netlist (520,537 cells) has 98,203 registers against 107,162 in
+the reference. The 8,959 without a partner are those that synthesis removed
+or merged, mostly unused link and buffer bits of both routers, constant VC
+bits and merged count bits of the engine. The runs of ``make eq-unit
+UNIT=wn_tile_top`` on that netlist are given in the table below. None found
+a difference, and none ended with a proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Set-up
+     - Result
+   * - no reset, no memory bound, 1,800 s
+     - stages dropped after the system ran out of memory at 17 GB, run
+       ended by the system at 22 minutes (exit 2)
+   * - no reset, 2 threads, 10 GB bound, 3,600 s
+     - stages not read, no relation found after 36 minutes (exit 2)
+   * - resets, 3 threads, 20 GB bound, 3,480 s
+     - stages not read within 18.7 GB, no relation found at the end of the
+       budget, 58 minutes (exit 2)
+
+The routed netlist of a layout that passes sign-off was not checked.
+
+Before in-network reduction it was run on the routed netlist of section 3.3
+(501,535 cells) against the reference of the same synthesis run and passed
+(exit 0).
 All 20,419 compare points (3,659 outputs and 16,760 internal points) were
 proved equal, with none open or skipped. The run took 23.2 minutes and 3,495
 processor seconds, with a peak of 17.0 GB.
