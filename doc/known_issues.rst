@@ -304,15 +304,26 @@ features and no known data corruption, loss, duplication or hang.
        two runs differs only in the engine. The path was not traced, and no
        RTL change was tried for it.
    * - 20
-     - ``make eq`` on the routed tile with in-network reduction (597,978
-       cells) ended undecided at its 30-minute wall budget: the checker
-       found no difference, but it paired no relation for 8,968 registers,
-       so the routed netlist is not proved equal to its RTL.
-     - It was run once, on the final RTL. The check of the tile before
-       reduction passed on 20,419 compare points in 23.2 minutes with the
-       same budget. A run with a larger budget, and the tracing of the
-       unpaired registers, were not made. An undecided check counts as a
-       failure.
+     - The routed tile with in-network reduction is not proved equal to its
+       RTL. The check of the synthesized netlist (``make eq-unit
+       UNIT=wn_tile_top``, 519,938 cells) ended undecided in every run,
+       with no difference found on its 22,621 compare points and no
+       relation paired for 8,959 registers, the best run after 57.7 minutes
+       with a peak of 18.7 GB. The routed netlist of the current layout
+       (``make eq``) was not checked, because the synthesized one already
+       does not decide. Before reduction the routed tile passed on 20,419
+       compare points in 23.2 minutes.
+     - The 8,959 registers are those that synthesis removed or merged: about
+       6,000 unused bits (among them the router input buffers' ``link_q``
+       and ``front_q`` and the engine's output header store), about 2,800
+       constant from reset and 236 merged. The check pairs them only
+       through the synthesis stages, and reading the stages of the whole
+       tile takes more than 18.7 GB and more than an hour on this machine,
+       so each run dropped them and then found no relation. Naming the
+       resets, as the check asks, did not change that. A run on a machine
+       with more memory free for the check, or a check unit by unit with
+       the units kept apart in synthesis (which changes the netlist and the
+       layout), is needed. An undecided check counts as a failure.
    * - 21
      - The zero-load latency target of 3H + 6 (interface specification,
        section 13) is missed in the default configuration, with

@@ -206,8 +206,8 @@ harnesses and the mutant table (`dv/`), and the synthesis and layout set-up
 Every feature of the requirements is built except three items of their
 later work (ECC and link CRC, a third dimension, performance counters and
 trace). The tile with in-network reduction is laid out whole and run at gate
-level, and the check of its routed netlist against the RTL ended undecided
-(Waratah-NoC Known Issues, item 20). In the default configuration, with
+level, and its netlist is not proved equal to the RTL, because the check
+does not decide (Waratah-NoC Known Issues, item 20). In the default configuration, with
 asynchronous tile clocks, the zero-load latency target of section 3 is
 missed on the full and on the harvested die, and the broadcast time on the
 full die (Waratah-NoC Known Issues, items 21 and 22). The other targets of
@@ -234,8 +234,8 @@ Verification gives the runs behind them.
 | router proofs with a multicast pair, reduced configuration (no loss or duplication, release after every branch, lone-packet delivery bound) | credit rules unbounded (k-induction), the rest bounded to depth 6 and not proved unbounded | `make formal-ci` |
 | 2x2 network proofs, reduced configuration | link credit rule unbounded by k-induction (`make formal-ci`). Every property bounded to depth 7, where no packet reaches another tile. Lone-packet order, release and delivery bound to depth 11 with lone packets only, and to depth 12 with lone packets from one tile, which covers the delivery bound at the tile two links away (`make formal`) | `make formal-ci`, `make formal` |
 | reduction engine proof, 2x2, 128-bit flits, 4 slots, integer sums (every input counted once, forwarding only with all inputs, nothing forwarded twice, order per group) | bounded to depth 20, and the forwarding bound of 18 cycles with the output ready to depth 24 | `make formal` |
-| routed tile netlist against its RTL, register-file macros at their pins | not proved: undecided at the 30-minute budget with 8,968 registers unpaired and no difference found (Known Issues, item 20). Before reduction: equal, 20,419 compare points, none open or skipped | `make eq` |
-| routed tile netlist from unknown values, alone | pass, no unknown control output in 228 network and 152 tile cycles | `make gate` (`gate-reset`) |
+| routed tile netlist against its RTL, register-file macros at their pins | not proved: the synthesized netlist of the tile is undecided in every run, with no difference found on 22,621 compare points and 8,959 registers unpaired, the best run 57.7 minutes; the routed netlist of the current layout was not checked (Known Issues, item 20). Before reduction: equal, 20,419 compare points | `make eq-unit UNIT=wn_tile_top`, `make eq` |
+| routed tile netlist from unknown values, alone (current layout) | pass, no unknown control output in 228 network and 152 tile cycles | `make gate` (`gate-reset`) |
 | 8x8 array with the routed tile netlist, random initial values, seeds 1 to 3 | pass, 840 transactions each, no difference from the RTL tile | `make gate` (`gate-top`) |
 
 ## 6. Known issues
