@@ -251,7 +251,8 @@ and a broadcast reaches its last tile after 69.0 cycles against 48 (`make
 test`, `perf_latency` and `perf_broadcast`). The tile_sync mode, which meets
 both in simulation, is not timed at 450 MHz. A link wire between two tiles
 needs repeaters that the tile does not provide, so `make pnr` fails its
-sign-off on the wire delay and the link output slew. A broadcast on the measured
+sign-off on the wire delay and the link output slew. The equivalence check
+of the tile's netlist against its RTL does not decide. A broadcast on the measured
 harvested die takes up to 75.0 cycles (`make test`,
 `perf_harvest_broadcast`), for which no target is set. In-network
 reduction has a 2-bit generation that a result held across four aborts
