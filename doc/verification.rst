@@ -1985,7 +1985,7 @@ run.
      - drop-term
      - ``top 1x7/harvest_line``
    * - M072
-     - ``wn_ni_init_decode.sv:85``
+     - ``wn_ni_init_decode.sv:112``
      - flip-constant
      - ``test-rob``
    * - M073
@@ -1993,7 +1993,7 @@ run.
      - invert-condition
      - ``test-mctree``
    * - M074
-     - ``wn_ni_init_decode.sv:94``
+     - ``wn_ni_init_decode.sv:121``
      - gt-ge
      - ``top 1x7/harvest_line``
    * - M075
@@ -2086,7 +2086,7 @@ remain, their tests and their outcomes are listed below.
      - ``test-cdc-red``
      - killed
    * - M090
-     - ``wn_csr_red.sv:122``
+     - ``wn_csr_red.sv:123``
      - lt-le
      - ``mutants-equiv-M090``
      - equivalent
@@ -2096,12 +2096,12 @@ remain, their tests and their outcomes are listed below.
      - ``test-cdc-red``
      - killed
    * - M093
-     - ``wn_ni_init_wr.sv:473``
+     - ``wn_ni_init_wr.sv:484``
      - flip-constant
      - ``test-rob``
      - killed
    * - M094
-     - ``wn_csr_red.sv:222``
+     - ``wn_csr_red.sv:223``
      - off-by-one
      - ``mutants-equiv-M094``
      - equivalent
