@@ -4659,14 +4659,22 @@ the PDK and flow folders set::
 
    env -i PATH=... HOME=$(mktemp -d) taskset -c 0,1 ./.ci/run
 
-The two-core run was not repeated with in-network reduction. From the
-ratio of the last two-core run to the six-core measurement beside it (106.1
-against 128.1 processor minutes, 54.2 minutes of wall time), the 166.3
-processor minutes of the eight-core run above give an estimate of about 70
-minutes on two cores, and at most 85 minutes if no processor time is saved
-on two cores. That run is described below.
+The last two-core run was made on main with in-network reduction, the
+default-configuration performance build and the tests of builds without
+multicast VCs and of strap changes. It took 80.8 minutes and 159.5 processor
+minutes, with a peak of 11.0 GB, within the 90 minutes that a two-core
+machine is given. For its first hour an equivalence check of the tile ran on
+the same machine without a core of its own, on about three cores of eight,
+and later layout and simulation jobs ran on the other six cores. Every check
+passed but one mutant proof, ``mutants-equiv-M090``, whose line had moved
+under a change of the RTL above it. The row was moved to its line, and the
+proof then passed alone. On the commit with that fix, ``.ci/run`` pinned to
+six cores of the same machine passed every check in 30.9 minutes, with
+coverage at 99.5 % of lines and 97.0 % of branches, 9 of 9 formal jobs,
+68 killed, 19 equivalent and 2 waived mutants, and the four known failures of
+``TOP_KNOWN_FAIL``.
 
-Every check passed. The run took 54.2 minutes and 106.1 processor minutes,
+The two-core run before in-network reduction took 54.2 minutes and 106.1 processor minutes,
 with a peak of 9.1 GB (the 16x16 build), within the 90 minutes that a
 two-core machine is given. It ran on main after the harvested die, before
 commits that changed only documents and three comments of the RTL. Starting
