@@ -861,10 +861,11 @@ given in the table below.
        full back to the source, the next such packet waits at the source for
        every tile of its set, and the source's later write packets wait
        behind it in burst order (section 10), while its reads go on. When
-       the held tile has nothing queued as it stops accepting and nothing
-       else is sent to it, at least the first five multicast packets to
-       include it reach every other tile of their set. Nothing is lost, and
-       every waiting packet is delivered once the tile accepts.
+       the held tile has nothing queued as it stops accepting, nothing else
+       is sent to it and every multicast packet that includes it comes from
+       one source, at least the first five of those packets reach every
+       other tile of their set; with several sources fewer may. Nothing is
+       lost, and every waiting packet is delivered once the tile accepts.
    * - beats of one FIXED write burst to one address
      - performed in beat order, so the last beat's strobed bytes remain
    * - same initiator, same ID, a multicast write and another write to the
@@ -1184,8 +1185,9 @@ Errors are reported at the following points:
   response is returned.
 - RESP, once for every read response packet and every write ack whose status
   is not OKAY, when it reaches the port. A multicast write reports each
-  failing ack. So does every contribution (section 14.3) whose answer is not
-  OKAY, captured as an ack of a multicast write from this tile.
+  failing ack. So does every contribution (section 14.3) that is not
+  refused and whose answer is not OKAY, captured as an ack of a multicast
+  write from this tile.
 - NET_RESET, once per network reset that ends a transaction (section 6.5).
 
 When several errors are reported in one cycle, all their kinds are set and
