@@ -406,3 +406,15 @@ features and no known data corruption, loss, duplication or hang.
        repair left 988 drivers over the limit after global routing. A first
        layout without the limit reached 1,475 ps. Repeaters on the link wire
        (item 24) would leave each output a short wire to drive.
+   * - 26
+     - ``.ci/run`` pinned to two cores took 131.0 minutes (259.3 processor
+       minutes) on a machine with 2.0 GHz cores, over the 90 minutes that a
+       two-core machine is given and the 120 minutes of any machine. With all
+       eight cores of that machine it took 47.4 minutes (Verification,
+       section 9.4).
+     - The same suite took 80.8 minutes and 159.5 processor minutes on two
+       cores of an earlier machine, so the time is set by the speed of each
+       core. The suite's processor time would have to fall by about a
+       third to fit 90 minutes on such a machine. The cuts of Verification,
+       section 9.2, drop no check. No further cut was sought or made, and
+       no check was dropped to fit the limit.

@@ -4659,7 +4659,18 @@ the PDK and flow folders set::
 
    env -i PATH=... HOME=$(mktemp -d) taskset -c 0,1 ./.ci/run
 
-The last two-core run was made on main with in-network reduction, the
+The last two-core run was made on main as it stands, on a machine with
+eight cores of 2.0 GHz and 23 GB, with no other job. Every check passed, with
+the four known failures of ``TOP_KNOWN_FAIL``, but it took 131.0 minutes and
+259.3 processor minutes, with a peak of 11.0 GB. That is over the 90 minutes
+that a two-core machine is given and over the 120 minutes of any machine
+(Known Issues, item 26). On the same machine, with all eight cores and eight
+jobs, ``.ci/run`` passed every check in 47.4 minutes and 308.1 processor
+minutes. The suite is the same as that of the run below, apart from
+wording in the documents, so the machine does the same work in about 1.6
+times the processor time.
+
+The two-core run before it was made on main with in-network reduction, the
 default-configuration performance build and the tests of builds without
 multicast VCs and of strap changes. It took 80.8 minutes and 159.5 processor
 minutes, with a peak of 11.0 GB, within the 90 minutes that a two-core

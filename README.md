@@ -257,5 +257,6 @@ harvested die takes up to 75.0 cycles (`make test`,
 `perf_harvest_broadcast`), for which no target is set. In-network
 reduction has a 2-bit generation that a result held across four aborts
 would alias, one output queue in the engine for every group, and an engine
-proof that is bounded. The run time of CI on two cores is given
-in Waratah-NoC Verification, section 9.
+proof that is bounded. CI pinned to two cores passed in 131.0 minutes on a
+machine with 2.0 GHz cores, over its 90 minutes (Known Issues, item 26). Its
+run times are given in Waratah-NoC Verification, section 9.
