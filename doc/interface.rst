@@ -863,9 +863,12 @@ given in the table below.
        behind it in burst order (section 10), while its reads go on. When
        the held tile has nothing queued as it stops accepting, nothing else
        is sent to it and every multicast packet that includes it comes from
-       one source, at least the first five of those packets reach every
-       other tile of their set; with several sources fewer may. Nothing is
-       lost, and every waiting packet is delivered once the tile accepts.
+       one source, each of the first five of those packets that comes before
+       the first one held at the source behind an earlier packet of its ID
+       and 256-byte block (every packet of a FIXED burst but its first)
+       reaches every other tile of its set; with several sources fewer may.
+       Nothing is lost, and every waiting packet is delivered once the tile
+       accepts.
    * - beats of one FIXED write burst to one address
      - performed in beat order, so the last beat's strobed bytes remain
    * - same initiator, same ID, a multicast write and another write to the
